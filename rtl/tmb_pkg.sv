@@ -703,4 +703,99 @@ package tmb_pkg;
   localparam int MAX_FRAME = 1518;  // untagged, with FCS
   localparam int MIN_FRAME = 64;
 
+  // ===========================================================================
+  // One's-complement arithmetic
+  // ===========================================================================
+
+  // End-around fold of a 16-bit sum with its carry
+  function automatic logic [15:0] oc_wrap(input logic [16:0] sum);
+    return sum[15:0] + {15'd0, sum[16]};
+  endfunction
+
+  function automatic logic [15:0] oc_add(input logic [15:0] a, input logic [15:0] b);
+    return oc_wrap({1'b0, a} + {1'b0, b});
+  endfunction
+
+  // Sum of four big-endian words of a beat-ordered byte vector
+  function automatic logic [15:0] oc_sum64(input logic [63:0] bytes);
+    logic [15:0] w0;
+    logic [15:0] w1;
+    logic [15:0] w2;
+    logic [15:0] w3;
+    w0 = {bytes[7:0], bytes[15:8]};
+    w1 = {bytes[23:16], bytes[31:24]};
+    w2 = {bytes[39:32], bytes[47:40]};
+    w3 = {bytes[55:48], bytes[63:56]};
+    return oc_add(oc_add(w0, w1), oc_add(w2, w3));
+  endfunction
+
+  // Fold a wide sum of 16-bit words back to 16 bits
+  function automatic logic [15:0] oc_fold(input logic [19:0] wide);
+    logic [16:0] once;
+    once = {1'b0, wide[15:0]} + {13'd0, wide[19:16]};
+    return oc_wrap(once);
+  endfunction
+
+  // Carry-save step modulo 2^16 - 1, the carry out of bit 15 wraps to bit 0.
+  // Returns {carry, sum}.
+  function automatic logic [31:0] oc_csa(input logic [15:0] a, input logic [15:0] b,
+                                         input logic [15:0] c);
+    logic [15:0] sum;
+    logic [15:0] carry;
+    sum   = a ^ b ^ c;
+    carry = (a & b) | (a & c) | (b & c);
+    return {carry[14:0], carry[15], sum};
+  endfunction
+
+  // End-around-carry add with both carry-in sums formed at once
+  function automatic logic [15:0] oc_eac(input logic [15:0] a, input logic [15:0] b);
+    logic [16:0] plain;
+    logic [15:0] plus_one;
+    plain    = {1'b0, a} + {1'b0, b};
+    plus_one = a + b + 16'd1;
+    return plain[16] ? plus_one : plain[15:0];
+  endfunction
+
+  // One's-complement sums of 4 to 8 words. The result is 0 only when every
+  // word is 0, as with a chain of oc_add.
+  function automatic logic [15:0] oc_sum4(input logic [3:0][15:0] w);
+    logic [31:0] l1;
+    logic [31:0] l2;
+    l1 = oc_csa(w[0], w[1], w[2]);
+    l2 = oc_csa(l1[15:0], l1[31:16], w[3]);
+    return oc_eac(l2[15:0], l2[31:16]);
+  endfunction
+
+  function automatic logic [15:0] oc_sum6(input logic [5:0][15:0] w);
+    logic [31:0] a1;
+    logic [31:0] b1;
+    logic [31:0] l2;
+    logic [31:0] l3;
+    a1 = oc_csa(w[0], w[1], w[2]);
+    b1 = oc_csa(w[3], w[4], w[5]);
+    l2 = oc_csa(a1[15:0], a1[31:16], b1[15:0]);
+    l3 = oc_csa(l2[15:0], l2[31:16], b1[31:16]);
+    return oc_eac(l3[15:0], l3[31:16]);
+  endfunction
+
+  function automatic logic [15:0] oc_sum8(input logic [7:0][15:0] w);
+    logic [31:0] a1;
+    logic [31:0] b1;
+    logic [31:0] a2;
+    logic [31:0] b2;
+    logic [31:0] l3;
+    logic [31:0] l4;
+    a1 = oc_csa(w[0], w[1], w[2]);
+    b1 = oc_csa(w[3], w[4], w[5]);
+    a2 = oc_csa(a1[15:0], a1[31:16], b1[15:0]);
+    b2 = oc_csa(b1[31:16], w[6], w[7]);
+    l3 = oc_csa(a2[15:0], a2[31:16], b2[15:0]);
+    l4 = oc_csa(l3[15:0], l3[31:16], b2[31:16]);
+    return oc_eac(l4[15:0], l4[31:16]);
+  endfunction
+
+  function automatic logic [15:0] swap16(input logic [15:0] a);
+    return {a[7:0], a[15:8]};
+  endfunction
+
 endpackage

@@ -325,13 +325,13 @@ module tmb_ctl_proto
   // Stage 3: total and folds feed the reply header
   always_ff @(posedge clk) begin
     ip_total  <= 20'(ip_part[0]) + 20'(ip_part[1]) + 20'(ip_part[2]);
-    icmp_csum <= ~(icmp_sum[15:0] + 16'(icmp_sum[16]));
+    icmp_csum <= ~oc_wrap(icmp_sum);
   end
 
   always_comb begin
     logic [16:0] fold;
     fold    = 17'(ip_total[15:0]) + 17'(ip_total[19:16]);
-    ip_csum = ~(fold[15:0] + 16'(fold[16]));
+    ip_csum = ~oc_wrap(fold);
   end
 
   // Stage 4: reply header, written into the slot

@@ -276,7 +276,7 @@ module tmb_retx_builder
     logic [18:0] ip_sum;
     ip_sum = 19'(ip_part_a) + 19'(ip_part_b);
     ip_fold <= 17'(ip_sum[15:0]) + 17'(ip_sum[18:16]);
-    ip_csum <= ~(ip_fold[15:0] + 16'(ip_fold[16]));
+    ip_csum <= ~oc_wrap(ip_fold);
     tcp_upper <= (HSUM_W'(tcp_part[0]) + HSUM_W'(tcp_part[1])) +
                  (HSUM_W'(tcp_part[2]) + HSUM_W'(tcp_part[3]));
     tcp_last <= tcp_part[4];
@@ -349,7 +349,7 @@ module tmb_retx_builder
   logic [HDR_BYTES-1:0][7:0] hdr;
   logic [         15:0]      tcp_csum;
 
-  assign tcp_csum = ~(sum_fold[15:0] + 16'(sum_fold[16]));
+  assign tcp_csum = ~oc_wrap(sum_fold);
 
   always_comb begin
     hdr = '0;

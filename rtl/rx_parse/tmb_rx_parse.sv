@@ -39,11 +39,7 @@ module tmb_rx_parse
   localparam int VERDICT_DEPTH = 8;
 
   function automatic logic csum_ok(logic [31:0] sum);
-    logic [16:0] first;
-    logic [15:0] second;
-    first  = {1'b0, sum[15:0]} + {1'b0, sum[31:16]};
-    second = first[15:0] + 16'(first[16]);
-    return second == 16'hFFFF;
+    return oc_add(sum[15:0], sum[31:16]) == 16'hFFFF;
   endfunction
 
   // ===========================================================================

@@ -71,13 +71,6 @@ module tmb_tag
   logic [15:0] checksum_new;
   logic [63:0] data;
 
-  // One's complement sum with end-around carry
-  function automatic logic [15:0] ones_add(logic [15:0] a, logic [15:0] b);
-    logic [16:0] sum;
-    sum = {1'b0, a} + {1'b0, b};
-    return sum[15:0] + 16'(sum[16]);
-  endfunction
-
   assign ether_type = {in_beat.data[39:32], in_beat.data[47:40]};
   assign ipv4 = glb_cfg.dscp_en && (ether_type == ETH_IPV4);
   assign tos_new = {dscp_q, in_beat.data[57:56]};
@@ -85,9 +78,9 @@ module tmb_tag
   assign word_new = {in_beat.data[55:48], tos_new};
 
   // RFC 1624 eqn. 3: HC' = ~(~HC + ~m + m')
-  assign delta = ones_add(~word_old, word_new);
+  assign delta = oc_add(~word_old, word_new);
   assign checksum_old = {in_beat.data[7:0], in_beat.data[15:8]};
-  assign checksum_new = ~ones_add(~checksum_old, delta_q);
+  assign checksum_new = ~oc_add(~checksum_old, delta_q);
 
   always_comb begin
     data = in_beat.data;

@@ -272,8 +272,8 @@ module tmb_tcp_ctrl_build
     end else if (p6_advance) begin
       frame_t f;
       f          = p5_q;
-      f.tcp_csum = ~(p5_tcp_fold_q[15:0] + 16'(p5_tcp_fold_q[16]));
-      f.ip_csum  = ~(p5_ip_fold_q[15:0] + 16'(p5_ip_fold_q[16]));
+      f.tcp_csum = ~oc_wrap(p5_tcp_fold_q);
+      f.ip_csum  = ~oc_wrap(p5_ip_fold_q);
       p6_q       <= f;
       p6_valid_q <= p5_valid_q;
     end
