@@ -217,7 +217,7 @@ package tmb_pkg;
     cfg.pause_quanta    = 16'hFFFF;
     cfg.xoff_mark       = 13'd160;
     cfg.xon_mark        = 13'd96;
-    for (int c = 0; c < 8; c++) cfg.urgency[c].pcp = 3'(c);
+    for (int c = 0; c < 8; c++) cfg.urgency[c].pcp = 3'(unsigned'(c));
     return cfg;
   endfunction
 

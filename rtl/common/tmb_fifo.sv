@@ -27,13 +27,13 @@ module tmb_fifo #(
   logic [  PTR_W-1:0] wr_ptr;
   logic [COUNT_W-1:0] fill;
 
-  assign full  = (fill == COUNT_W'(DEPTH));
+  assign full  = (fill == COUNT_W'(unsigned'(DEPTH)));
   assign empty = (fill == '0);
   assign count = fill;
   assign dout  = head_q;
 
   function automatic logic [PTR_W-1:0] next_ptr(logic [PTR_W-1:0] ptr);
-    return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
+    return (ptr == PTR_W'(unsigned'(DEPTH - 1))) ? '0 : ptr + 1'b1;
   endfunction
 
   // Pointers

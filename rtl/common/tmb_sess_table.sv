@@ -64,7 +64,7 @@ module tmb_sess_table
   for (genvar l = 0; l < LANES; l++) begin : g_lane_check
     a_session_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-        wr_valid[l] |-> 32'(wr_session[l]) < 32'(ENTRIES))
+        wr_valid[l] |-> 32'(wr_session[l]) < 32'(unsigned'(ENTRIES)))
     else $error("tmb_sess_table: write to a session outside the table");
   end
 

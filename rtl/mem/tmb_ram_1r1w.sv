@@ -34,8 +34,8 @@ module tmb_ram_1r1w #(
 
       for (genvar r = 0; r < ROWS; r++) begin : g_row
         if (ROWS > 1) begin : g_sel
-          assign row_re[r] = re && (raddr[ADDR_W-1-:ROW_W] == ROW_W'(r));
-          assign row_we[r] = we && (waddr[ADDR_W-1-:ROW_W] == ROW_W'(r));
+          assign row_re[r] = re && (raddr[ADDR_W-1-:ROW_W] == ROW_W'(unsigned'(r)));
+          assign row_we[r] = we && (waddr[ADDR_W-1-:ROW_W] == ROW_W'(unsigned'(r)));
         end else begin : g_one
           assign row_re[r] = re;
           assign row_we[r] = we;

@@ -32,7 +32,7 @@ module tmb_ram_sp #(
 
       for (genvar r = 0; r < ROWS; r++) begin : g_row
         if (ROWS > 1) begin : g_sel
-          assign row_ce[r] = ce && (addr[ADDR_W-1-:ROW_W] == ROW_W'(r));
+          assign row_ce[r] = ce && (addr[ADDR_W-1-:ROW_W] == ROW_W'(unsigned'(r)));
         end else begin : g_one
           assign row_ce[r] = ce;
         end
