@@ -754,10 +754,11 @@ address. Every register is one 32-bit word at a word-aligned address. A
 register access completes in its first access cycle (``pready`` high with
 ``penable``) with no wait state. A read of a session word that shows
 connection state (PORTS.LOCAL_PORT, STATE, SND_UNA, SND_MAX, RCV_NXT, CREDIT)
-returns that state as it stood in the setup cycle. A template access is passed to
-tmb_spec_tx and completes in the cycle after tmb_spec_tx answers, which takes
-at least one wait state. A write to a session's CMD register completes when
-tmb_tcp_state has taken the command.
+returns that state as it stood in the setup cycle. A template access is
+passed to tmb_spec_tx and completes in the cycle after tmb_spec_tx answers,
+which takes at least one wait state and at most the bound of section 6.6. A
+write to a session's CMD register completes when tmb_tcp_state has taken the
+command.
 
 The access types used in the tables are listed below.
 
@@ -1592,6 +1593,13 @@ valid. Writes to SUM and IN_USE return PSLVERR. VALID resets to 0 and IN_USE
 to 0. The other words and the payload keep their contents through reset and
 are undefined after power-up.
 
+Every template access, to a descriptor word or a payload word and publishing
+included, completes with at most 40 wait states. ``pready`` is therefore high
+no later than 40 cycles after the first cycle of the access phase. The bound
+holds whatever the traffic on the order channels, a request in every cycle
+included, and order requests keep their timing of section 3.2 while the
+access runs.
+
 6.7 Template payloads
 ---------------------
 
@@ -1682,6 +1690,9 @@ their order is free.
    * - An APB write to a template that is valid or in use
      - PSLVERR and no change (section 6.6). A request admitted in the same
        cycle uses the template as it was
+   * - An APB template access and order requests, up to one in every cycle
+     - Both proceed. Each request is answered in cycle 2 (section 3.2), and
+       the access completes within the bound of section 6.6
    * - A retransmit read and a capture write on one retransmit bank in one
        cycle
      - The capture write is performed and the read waits for a later
