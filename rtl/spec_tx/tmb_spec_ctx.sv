@@ -174,7 +174,7 @@ module tmb_spec_ctx
     for (int c = 0; c < CONTEXTS; c++) begin
       dec_hit[c]   = ord_dec_tvalid && rst_n && open[c] && (tag_q[c] == ord_dec_tdata.tag);
       dec_wire[c]  = dec_hit[c] && on_wire[c] && (ord_dec_tdata.op != DEC_COMMIT);
-      late_wire[c] = late_valid && (late_ctx == CTX_W'(c)) && !dec_hit[c];
+      late_wire[c] = late_valid && (late_ctx == CTX_W'(c)) && !dec_wire[c];
     end
     wire_cand = dec_wire | late_wire | wire_pend_q;
     wire_sel  = '0;
@@ -524,8 +524,12 @@ module tmb_spec_ctx
         if (queued[c] && (age_q[c] != '1)) age_q[c] <= age_q[c] + 1'b1;
         if (started[c] && (pos_q[c] != '1)) pos_q[c] <= pos_q[c] + 1'b1;
 
-        // Decisions, first commit and first abort count
-        if (dec_hit[c]) begin
+        // Decisions, first commit and first abort count. A late field
+        // beside a commit still aborts, so it is taken ahead of the commit.
+        if (late_wire[c]) begin
+          aborted_q[c] <= 1'b1;
+          code_q[c]    <= END_LATE_FIELD;
+        end else if (dec_hit[c]) begin
           case (ord_dec_tdata.op)
             DEC_COMMIT: commit_q[c] <= 1'b1;
             DEC_CHANGE: begin
@@ -542,9 +546,6 @@ module tmb_spec_ctx
               code_q[c]    <= END_ABORT;
             end
           endcase
-        end else if (late_wire[c]) begin
-          aborted_q[c] <= 1'b1;
-          code_q[c]    <= END_LATE_FIELD;
         end else if (stale_now[c] && !aborted_q[c]) begin
           aborted_q[c] <= 1'b1;
           code_q[c]    <= END_STALE;
