@@ -252,14 +252,10 @@ own simulation model in ``rtl/macros``. The memories are listed below.
      - tmb_spec_tx
      - 1024 x 256
      - 4 x fakeram7_256x256
-   * - Template descriptors
+   * - Template descriptors and field sums (two copies)
      - tmb_spec_tx
-     - 256 x 128
-     - fakeram_256x128
-   * - Template field sums
-     - tmb_spec_tx
-     - 256 x 128
-     - fakeram_256x128
+     - 256 x 256 each
+     - fakeram7_256x256 each
    * - Reorder buffer
      - tmb_tcp_rx
      - 512 x 256

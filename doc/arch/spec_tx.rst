@@ -18,7 +18,7 @@ sub-modules and their connections are shown below.
                     |    ^           |              |
                     |    |           +--> tmb_spec_end (end events, commit queue) --> commit
                     v    |           +--> spec_abort, spec_commit
-   tpl_req --> tmb_spec_tpl (template RAM, descriptor RAMs, publish)
+   tpl_req --> tmb_spec_tpl (template RAM, descriptor copies, publish)
                     |
    ord_fld --> tmb_spec_fld (field registers, checksum deltas)
                     |
@@ -37,8 +37,9 @@ The sub-modules are listed below.
    * - tmb_spec_pkg
      - Descriptor and load types, one's-complement helpers
    * - tmb_spec_tpl
-     - Template RAM (tmb_ram_sp 1024 x 256), descriptor RAM and field-sum
-       RAM (tmb_ram_sp 256 x 128 each), valid bits, host access and publish
+     - Template RAM (tmb_ram_sp 1024 x 256), two copies of the descriptor
+       and field-sum RAM (tmb_ram_sp 256 x 256 each), valid bits, host
+       access and publish
    * - tmb_spec_sess
      - Per-session reservations, credit table, ring room above the
        retransmit pin, outstanding commits, next sequence number
@@ -112,7 +113,7 @@ input, one cycle behind tmb_host.
 ===========
 
 The request channel has no register in front of the unit. In cycle 0 the
-request's session and template address the descriptor and field-sum RAMs, the
+request's session and template address the descriptor and field-sum RAM, the
 session selects its entry of the credit table, and the session addresses the
 registered reads of the sess_cfg and mirror copies. All results are
 registered. In cycle 1 the checks are made on registers and RAM outputs, the
@@ -128,7 +129,7 @@ The pipeline of one request is listed below.
    * - Cycle
      - Action
    * - 0
-     - Descriptor and field-sum RAM read, credit entry select, registered
+     - Descriptor and field-sum read, credit entry select, registered
        reads of the session's sess_cfg and mirror copies (with the write of
        this cycle), all addressed from the port
    * - 1
@@ -387,13 +388,56 @@ context resolved and is ignored, so the end event stands.
 
 tmb_spec_tpl serves one tpl_req at a time and answers with one tpl_rsp pulse.
 The payload RAM has no write mask, so a payload write reads the 32-byte word
-and writes it back merged. The descriptor RAM is written only when no
-admission reads it, and the payload RAM only when the builder does not read
-it. Publishing reads the descriptor, checks the layout, scans the payload
-eight bytes per cycle for the template sum and the eight field sums, and
-writes both RAMs. A publish also fails when two enabled fields overlap. The
-in-use count is the number of contexts that name the template and are not
-free.
+and writes it back merged. The builder has first call on the payload RAM. It
+never reads in two consecutive cycles (a_read_no_collision), so a host read or
+write of the payload RAM waits at most one cycle.
+
+The descriptor and the eight field sums of a template share one 256-bit entry,
+which is held in two copies. The host reads copy B, and writes copy A and then
+copy B in the next cycle. Admission reads copy A, or copy B in the cycle in
+which the host writes copy A, and a registered select picks the copy at the
+output. Neither side therefore waits for the other, and a request in every
+cycle cannot hold off the host. The copies differ for one cycle only, in the
+entry of a template that is neither valid nor in use, or in a republish that
+writes the values already held.
+
+Publishing reads the descriptor, checks the layout, scans the payload eight
+bytes per cycle for the template sum and the eight field sums, and writes both
+copies. A publish also fails when two enabled fields overlap. The in-use count
+is the number of contexts that name the template and are not free.
+
+The host cycles of each access, counted from the cycle of tpl_req to the
+cycle of tpl_rsp, are listed below with the APB wait states they give through
+tmb_host (one more). The
+interface bound is 40 wait states, and a_host_bound checks the host side of
+it on every access.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Host cycles
+     - APB wait states
+   * - CTRL read, retract, IN_USE, SUM or IN_USE write, unmapped word
+     - 3
+     - 4
+   * - LAYOUT, FIELD or SUM read
+     - 4
+     - 5
+   * - LAYOUT or FIELD write
+     - 6
+     - 7
+   * - Payload read
+     - 4 to 5
+     - 5 to 6
+   * - Payload write
+     - 5 to 7
+     - 6 to 8
+   * - Publish of LEN bytes, W = ceil(LEN / 32) words
+     - 6 + 6 W to 6 + 7 W
+     - 7 + 6 W to 7 + 7 W (at most 35)
+
+A refused write or a layout that fails its check ends the access earlier.
 
 7 Verification
 ==============
@@ -413,8 +457,32 @@ cycle late in both modes, every refusal code, an abort in every cycle of a
 182-byte frame, silence and a commit at and after the deadline, back-to-back
 orders on one session with decisions at the deadline and aborts between them,
 STALE, CLOSED and WINDOW, speculation off, a change of template, template
-writes while in use, 60 random orders, context release and a reset in
-mid-frame followed by a request in the first cycle after reset.
+writes while in use, 60 random orders, context release, the field map and
+layout cases below, and a reset in mid-frame followed by a request in the
+first cycle after reset.
+
+The field map case publishes four templates on one session with fields at
+indexes 4 to 7 (LEN 51 in time with field 4 at 26+5, LEN 128 in compensation
+mode with fields 4 and 5 at 33+7 and 51+2, and two layouts with all eight
+fields), reads every FIELD word back after the publish, and commits orders
+that carry only the high fields, six of eight in time and all eight in
+compensation mode. The layout case publishes 122 layouts with five to eight
+enabled fields, half of them placed in order with small gaps, and expects
+PSLVERR exactly when the rules of interface section 6.6 fail by the
+testbench's own check. A good layout must also read back its SUM and fields.
+The late-field case sends field 0 one cycle after its deadline in the cycle of
+the commit, in time and in compensation mode, on sessions with and without
+timestamps, untagged and with 802.1ad tags, and once with the commit a cycle
+ahead of the field. Every one must end LATE_FIELD with the wire abort in the
+field's cycle.
+
+The access bound case sends a request in every cycle for 12,000 cycles,
+which keeps all four contexts busy and the builder reading the payload RAM,
+and meanwhile runs template accesses of every kind back to back: payload
+reads and writes, FIELD reads and writes, a refused write, a publish of a
+128-byte template, SUM and IN_USE reads and a retract. Every access must end
+within 40 wait states, and every request must still be answered in cycle 2.
+The run measured at most 33 wait states over 156 rounds of accesses.
 
 The release case holds four live orders with cap_done twelve cycles after the
 last capture beat. A request one cycle before an end event is refused with
@@ -488,5 +556,4 @@ The paths that cross that budget by design are listed below.
 The decision deadline ignores the lane of /S/. For a frame that starts in
 lane 4 and whose length modulo 8 is 4 or more, the MAC's deadline is one cycle
 later, and a decision in that cycle is ignored here, so the frame ends
-SILENT on both sides. Template access waits for a cycle without an order
-request, so a request on every cycle delays it beyond 64 cycles.
+SILENT on both sides.

@@ -72,7 +72,7 @@ module tmb_spec_fld
   logic [7:0] port_bytes;
   logic port_swap;
 
-  assign port_field = FIELDS'(1) << ord_fld_tdata.index;
+  assign port_field = FIELDS'(1'b1) << ord_fld_tdata.index;
 
   // Byte enables and word order of the stored field, taken with the value
   always_comb begin
@@ -81,7 +81,7 @@ module tmb_spec_fld
     for (int c = 0; c < CONTEXTS; c++) begin
       if (store[c]) map_sel = map_q[c][ord_fld_tdata.index];
     end
-    for (int j = 0; j < 8; j++) port_bytes[j] = (3'(j) <= map_sel.len_m1);
+    for (int j = 0; j < 8; j++) port_bytes[j] = (3'(unsigned'(j)) <= map_sel.len_m1);
     port_swap = map_sel.offset[0];
   end
 
@@ -90,7 +90,7 @@ module tmb_spec_fld
     late_ctx   = '0;
     for (int c = 0; c < CONTEXTS; c++) begin
       // A field in the cycle of a change's load meets the new field map
-      mask_now[c] = (load_valid && (load_ctx == CTX_W'(c))) ? load_desc.mask : mask_q[c];
+      mask_now[c] = (load_valid && (load_ctx == CTX_W'(unsigned'(c)))) ? load_desc.mask : mask_q[c];
       hit[c]   = ord_fld_tvalid && ctx_open[c] && (ctx_tag[c] == ord_fld_tdata.tag) &&
                  mask_now[c][ord_fld_tdata.index];
       // A map is loaded only into a free or queued context, so a started
@@ -103,7 +103,7 @@ module tmb_spec_fld
     for (int c = CONTEXTS - 1; c >= 0; c--) begin
       if (late[c]) begin
         late_valid = 1'b1;
-        late_ctx   = CTX_W'(c);
+        late_ctx   = CTX_W'(unsigned'(c));
       end
     end
   end
@@ -173,7 +173,7 @@ module tmb_spec_fld
         if (store[c]) begin
           fld_arrived[c] <= fld_arrived[c] | port_field;
           pend_q         <= 1'b1;
-          pend_ctx_q     <= CTX_W'(c);
+          pend_ctx_q     <= CTX_W'(unsigned'(c));
           pend_index_q   <= ord_fld_tdata.index;
           pend_value_q   <= ord_fld_tdata.value;
           pend_bytes_q   <= port_bytes;
@@ -205,7 +205,8 @@ module tmb_spec_fld
 
 `ifndef SYNTHESIS
   initial begin
-    if (CFG.fields != FIELDS) $error("tmb_spec_fld: field count differs from the package");
+    if (CFG.fields != unsigned'(FIELDS))
+      $error("tmb_spec_fld: field count differs from the package");
   end
 
   a_one_owner :

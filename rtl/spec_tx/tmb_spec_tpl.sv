@@ -16,7 +16,7 @@ module tmb_spec_tpl
     input  tmb_tpl_req_t                                  tpl_req,
     output logic                                          tpl_rsp_valid,
     output tmb_tpl_rsp_t                                  tpl_rsp,
-    // Admission read, first priority on the descriptor RAMs
+    // Admission read, served in every cycle
     input  logic                                          adm_rd,
     input  logic           [  TPL_ID_W-1:0]               adm_addr,
     output tmb_spec_desc_t                                adm_desc,
@@ -32,7 +32,7 @@ module tmb_spec_tpl
 );
 
   // ===========================================================================
-  // Host sequencer states
+  // Host sequencer states and descriptor words
   // ===========================================================================
 
   typedef enum logic [3:0] {
@@ -42,22 +42,32 @@ module tmb_spec_tpl
     H_PLD_WR,
     H_DSC_RD,
     H_DSC_DATA,
-    H_DSC_WR,
     H_SCAN_RD,
     H_SCAN_DATA,
     H_SCAN,
-    H_PUB_WR,
+    H_COPY_A,
+    H_COPY_B,
     H_RSP
   } host_state_e;
 
-  localparam int W_CTRL = 0;
-  localparam int W_LAYOUT = 1;
-  localparam int W_FIELD = 2;
-  localparam int W_SUM = 10;
-  localparam int W_IN_USE = 11;
-  localparam int W_LAST = 15;
+  localparam logic [4:0] W_CTRL = 5'd0;
+  localparam logic [4:0] W_LAYOUT = 5'd1;
+  localparam logic [4:0] W_FIELD = 5'd2;
+  localparam logic [4:0] W_SUM = 5'd10;
+  localparam logic [4:0] W_IN_USE = 5'd11;
+  localparam logic [4:0] W_LAST = 5'd15;
 
   localparam logic [31:0] LAYOUT_MASK = 32'hFF7F_01FF;
+
+  // Host cycles from the request to the response, which bounds the APB wait
+  // states at this figure plus two
+  localparam int HOST_BOUND = 38;
+
+  // Descriptor and field sums share one RAM word
+  typedef struct packed {
+    tmb_spec_fsum_t fsum;
+    tmb_spec_desc_t desc;
+  } tpl_entry_t;
 
   host_state_e                    state_q;
   // verilator lint_off UNUSEDSIGNAL
@@ -68,6 +78,7 @@ module tmb_spec_tpl
   tmb_spec_fsum_t                 fsum_q;
   logic           [         15:0] psum_q;
   logic                           overlap_q;
+  logic                           publish_q;
   logic           [          1:0] scan_word_q;
   logic           [          1:0] scan_chunk_q;
   logic                           rsp_error_q;
@@ -77,9 +88,13 @@ module tmb_spec_tpl
   logic           [ TPL_ID_W-1:0] req_tpl;
   logic           [          2:0] in_use;
   logic                           locked;
+  logic                           word_field;
+  logic           [          2:0] field_index;
 
-  assign req_tpl   = {req_q.session, req_q.tpl};
-  assign tpl_valid = valid_q;
+  assign req_tpl     = {req_q.session, req_q.tpl};
+  assign tpl_valid   = valid_q;
+  assign word_field  = (req_q.word >= W_FIELD) && (req_q.word < W_SUM);
+  assign field_index = 3'(req_q.word - W_FIELD);
 
   // ===========================================================================
   // In-use count from the live contexts
@@ -95,26 +110,17 @@ module tmb_spec_tpl
   assign locked = valid_q[req_tpl] || (in_use != '0);
 
   // ===========================================================================
-  // RAM ports
+  // Payload RAM
   // ===========================================================================
 
-  logic                            pld_ce;
-  logic                            pld_we;
-  logic           [TPL_ADDR_W-1:0] pld_addr;
-  logic           [         255:0] pld_wdata;
-  logic           [         255:0] pld_rdata;
-  logic                            dsc_ce;
-  logic                            dsc_we;
-  logic           [  TPL_ID_W-1:0] dsc_addr;
-  tmb_spec_desc_t                  dsc_wdata;
-  tmb_spec_fsum_t                  fsm_wdata;
-  logic                            host_pld_go;
-  logic                            host_dsc_go;
-  logic                            host_pld_want;
-  logic                            host_dsc_want;
-  logic                            host_pld_write;
-  logic                            host_dsc_write;
-  logic           [         255:0] merged_word;
+  logic                  pld_ce;
+  logic                  pld_we;
+  logic [TPL_ADDR_W-1:0] pld_addr;
+  logic [         255:0] pld_rdata;
+  logic                  host_pld_want;
+  logic                  host_pld_write;
+  logic                  host_pld_go;
+  logic [         255:0] merged_word;
 
   // Payload merge of one 32-bit word
   always_comb begin
@@ -124,22 +130,12 @@ module tmb_spec_tpl
 
   assign host_pld_want  = (state_q == H_PLD_RD) || (state_q == H_PLD_WR) || (state_q == H_SCAN_RD);
   assign host_pld_write = (state_q == H_PLD_WR);
-  assign host_dsc_want  = (state_q == H_DSC_RD) || (state_q == H_DSC_WR) || (state_q == H_PUB_WR);
-  assign host_dsc_write = (state_q == H_DSC_WR) || (state_q == H_PUB_WR);
   assign host_pld_go    = host_pld_want && !bld_rd;
-  assign host_dsc_go    = host_dsc_want && !adm_rd;
 
   always_comb begin
     pld_ce = bld_rd || host_pld_want;
     pld_we = !bld_rd && host_pld_write;
-    pld_addr  = bld_rd ? bld_addr : {req_tpl, (state_q == H_SCAN_RD) ? scan_word_q : req_q.word[4:3]};
-    pld_wdata = merged_word;
-    dsc_ce = adm_rd || host_dsc_want;
-    dsc_we = !adm_rd && host_dsc_write;
-    dsc_addr = adm_rd ? adm_addr : req_tpl;
-    dsc_wdata = desc_q;
-    fsm_wdata = fsum_q;
-    if (state_q == H_PUB_WR) dsc_wdata.sum = psum_q;
+    pld_addr = bld_rd ? bld_addr : {req_tpl, (state_q == H_SCAN_RD) ? scan_word_q : req_q.word[4:3]};
   end
 
   tmb_ram_sp #(
@@ -150,35 +146,78 @@ module tmb_spec_tpl
       .ce   (pld_ce),
       .we   (pld_we),
       .addr (pld_addr),
-      .wdata(pld_wdata),
+      .wdata(merged_word),
       .rdata(pld_rdata)
   );
 
-  tmb_ram_sp #(
-      .WIDTH(128),
-      .DEPTH(TEMPLATES)
-  ) u_desc_ram (
-      .clk  (clk),
-      .ce   (dsc_ce),
-      .we   (dsc_we),
-      .addr (dsc_addr),
-      .wdata(dsc_wdata),
-      .rdata(adm_desc)
-  );
-
-  tmb_ram_sp #(
-      .WIDTH(128),
-      .DEPTH(TEMPLATES)
-  ) u_fsum_ram (
-      .clk  (clk),
-      .ce   (dsc_ce),
-      .we   (dsc_we && (state_q == H_PUB_WR)),
-      .addr (dsc_addr),
-      .wdata(fsm_wdata),
-      .rdata(adm_fsum)
-  );
-
   assign bld_data = pld_rdata;
+
+  // ===========================================================================
+  // Descriptor RAM copies
+  // ===========================================================================
+
+  // Two copies hold the same entries. The host reads copy B and writes copy A
+  // and then copy B, and admission reads whichever copy the host leaves free,
+  // so neither side ever waits for the other.
+  logic                      host_on_a;
+  logic                      host_on_b;
+  logic                      entry_a_ce;
+  logic       [TPL_ID_W-1:0] entry_a_addr;
+  logic                      entry_b_ce;
+  logic                      entry_b_we;
+  logic       [TPL_ID_W-1:0] entry_b_addr;
+  tpl_entry_t                entry_wdata;
+  tpl_entry_t                entry_a_rdata;
+  tpl_entry_t                entry_b_rdata;
+  tpl_entry_t                adm_entry;
+  logic                      adm_from_b_q;
+
+  assign host_on_a = (state_q == H_COPY_A);
+  assign host_on_b = (state_q == H_DSC_RD) || (state_q == H_COPY_B);
+
+  always_comb begin
+    entry_a_ce = host_on_a || adm_rd;
+    entry_a_addr = host_on_a ? req_tpl : adm_addr;
+    entry_b_ce = host_on_b || (host_on_a && adm_rd);
+    entry_b_we = (state_q == H_COPY_B);
+    entry_b_addr = host_on_b ? req_tpl : adm_addr;
+    entry_wdata.desc = desc_q;
+    entry_wdata.fsum = fsum_q;
+    if (publish_q) entry_wdata.desc.sum = psum_q;
+  end
+
+  tmb_ram_sp #(
+      .WIDTH(256),
+      .DEPTH(TEMPLATES)
+  ) u_entry_a_ram (
+      .clk  (clk),
+      .ce   (entry_a_ce),
+      .we   (host_on_a),
+      .addr (entry_a_addr),
+      .wdata(entry_wdata),
+      .rdata(entry_a_rdata)
+  );
+
+  tmb_ram_sp #(
+      .WIDTH(256),
+      .DEPTH(TEMPLATES)
+  ) u_entry_b_ram (
+      .clk  (clk),
+      .ce   (entry_b_ce),
+      .we   (entry_b_we),
+      .addr (entry_b_addr),
+      .wdata(entry_wdata),
+      .rdata(entry_b_rdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) adm_from_b_q <= 1'b0;
+    else adm_from_b_q <= host_on_a;
+  end
+
+  assign adm_entry = adm_from_b_q ? entry_b_rdata : entry_a_rdata;
+  assign adm_desc  = adm_entry.desc;
+  assign adm_fsum  = adm_entry.fsum;
 
   // ===========================================================================
   // Layout check at publish
@@ -225,7 +264,7 @@ module tmb_spec_tpl
     in_field     = '0;
     overlap_next = overlap_q;
     for (int j = 0; j < 8; j++) begin
-      offset = chunk_base + 8'(j);
+      offset = chunk_base + 8'(unsigned'(j));
       owners = '0;
       if (offset < desc_q.plen) chunk_pld[j*8+:8] = chunk[j*8+:8];
       for (int i = 0; i < FIELDS; i++) begin
@@ -262,6 +301,7 @@ module tmb_spec_tpl
       desc_q        <= '0;
       fsum_q        <= '0;
       overlap_q     <= 1'b0;
+      publish_q     <= 1'b0;
       tpl_rsp_valid <= 1'b0;
       tpl_rsp       <= '0;
     end else begin
@@ -269,13 +309,18 @@ module tmb_spec_tpl
       case (state_q)
         H_IDLE: begin
           if (tpl_req_valid) begin
-            req_q <= tpl_req;
+            req_q       <= tpl_req;
             rsp_error_q <= 1'b0;
-            rsp_data_q <= '0;
-            state_q     <= (tpl_req.space == TPL_PAYLOAD) ? H_PLD_RD :
-                           (tpl_req.space == TPL_DESCRIPTOR) ? H_DSC_RD : H_RSP;
-            if (tpl_req.space != TPL_PAYLOAD && tpl_req.space != TPL_DESCRIPTOR)
-              rsp_error_q <= 1'b1;
+            rsp_data_q  <= '0;
+            publish_q   <= 1'b0;
+            case (tpl_req.space)
+              TPL_PAYLOAD:    state_q <= H_PLD_RD;
+              TPL_DESCRIPTOR: state_q <= H_DSC_RD;
+              default: begin
+                rsp_error_q <= 1'b1;
+                state_q     <= H_RSP;
+              end
+            endcase
           end
         end
 
@@ -301,68 +346,54 @@ module tmb_spec_tpl
           end
         end
 
-        // Descriptor words
+        // Descriptor words, read from copy B in this cycle
         H_DSC_RD: begin
-          if (req_q.word > 5'(W_LAST)) begin
+          state_q <= H_RSP;
+          if (req_q.word > W_LAST) begin
             rsp_error_q <= 1'b1;
-            state_q     <= H_RSP;
-          end else if (req_q.word == 5'(W_CTRL)) begin
+          end else if (req_q.word == W_CTRL) begin
             if (!req_q.write) begin
               rsp_data_q <= {31'd0, valid_q[req_tpl]};
-              state_q    <= H_RSP;
             end else if (!req_q.wdata[0]) begin
               valid_q[req_tpl] <= 1'b0;
-              state_q          <= H_RSP;
-            end else if (host_dsc_go) begin
-              state_q <= H_DSC_DATA;
+            end else begin
+              publish_q <= 1'b1;
+              state_q   <= H_DSC_DATA;
             end
-          end else if (req_q.word == 5'(W_IN_USE)) begin
+          end else if (req_q.word == W_IN_USE) begin
             rsp_error_q <= req_q.write;
             rsp_data_q  <= req_q.write ? '0 : 32'(in_use);
-            state_q     <= H_RSP;
-          end else if (req_q.word > 5'(W_IN_USE)) begin
+          end else if (req_q.word > W_IN_USE) begin
             rsp_error_q <= req_q.write;
-            state_q     <= H_RSP;
-          end else if (req_q.write && ((req_q.word == 5'(W_SUM)) || locked)) begin
+          end else if (req_q.write && ((req_q.word == W_SUM) || locked)) begin
             rsp_error_q <= 1'b1;
-            state_q     <= H_RSP;
-          end else if (host_dsc_go) begin
+          end else begin
             state_q <= H_DSC_DATA;
           end
         end
         H_DSC_DATA: begin
-          desc_q       <= adm_desc;
-          fsum_q       <= '0;
+          desc_q       <= entry_b_rdata.desc;
+          fsum_q       <= publish_q ? '0 : entry_b_rdata.fsum;
           psum_q       <= '0;
           overlap_q    <= 1'b0;
           scan_word_q  <= '0;
           scan_chunk_q <= '0;
-          if (req_q.word == 5'(W_LAYOUT)) begin
-            rsp_data_q <= adm_desc[31:0];
+          if (req_q.word == W_LAYOUT) begin
+            rsp_data_q <= entry_b_rdata.desc[31:0];
             if (req_q.write) desc_q[31:0] <= req_q.wdata & LAYOUT_MASK;
-          end else if (req_q.word < 5'(W_SUM)) begin
+          end else if (word_field) begin
             rsp_data_q <= {
               21'd0,
-              adm_desc.field[req_q.word-5'(W_FIELD)].len_m1,
+              entry_b_rdata.desc.field[field_index].len_m1,
               1'b0,
-              adm_desc.field[req_q.word-5'(W_FIELD)].offset
+              entry_b_rdata.desc.field[field_index].offset
             };
-            if (req_q.write) begin
-              desc_q.field[req_q.word-5'(W_FIELD)] <= {req_q.wdata[10:8], req_q.wdata[6:0]};
-            end
-          end else if (req_q.word == 5'(W_SUM)) begin
-            rsp_data_q <= {16'd0, adm_desc.sum};
+            if (req_q.write) desc_q.field[field_index] <= {req_q.wdata[10:8], req_q.wdata[6:0]};
+          end else if (req_q.word == W_SUM) begin
+            rsp_data_q <= {16'd0, entry_b_rdata.desc.sum};
           end
-          if (req_q.word == 5'(W_CTRL)) state_q <= H_SCAN_RD;
-          else state_q <= req_q.write ? H_DSC_WR : H_RSP;
-        end
-        H_DSC_WR: begin
-          if (locked) begin
-            rsp_error_q <= 1'b1;
-            state_q     <= H_RSP;
-          end else if (host_dsc_go) begin
-            state_q <= H_RSP;
-          end
+          if (publish_q) state_q <= H_SCAN_RD;
+          else state_q <= req_q.write ? H_COPY_A : H_RSP;
         end
 
         // Publish
@@ -384,22 +415,25 @@ module tmb_spec_tpl
           overlap_q    <= overlap_next;
           scan_chunk_q <= scan_chunk_q + 2'd1;
           if (scan_chunk_q == 2'd3) begin
-            if (scan_word_q == last_word) begin
-              state_q <= H_PUB_WR;
-            end else begin
+            if (scan_word_q != last_word) begin
               scan_word_q <= scan_word_q + 2'd1;
               state_q     <= H_SCAN_RD;
+            end else if (overlap_next) begin
+              rsp_error_q <= 1'b1;
+              state_q     <= H_RSP;
+            end else begin
+              state_q <= H_COPY_A;
             end
           end
         end
-        H_PUB_WR: begin
-          if (overlap_q) begin
-            rsp_error_q <= 1'b1;
-            state_q     <= H_RSP;
-          end else if (host_dsc_go) begin
-            valid_q[req_tpl] <= 1'b1;
-            state_q          <= H_RSP;
-          end
+
+        // Entry write, copy A then copy B
+        H_COPY_A: begin
+          state_q <= H_COPY_B;
+        end
+        H_COPY_B: begin
+          if (publish_q) valid_q[req_tpl] <= 1'b1;
+          state_q <= H_RSP;
         end
 
         H_RSP: begin
@@ -422,6 +456,14 @@ module tmb_spec_tpl
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  int unsigned host_cycles_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) host_cycles_q <= 0;
+    else if (state_q == H_IDLE) host_cycles_q <= 0;
+    else host_cycles_q <= host_cycles_q + 1;
+  end
+
   a_one_request :
   assert property (@(posedge clk) disable iff (!rst_n) tpl_req_valid |-> state_q == H_IDLE)
   else $error("tmb_spec_tpl: template request while busy");
@@ -430,12 +472,25 @@ module tmb_spec_tpl
   assert property (@(posedge clk) disable iff (!rst_n) tpl_rsp_valid |=> !tpl_rsp_valid)
   else $error("tmb_spec_tpl: response longer than one cycle");
 
+  a_host_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state_q != H_IDLE |-> host_cycles_q < unsigned'(HOST_BOUND))
+  else $error("tmb_spec_tpl: template access past its bound");
+
+  a_payload_wait_one :
+  assert property (@(posedge clk) disable iff (!rst_n) host_pld_want && bld_rd |=> !bld_rd)
+  else $error("tmb_spec_tpl: host payload access waited two cycles");
+
+  a_copies_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(host_on_a && host_on_b))
+  else $error("tmb_spec_tpl: host on both descriptor copies");
+
   a_no_write_locked_payload :
   assert property (@(posedge clk) disable iff (!rst_n) pld_we |-> !locked)
   else $error("tmb_spec_tpl: payload write to a valid or in-use template");
 
   a_no_write_locked_desc :
-  assert property (@(posedge clk) disable iff (!rst_n) dsc_we && (state_q == H_DSC_WR) |-> !locked)
+  assert property (@(posedge clk) disable iff (!rst_n) host_on_a && !publish_q |-> !locked)
   else $error("tmb_spec_tpl: descriptor write to a valid or in-use template");
 `endif
 

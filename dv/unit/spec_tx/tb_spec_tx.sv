@@ -1562,6 +1562,343 @@ module tb_spec_tx;
     $display("reset: done");
   endtask
 
+  // ===========================================================================
+  // Field map, layout rules, late field with commit, template access bound
+  // ===========================================================================
+
+  // Layout rules of the published descriptor, from the interface specification
+  function automatic bit layout_good(tpl_t tp);
+    if (tp.plen < 1 || tp.plen > 128) return 0;
+    for (int i = 0; i < 8; i++) begin
+      if (tp.mask[i]) begin
+        if (tp.foff[i] + tp.flen[i] > tp.plen) return 0;
+        if (tp.comp && (tp.foff[i] + tp.flen[i] > tp.comp_off)) return 0;
+        for (int k = i + 1; k < 8; k++) begin
+          if (tp.mask[k] && (tp.foff[i] < tp.foff[k] + tp.flen[k]) &&
+              (tp.foff[k] < tp.foff[i] + tp.flen[i]))
+            return 0;
+        end
+      end
+    end
+    if (tp.comp && ((tp.comp_off % 2) != 0 || tp.comp_off + 2 > tp.plen)) return 0;
+    return 1;
+  endfunction
+
+  task automatic write_layout(input int s, input int t, input tpl_t tp);
+    tpl_wr(TPL_DESCRIPTOR, s, t, 1, {tp.mask, 1'b0, 7'(tp.comp_off), 7'd0, tp.comp, 8'(tp.plen)}, 0,
+           "layout write");
+    for (int i = 0; i < 8; i++) begin
+      tpl_wr(TPL_DESCRIPTOR, s, t, 2 + i, {21'd0, 3'(tp.flen[i] - 1), 1'b0, 7'(tp.foff[i])}, 0,
+             "field write");
+    end
+  endtask
+
+  function automatic tpl_t with_fields(tpl_t tp, int n, int off[], int len[], int idx[]);
+    for (int k = 0; k < n; k++) begin
+      tp.mask[idx[k]] = 1'b1;
+      tp.foff[idx[k]] = off[k];
+      tp.flen[idx[k]] = len[k];
+    end
+    return tp;
+  endfunction
+
+  // Fields 4 to 7 land at their own offsets, and publishing keeps them
+  task automatic test_field_map();
+    tpl_t tp;
+    int tag, sc;
+    logic [31:0] rdata;
+    tp = make_tpl(51, 0, 0, 21);
+    tp = with_fields(tp, 5, '{1, 6, 11, 23, 26}, '{5, 4, 2, 1, 5}, '{0, 1, 2, 3, 4});
+    load_template(3, 0, tp);
+    tp = make_tpl(128, 1, 58, 22);
+    tp = with_fields(tp, 4, '{7, 20, 33, 51}, '{2, 2, 7, 2}, '{2, 3, 4, 5});
+    load_template(3, 1, tp);
+    tp = make_tpl(100, 0, 0, 23);
+    tp = with_fields(tp, 8, '{0, 12, 24, 36, 48, 60, 72, 84}, '{1, 2, 3, 4, 5, 6, 7, 8},
+                     '{0, 1, 2, 3, 4, 5, 6, 7});
+    load_template(3, 2, tp);
+    tp = make_tpl(128, 1, 120, 24);
+    tp = with_fields(tp, 8, '{0, 14, 28, 42, 56, 70, 84, 98}, '{8, 7, 6, 5, 4, 3, 2, 1},
+                     '{7, 6, 5, 4, 3, 2, 1, 0});
+    load_template(3, 3, tp);
+    for (int t = 0; t < 4; t++) begin
+      for (int i = 0; i < 8; i++) begin
+        tpl_rd(TPL_DESCRIPTOR, 3, t, 2 + i, rdata);
+        expect_eq($sformatf("field %0d of template %0d after publish", i, t), rdata,
+                  {21'd0, 3'(tpls[12+t].flen[i] - 1), 1'b0, 7'(tpls[12+t].foff[i])});
+      end
+    end
+
+    // Field 4 alone, in the admission answer cycle
+    order_fast(3, 0, tag, sc);
+    send_fld(tag, 4, 64'h1122_3344_5566_7788, sc, 1);
+    send_dec(tag, DEC_COMMIT, 0, sc + 8);
+    expect_end(tag, END_COMMITTED, "in-time field 4 alone");
+    wait_idle();
+    order_fast(3, 1, tag, sc);
+    send_fld(tag, 4, 64'hBD97_DF93_93F4_9AB2, sc, 1);
+    send_dec(tag, DEC_COMMIT, 0, sc + 8);
+    expect_end(tag, END_COMMITTED, "compensation field 4 alone");
+    wait_idle();
+    order_fast(3, 1, tag, sc);
+    send_fld(tag, 5, 64'hA1A4_AFA9_CA98_6360, sc, 1);
+    send_fld(tag, 4, 64'h0F0E_0D0C_0B0A_0908, sc + 1, 1);
+    send_dec(tag, DEC_COMMIT, 0, sc + 8);
+    expect_end(tag, END_COMMITTED, "compensation fields 4 and 5");
+    wait_idle();
+
+    // Six fields of eight in time, then all eight in compensation mode
+    order_fast(3, 2, tag, sc);
+    for (int i = 2; i < 8; i++) send_fld(tag, i, 64'h0101_0101_0101_0101 * (i + 3), sc + i - 2, 1);
+    send_dec(tag, DEC_COMMIT, 0, sc + 8);
+    expect_end(tag, END_COMMITTED, "in-time fields 2 to 7");
+    wait_idle();
+    order_fast(3, 3, tag, sc);
+    for (int i = 0; i < 8; i++) send_fld(tag, 7 - i, 64'h3C5A_9687_F0E1_D2C3 + i, sc + i, 1);
+    send_dec(tag, DEC_COMMIT, 0, sc + 9);
+    expect_end(tag, END_COMMITTED, "compensation fields 0 to 7");
+    wait_idle();
+    $display("field map: done");
+  endtask
+
+  // Publish answers PSLVERR exactly when a layout rule fails
+  task automatic test_layout_rules(input int n);
+    tpl_t tp;
+    bit err;
+    logic [31:0] rdata;
+    int good, bad;
+    tp = make_tpl(128, 0, 0, 31);
+    for (int w = 0; w < 32; w++) begin
+      logic [31:0] word;
+      for (int i = 0; i < 4; i++) word[8*i+:8] = tp.data[4*w+i];
+      tpl_wr(TPL_PAYLOAD, 2, 1, w, word, 0, "layout payload write");
+    end
+    good = 0;
+    bad  = 0;
+    for (int r = 0; r < n + 2; r++) begin
+      tpl_t lt;
+      bit exp_good;
+      lt = tp;
+      lt.mask = '0;
+      for (int i = 0; i < 8; i++) begin
+        lt.foff[i] = $urandom_range(127);
+        lt.flen[i] = $urandom_range(8, 1);
+      end
+      if (r == 0) begin
+        lt.plen = 94;
+        lt.comp = 0;
+        lt.comp_off = 0;
+        lt = with_fields(lt, 6, '{0, 17, 22, 30, 38, 50}, '{6, 1, 1, 2, 8, 3}, '{0, 1, 3, 5, 6, 7});
+      end else if (r == 1) begin
+        lt.plen = 103;
+        lt.comp = 0;
+        lt.comp_off = 0;
+        lt = with_fields(lt, 5, '{0, 10, 20, 42, 44}, '{2, 2, 2, 7, 3}, '{0, 1, 2, 5, 6});
+      end else begin
+        int count, pos;
+        lt.plen = ($urandom_range(9) == 0) ? $urandom_range(255) : $urandom_range(128, 40);
+        lt.comp = $urandom_range(1);
+        lt.comp_off = $urandom_range(127);
+        if ($urandom_range(1) == 0) lt.comp_off = lt.comp_off & ~1;
+        count = $urandom_range(8, 5);
+        while ($countones(lt.mask) < count) lt.mask[$urandom_range(7)] = 1'b1;
+        // Half the layouts place their fields in order with gaps of 0 to 3 bytes
+        if ($urandom_range(1) == 0) begin
+          pos = $urandom_range(3);
+          for (int i = 0; i < 8; i++) begin
+            if (lt.mask[i]) begin
+              lt.foff[i] = pos;
+              pos = pos + lt.flen[i] + $urandom_range(3);
+            end
+          end
+          if (lt.comp) lt.comp_off = ((pos + 1) / 2) * 2 + 2 * $urandom_range(1);
+          if (lt.plen < pos + 2) lt.plen = (pos + 2 + $urandom_range(6) > 128) ? 128 :
+                                            pos + 2 + $urandom_range(6);
+        end
+        for (int i = 0; i < 8; i++) lt.foff[i] = lt.foff[i] & 8'h7F;
+        lt.comp_off = lt.comp_off & 8'h7F;
+      end
+      exp_good = layout_good(lt);
+      write_layout(2, 1, lt);
+      tpl_wr(TPL_DESCRIPTOR, 2, 1, 0, 1, !exp_good, $sformatf(
+             "publish layout %0d (LEN %0d comp %0d at %0d mask %b)",
+             r,
+             lt.plen,
+             lt.comp,
+             lt.comp_off,
+             lt.mask
+             ));
+      tpl_rd(TPL_DESCRIPTOR, 2, 1, 0, rdata);
+      expect_eq("valid after publish", rdata, exp_good);
+      if (exp_good) begin
+        good++;
+        tpl_rd(TPL_DESCRIPTOR, 2, 1, 10, rdata);
+        expect_eq("layout sum", rdata, sum_bytes(lt.data, 0, lt.plen));
+        for (int i = 0; i < 8; i++) begin
+          tpl_rd(TPL_DESCRIPTOR, 2, 1, 2 + i, rdata);
+          expect_eq("field after publish", rdata, {21'd0, 3'(lt.flen[i] - 1), 1'b0, 7'(lt.foff[i])});
+        end
+        tpl_wr(TPL_DESCRIPTOR, 2, 1, 0, 0, 0, "retract");
+      end else begin
+        bad++;
+      end
+    end
+    $display("layout rules: %0d good and %0d bad layouts: done", good, bad);
+  endtask
+
+  // A field one cycle late in the cycle of the commit ends LATE_FIELD
+  task automatic test_late_field_commit();
+    tmb_tag_mode_e modes[2] = '{TAG_NONE, TAG_STAG};
+    int tag, sc, late;
+    foreach (modes[m]) begin
+      sess_cfg[0].tag_mode = modes[m];
+      sess_cfg[1].tag_mode = modes[m];
+      repeat (3) @(negedge clk);
+      for (int s = 0; s < 2; s++) begin
+        // In time: every field by S+5
+        order_fast(s, 0, tag, sc);
+        send_fld(tag, 0, 64'h5, sc + 6, 0);
+        send_dec(tag, DEC_COMMIT, 0, sc + 6);
+        expect_end(tag, END_LATE_FIELD, $sformatf("in-time late field with commit, session %0d", s));
+        if (start_frame.exists(tag))
+          expect_eq("late field abort cycle", frames[start_frame[tag]].abort_cycle, sc + 6);
+        wait_idle();
+        // Compensation: field 0 at payload byte 3
+        late = (hdr_len_of(s) + 3) / 8;
+        order_fast(s, 1, tag, sc);
+        send_fld(tag, 0, 64'h5, sc + late, 0);
+        send_dec(tag, DEC_COMMIT, 0, sc + late);
+        expect_end(tag, END_LATE_FIELD, $sformatf("compensation late field with commit, session %0d",
+                                                  s));
+        if (start_frame.exists(tag))
+          expect_eq("late field abort cycle", frames[start_frame[tag]].abort_cycle, sc + late);
+        wait_idle();
+        // Commit first, late field in the next cycle
+        order_fast(s, 0, tag, sc);
+        send_dec(tag, DEC_COMMIT, 0, sc + 5);
+        send_fld(tag, 1, 64'h5, sc + 6, 0);
+        expect_end(tag, END_LATE_FIELD, $sformatf("late field after commit, session %0d", s));
+        wait_idle();
+      end
+    end
+    sess_cfg[0].tag_mode = TAG_NONE;
+    sess_cfg[1].tag_mode = TAG_NONE;
+    repeat (3) @(negedge clk);
+    $display("late field with commit: done");
+  endtask
+
+  // Template accesses of every kind while a request arrives in every cycle.
+  // The APB wait states are the cycles from tpl_req to tpl_rsp plus one.
+  localparam int APB_WAIT_BOUND = 40;
+
+  bit          flood_on = 1'b0;
+  int          flood_tag[$];
+  int          flood_c0[$];
+  int          flood_reqs = 0;
+
+  always @(negedge clk) begin
+    if (flood_on && rst_n) begin
+      int tag;
+      tag = new_tag();
+      ord_req_tvalid = 1'b1;
+      ord_req_tdata.tag = TAG_W'(tag);
+      ord_req_tdata.session = SESSION_W'(3);
+      ord_req_tdata.tpl = TPL_W'($urandom_range(1));
+      ord_req_tdata.urgency = '0;
+      flood_tag.push_back(tag);
+      flood_c0.push_back(cyc);
+      flood_reqs++;
+    end else if (flood_c0.size() != 0) begin
+      ord_req_tvalid = 1'b0;
+    end
+    while (flood_c0.size() != 0 && flood_c0[0] + 3 <= cyc) begin
+      checks++;
+      if (!adm_cycle.exists(flood_tag[0]) || adm_cycle[flood_tag[0]] != flood_c0[0] + 2)
+        fail($sformatf("request of cycle %0d not answered in cycle 2", flood_c0[0]));
+      void'(flood_tag.pop_front());
+      void'(flood_c0.pop_front());
+    end
+  end
+
+  task automatic timed_access(input bit write, input tmb_tpl_space_e space, input int s,
+                              input int t, input int word, input logic [31:0] wdata,
+                              input bit exp_err, inout int worst, output logic [31:0] rdata);
+    int c_req, waits;
+    @(negedge clk);
+    tpl_req_valid = 1'b1;
+    tpl_req.write = write;
+    tpl_req.space = space;
+    tpl_req.session = SESSION_W'(s);
+    tpl_req.tpl = TPL_W'(t);
+    tpl_req.word = 5'(word);
+    tpl_req.wdata = wdata;
+    c_req = cyc;
+    @(negedge clk);
+    tpl_req_valid = 1'b0;
+    while (!tpl_rsp_valid && cyc - c_req <= 4 * APB_WAIT_BOUND) @(negedge clk);
+    waits = cyc - c_req + 1;
+    if (waits > worst) worst = waits;
+    checks++;
+    if (waits > APB_WAIT_BOUND)
+      fail($sformatf("template access (space %0d word %0d) took %0d wait states", space, word, waits));
+    expect_eq($sformatf("timed access error (space %0d word %0d)", space, word), tpl_rsp.error,
+              exp_err);
+    rdata = tpl_rsp.rdata;
+  endtask
+
+  task automatic test_access_bound(input int cycles);
+    tpl_t tp;
+    int worst, rounds, c_end;
+    logic [31:0] rdata;
+    tp = make_tpl(128, 0, 0, 41);
+    tp.mask = 8'b1000_0001;
+    tp.foff[0] = 3;
+    tp.flen[0] = 8;
+    tp.foff[7] = 100;
+    tp.flen[7] = 6;
+    load_template(2, 2, tp);
+    tpl_wr(TPL_DESCRIPTOR, 2, 2, 0, 0, 0, "retract for the bound run");
+    worst  = 0;
+    rounds = 0;
+    flood_on = 1'b1;
+    c_end = cyc + cycles;
+    while (cyc < c_end) begin
+      int w;
+      w = $urandom_range(31);
+      timed_access(0, TPL_PAYLOAD, 3, 0, w, 0, 0, worst, rdata);
+      expect_eq("payload read under requests", rdata, {
+                tpls[12].data[4*w+3], tpls[12].data[4*w+2], tpls[12].data[4*w+1], tpls[12].data[4*w]});
+      timed_access(1, TPL_PAYLOAD, 2, 2, w, 32'h0102_0304 * (w + 1), 0, worst, rdata);
+      timed_access(0, TPL_PAYLOAD, 2, 2, w, 0, 0, worst, rdata);
+      expect_eq("payload write under requests", rdata, 32'h0102_0304 * (w + 1));
+      for (int i = 0; i < 4; i++) tp.data[4*w+i] = byte'(rdata >> (8 * i));
+      timed_access(0, TPL_DESCRIPTOR, 3, 1, 6, 0, 0, worst, rdata);
+      expect_eq("field read under requests", rdata, {21'd0, 3'd6, 1'b0, 7'd33});
+      timed_access(1, TPL_DESCRIPTOR, 2, 2, 9, {21'd0, 3'(rounds % 4), 1'b0, 7'd110}, 0, worst,
+                   rdata);
+      timed_access(1, TPL_DESCRIPTOR, 3, 0, 2, 0, 1, worst, rdata);
+      timed_access(1, TPL_DESCRIPTOR, 2, 2, 0, 1, 0, worst, rdata);
+      timed_access(0, TPL_DESCRIPTOR, 2, 2, 10, 0, 0, worst, rdata);
+      expect_eq("sum under requests", rdata, sum_bytes(tp.data, 0, tp.plen));
+      timed_access(0, TPL_DESCRIPTOR, 3, 0, 11, 0, 0, worst, rdata);
+      timed_access(1, TPL_DESCRIPTOR, 2, 2, 0, 0, 0, worst, rdata);
+      rounds++;
+    end
+    flood_on = 1'b0;
+    wait_idle();
+    expect_eq("requests in the bound run", flood_reqs >= cycles, 1);
+    $display("access bound: %0d rounds under %0d requests, worst %0d wait states (bound %0d)",
+             rounds, flood_reqs, worst, APB_WAIT_BOUND);
+    $display("access bound: done");
+  endtask
+
+  task automatic test_template_cases();
+    test_field_map();
+    test_layout_rules(120);
+    test_late_field_commit();
+    test_access_bound(12000);
+  endtask
+
   initial begin
     glb_cfg.local_mac  = 48'h02_00_00_00_00_01;
     glb_cfg.local_ip   = 32'h0A00_0001;
@@ -1611,6 +1948,7 @@ module tb_spec_tx;
     test_commit_queue(6, 100);
     test_commit_queue(7, 40);
     test_release();
+    test_template_cases();
     test_reset();
 
     repeat (10) @(negedge clk);
