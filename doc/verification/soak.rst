@@ -207,9 +207,8 @@ The plusargs of the soak are listed below.
    * - ``+cycles=N``
      - Cycles of random stimulus after the opens (250,000)
    * - ``+known_issues=1``
-     - Step around the known failures: fields 0 to 3 only, a late field in
-       the cycle of a commit ignored as the design does, no stale-bound
-       check on started contexts
+     - Step around the known failure of contexts started past the stale
+       bound: no stale-bound check on started contexts
    * - ``+fields=N``
      - Templates use fields 0 to N-1 only
    * - ``+keep_going=1``
@@ -217,9 +216,8 @@ The plusargs of the soak are listed below.
 
 The seeds in ``dv/tests/soak.list`` run in ``make test``. Seeds 1 to 3 use
 every setting above. Seeds 11 to 13 run with ``+known_issues=1``, which steps
-around the three known failures (late fields 4 to 7, a late field in the
-cycle of the commit, contexts started past the stale bound) so that the rest
-of the block stays under the soak while they are open. ``make perf`` runs
+around the known failure of contexts started past the stale bound, so that
+the rest of the block stays under the soak while it is open. ``make perf`` runs
 ``scripts/run_soak.sh`` over more seeds and longer runs.
 
 The results of the last runs are listed below. Wall times are from a

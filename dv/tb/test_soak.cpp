@@ -175,9 +175,8 @@ class Soak {
 
   uint64_t run_cycles_  = 0;
   bool     keep_going_  = false;
-  // Steps around the known failures (late fields 4 to 7, a late field that
-  // meets the commit, offered contexts past the stale bound), so that the
-  // rest stays checked
+  // Steps around the known failure of offered contexts past the stale bound,
+  // so that the rest stays checked
   bool     known_issues_ = false;
   unsigned pause_mode_  = TMB_PAUSE_PFC;
   bool     dscp_enable_ = false;
@@ -240,7 +239,6 @@ Soak::Soak(TbEnv& environment)
   env_.set_watchdog(uint64_t(env_.plusarg_int("watchdog", int64_t(run_cycles_ + 3000000))));
   t_.enable_orders();
   known_issues_ = env_.plusarg_int("known_issues", 0) != 0;
-  t_.order_model->late_field_meets_commit_ignored = known_issues_;
   t_.orders->slip = true;
   t_.orders->compensation_variants = true;
   t_.header_slack_cycles = SETTLE_CYCLES;
@@ -296,7 +294,7 @@ tmb_tb::TemplateModel Soak::random_template(int s, int tpl) {
   // Fields laid out in order, leaving room for the compensation word
   int room = layout.compensation ? layout.length - 3 : layout.length;
   int at   = int(env_.random(0, 6));
-  int fields = int(env_.plusarg_int("fields", known_issues_ ? 4 : tmb_tb::TEMPLATE_FIELDS));
+  int fields = int(env_.plusarg_int("fields", tmb_tb::TEMPLATE_FIELDS));
   for (int i = 0; i < fields && at < room; i++) {
     int length = int(std::min<uint64_t>(env_.random(1, 8), uint64_t(room - at)));
     if (env_.chance(0.8)) {
