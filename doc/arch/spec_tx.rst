@@ -397,7 +397,8 @@ which is held in two copies. The host reads copy B, and writes copy A and then
 copy B in the next cycle. Admission reads copy A, or copy B in the cycle in
 which the host writes copy A, and a registered select picks the copy at the
 output. Neither side therefore waits for the other, and a request in every
-cycle cannot hold off the host. The copies differ for one cycle only, in the
+cycle cannot hold off the host. The select adds one 2:1 mux between the RAM
+output and the checks of admission cycle 1. The copies differ for one cycle only, in the
 entry of a template that is neither valid nor in use, or in a republish that
 writes the values already held.
 
@@ -408,9 +409,8 @@ is the number of contexts that name the template and are not free.
 
 The host cycles of each access, counted from the cycle of tpl_req to the
 cycle of tpl_rsp, are listed below with the APB wait states they give through
-tmb_host (one more). The
-interface bound is 40 wait states, and a_host_bound checks the host side of
-it on every access.
+tmb_host (one more). The interface bound is 40 wait states, and a_host_bound
+checks the host side of it on every access.
 
 .. list-table::
    :header-rows: 1
@@ -418,7 +418,7 @@ it on every access.
    * - Access
      - Host cycles
      - APB wait states
-   * - CTRL read, retract, IN_USE, SUM or IN_USE write, unmapped word
+   * - CTRL or IN_USE read, retract, write to SUM or IN_USE, unmapped word
      - 3
      - 4
    * - LAYOUT, FIELD or SUM read

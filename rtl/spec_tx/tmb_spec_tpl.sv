@@ -364,7 +364,7 @@ module tmb_spec_tpl
             rsp_error_q <= req_q.write;
             rsp_data_q  <= req_q.write ? '0 : 32'(in_use);
           end else if (req_q.word > W_IN_USE) begin
-            rsp_error_q <= req_q.write;
+            rsp_error_q <= 1'b1;
           end else if (req_q.write && ((req_q.word == W_SUM) || locked)) begin
             rsp_error_q <= 1'b1;
           end else begin

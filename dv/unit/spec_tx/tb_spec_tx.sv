@@ -1629,6 +1629,14 @@ module tb_spec_tx;
       end
     end
 
+    // Words 0x30 to 0x3C hold no register
+    for (int w = 12; w < 16; w++) begin
+      bit err;
+      tpl_access(1'b0, TPL_DESCRIPTOR, 3, 0, w, 0, err, rdata);
+      expect_eq($sformatf("read of unmapped word %0d error", w), err, 1);
+      expect_eq("read of unmapped word data", rdata, 0);
+    end
+
     // Field 4 alone, in the admission answer cycle
     order_fast(3, 0, tag, sc);
     send_fld(tag, 4, 64'h1122_3344_5566_7788, sc, 1);
