@@ -15,40 +15,18 @@ The tests below fail on the current design. Each is named in
 
    * - Test
      - Reason
-   * - test_tx_template_layouts 1
-     - Publishing checks the layout against the rules of interface section
-       6.6 wrongly once five or more fields are enabled. Good layouts are
-       refused with PSLVERR (for example LEN 94, in-time, fields 0:0+6,
-       1:17+1, 3:22+1, 5:30+2, 6:38+8, 7:50+3) and layouts whose fields
-       overlap are published (LEN 103, fields 5:42+7 and 6:44+3 share bytes
-       44 to 46). With at most four fields all 200 layouts of the run are
-       answered correctly.
-   * - test_tx_field_map 1
-     - A late field with index 4 to 7 is merged at another field's offset.
-       Template LEN 51, in-time, fields 0:1+5, 1:6+4, 2:11+2, 3:23+1,
-       4:26+5: field 4 alone, sent with the request, does not land at
-       payload bytes 26 to 30. Field indexes 0 to 3 land correctly on every
-       layout of the run.
-   * - test_tx_late_field_with_commit 1
-     - A field accepted one cycle after its deadline in the same cycle as
-       the commit is ignored and the frame commits. Interface section 3.4
-       ends such a frame (LATE_FIELD). A late field alone, or after other
-       fields in time, aborts correctly.
-   * - tcp_soak 1, 2, 3
-     - The late-field failures above, met within the first orders of each
-       seed. Seeds 11 to 13 step around them.
-   * - tcp_soak 11 ``+known_issues=1 +cycles=600000``
-     - Run outside ``make test`` at the length of ``make perf``. The frame
-       of order tag 206, aborted in cycle 618,056, differs from the order
-       model at byte 0 before its /E/. Not analysed yet.
+   * - tcp_soak 3
+     - Session 59 is refused RING for a request in cycle 184,350, 27 cycles
+       before its timeout retransmission of 121 bytes leaves, where the
+       order model expects ACCEPTED. This is the refusal at a pin move
+       listed under weaknesses.
    * - tcp_soak 12 ``+known_issues=1``
-     - Session 4 (flight 321 bytes) is refused RING for a request in cycle
-       204,956, about 80 cycles before its timeout retransmission of 321
-       bytes from SND_UNA leaves. The pin starts at SND_UNA, so the ring
-       credit is 3,775 bytes and interface sections 3.2 and 10.4.2 give
-       ACCEPTED or WINDOW, never RING. This is the one-cycle refusal at a
-       pin move listed under weaknesses, met before the retransmission is
-       seen, where the soak's slack does not reach.
+     - Two raw frames for the host reach hrx in the order in which they
+       arrived on XGMII RX (cycles 314,968 and 315,017), which interface
+       section 12.3.2 requires, but the soak expects them in the order in
+       which it queued them on its link. A change of the link delay
+       between the two frames let the second one arrive first, so the
+       soak's expectation is wrong.
 
 2 Missed or unmeasured targets
 ==============================
@@ -152,10 +130,6 @@ below with their effect.
 
    * - Weakness
      - Effect
-   * - Template access under a request on every cycle
-     - tmb_spec_tx serves an APB template access only in a cycle without an
-       order request, so a strategy that requests on every cycle can hold
-       PREADY low past 64 cycles.
    * - Change of template that meets a request
      - A change that arrives with a request in the same cycle waits, and
        fields for that order that arrive while it waits are dropped.
@@ -181,7 +155,7 @@ below with their effect.
        time a retransmit pin is set or moved, and tmb_tcp_state counts ring
        space conservatively for two cycles after it accepts a retransmit
        request. This refuses early and never over-admits, and it fails
-       tcp_soak 12 (section 1).
+       tcp_soak 3 (section 1).
    * - Duplicate-ACK count
      - The pending duplicate-ACK count of a session saturates at 15, so a
        16th queued duplicate ACK is not sent. The interface specification

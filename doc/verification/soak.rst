@@ -221,8 +221,8 @@ the rest of the block stays under the soak while it is open. ``make perf`` runs
 ``scripts/run_soak.sh`` over more seeds and longer runs.
 
 The results of the last runs are listed below. Wall times are from a
-machine shared with other jobs. The whole top-level list, soak included,
-was last run with two jobs and gave 66 passing runs and 7 known failures.
+machine shared with other jobs. The soak seeds below were run with two jobs,
+and the rest of the top-level list was not run with them.
 
 .. list-table::
    :header-rows: 1
@@ -231,24 +231,27 @@ was last run with two jobs and gave 66 passing runs and 7 known failures.
      - Result
      - Cycles
      - Wall time
-   * - tcp_soak 1, 2, 3 (``make test``)
-     - Known failures: the first order with a late field of index 4 or
-       more, or with a late field in the cycle of its commit, within the
-       first orders of each seed
-     - about 150,000
-     - about 10 s each
+   * - tcp_soak 1, 2 (``make test``)
+     - Pass
+     - 380,000 to 393,000
+     - about 13 s each
+   * - tcp_soak 3 (``make test``)
+     - Known failure: RING answered as a retransmit pin is set (cycle
+       184,350)
+     - 212,000
+     - about 8 s
    * - tcp_soak 11, 13 with ``+known_issues=1`` (``make test``)
      - Pass
-     - 370,000 to 420,000
-     - about 18 s each
+     - 380,000 to 405,000
+     - about 15 s each
    * - tcp_soak 12 with ``+known_issues=1`` (``make test``)
-     - Known failure: RING answered as a retransmit pin is set (cycle
-       204,958)
-     - 370,000 to 420,000
-     - about 18 s each
+     - Known failure: two raw host frames expected in the order the soak
+       queued them, not in their order on XGMII RX (cycle 314,968)
+     - 333,000
+     - about 14 s
    * - tcp_soak 101, 102 with ``+known_issues=1 +cycles=60000``
        (``scripts/run_soak.sh``)
-     - Pass
+     - Passed on an earlier design, not run again
      - about 170,000
      - about 10 s each
    * - tcp_soak 12 with ``+known_issues=1 +cycles=600000``
@@ -257,10 +260,9 @@ was last run with two jobs and gave 66 passing runs and 7 known failures.
      - about 690,000
      - about 40 s
    * - tcp_soak 11 with ``+known_issues=1 +cycles=600000``
-     - Fail, listed in ``doc/known_issues.rst``: the frame of an aborted
-       order differs from the model before its /E/ (cycle 618,056)
-     - 627,000
-     - about 40 s
+     - Pass
+     - 726,000
+     - about 29 s
 
 2 Busy target
 =============
