@@ -362,8 +362,7 @@ cycle in which a transfer is still taken.
    * - Event
      - Last accepted cycle
    * - Change of template, taken with a new admission
-     - While the context is queued, before its frame is offered to the
-       scheduler
+     - S+1 (section 3.5)
    * - Late field, both modes
      - S+k-1 for the beat k of its first byte
    * - Every late field in in-time mode
@@ -383,17 +382,16 @@ in lane 0.
 3.4 Outcomes
 ------------
 
-A field accepted after its deadline, a change of template once the frame has
-been offered or one that fails admission, an abort, or no commit by D ends
-the frame. A change of template discards the fields received for the
-order. The
-XGMII beat after the abort is accepted carries /E/, and the frame ends with the
-complement of its correct FCS and /T/. Internal aborts (late field, change of
-template, silence) reach XGMII within two cycles. When the abort is accepted
-in cycle S or S+1, /S/ never reaches the wire and the frame leaves no trace.
-A queued context is aborted with no wire activity when it has not started
-within the stale bound (STALE), when its window no longer covers it when its
-turn comes (WINDOW), or when its session leaves ESTABLISHED (CLOSED).
+A field accepted after its deadline, a change of template after S+1 or one
+that fails its second admission (section 3.5), an abort, or no commit by D
+ends the frame. The XGMII beat after the abort is accepted carries /E/, and
+the frame ends with the complement of its correct FCS and /T/. Internal aborts
+(late field, change of template, silence) reach XGMII within two cycles. When
+the abort is accepted in cycle S or S+1, /S/ never reaches the wire and the
+frame leaves no trace. An order whose frame has not been granted is ended
+with no wire activity when it waits past the stale bound (STALE), when its
+window no longer covers it (WINDOW), or when its session leaves ESTABLISHED
+(CLOSED). Section 3.6 gives the cycles.
 
 Every live tag ends with exactly one end event. The end codes are listed
 below.
@@ -418,16 +416,17 @@ below.
      - A field arrived after its deadline
    * - 4
      - TEMPLATE
-     - A change of template was late or failed admission
+     - A change of template came after S+1 or failed its second admission,
+       or a field came while the change waited (section 3.5)
    * - 5
      - STALE
-     - Not started within the stale bound
+     - Not granted within the stale bound (section 3.6)
    * - 6
      - WINDOW
-     - Window lost before the start
+     - Window lost before the grant (section 3.6)
    * - 7
      - CLOSED
-     - Session left ESTABLISHED before the start
+     - Session left ESTABLISHED before the grant (section 3.6)
 
 When requests meet on one context, the outcome is fixed as follows. An abort
 always wins over a commit accepted earlier, up to the decision deadline. A
@@ -441,6 +440,105 @@ session's next order advances only when a commit has been accepted and the
 decision deadline of the frame has passed. Contexts of one session start in
 request order, and across sessions the oldest eligible context starts first.
 A context with speculation off is eligible once its commit has arrived.
+
+3.5 Change of template
+----------------------
+
+A decision with op CHANGE names a new template of the order's session. Its
+effect depends on the cycle t in which it is accepted, relative to the cycle
+S+1 in which ``start_valid`` reports the order's frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle of the change
+     - Outcome
+   * - No start reported yet, or t = S+1
+     - Taken with a second admission
+   * - t >= S+2
+     - The frame is aborted (end code TEMPLATE), as for an abort decision
+
+The IP total length is in bytes 16 and 17, which is beat 2 of the frame as
+built by the unit. Tags are inserted after the unit, so this holds for
+untagged, C-tagged and S-tagged frames alike, and beat 2 leaves the unit in
+cycle S+2. A change taken in cycle S or S+1 withdraws the granted frame
+before /S/ reaches XGMII, as an abort in those cycles does, and no trace of
+it is left on the wire. The start of the withdrawn frame is still reported
+in S+1. The order then waits again for its turn and is reported started a
+second time, in the cycle after the grant of its new frame. A change taken
+before the grant withdraws the offer, and nothing is reported.
+
+The change enters the admission pipeline in its own cycle when no request is
+transferred in that cycle and no other change waits or is in its first
+cycle. Otherwise it waits for the first later cycle in which this holds, and
+the order is not granted while it waits. A second change for the order
+before the first has entered the pipeline replaces it. The second admission
+makes the checks below on the new template, in this order, in the cycle
+after the change enters the pipeline. The order's own reservation of the old
+length is counted as free.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Check
+   * - 1
+     - The session is ESTABLISHED
+   * - 2
+     - The new template is valid
+   * - 3
+     - The new payload length is within the window credit less the bytes
+       reserved by the session's live contexts
+   * - 4
+     - The new payload length is within the ring credit less the same
+       reservations
+   * - 5
+     - The priority of the order's urgency class is not paused
+
+When every check passes, the order reserves the new length in place of the
+old one, and its frame is built from the new template with the new
+template's payload, field map, checksum mode, IP total length and checksums.
+The decision deadline D is formed from the new length when the new frame is
+granted. When a check fails, the order ends with end code TEMPLATE and no
+wire activity. A commit accepted before the change stands for the new frame.
+
+Fields follow the new template. Every field accepted for the order before
+the cycle of the change is discarded, and a field in the cycle of the change
+is ignored. From the cycle after the change enters the pipeline, fields are
+checked against the new template's field map and deadlines, with S the grant
+of the new frame. A field accepted for the order while its change waits for
+the pipeline is not lost. It ends the order with end code TEMPLATE. When the
+change enters the pipeline in its own cycle, no field can meet this case.
+
+3.6 Withdrawal before the start
+-------------------------------
+
+An order whose frame has not been granted ends with no wire activity, and
+with the end code below, when one of the conditions holds. The frame is
+withdrawn from the scheduler when it had already been offered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - End code
+     - Condition
+   * - STALE
+     - The STALE register N is not 0, and the frame is not granted by cycle
+       N+1, where the request is transferred in cycle 0. The count is not
+       restarted when a change of template withdraws the frame
+   * - CLOSED
+     - The session has left ESTABLISHED
+   * - WINDOW
+     - The session's window credit less the bytes reserved by its live
+       contexts is negative in two consecutive cycles, or is negative when
+       the order's turn comes
+
+When the condition is first met in the cycle of the grant, the abort wins.
+The start is reported in S+1, nothing reaches XGMII, and the order ends with
+the condition's code. A frame granted before that cycle goes on and is ended
+only by the rules of section 3.4. For STALE this means that a grant in cycle
+N+1 or earlier starts the frame, and a grant in cycle N+2 or later is
+withdrawn.
 
 4 Host Streams
 ==============
@@ -1679,6 +1777,18 @@ their order is free.
      - The frame is aborted and the field is ignored (section 3.4)
    * - An abort in the cycle of the TCP checksum beat
      - An ordinary abort (section 3.4)
+   * - A change of template and a request in one cycle
+     - The request is admitted first and the change waits for the next cycle
+       without a request (section 3.5)
+   * - A change of template in the cycle of the grant or the next one
+     - The frame is withdrawn before /S/ and built again from the new
+       template (section 3.5)
+   * - A late field and a change of template in one cycle for one tag
+     - The change is taken and the field is ignored (section 3.5)
+   * - A late field while a change of template waits
+     - The order ends with end code TEMPLATE (section 3.5)
+   * - STALE, CLOSED or WINDOW in the cycle of the grant
+     - The abort wins and nothing reaches XGMII (section 3.6)
    * - An APB write to a template that is valid or in use
      - PSLVERR and no change (section 6.6). A request admitted in the same
        cycle uses the template as it was

@@ -233,24 +233,48 @@ only this gate in front of the builder's load enables. The builder's end of
 frame is taken from its own beat count without spec_ready, because a started
 frame is never stalled.
 
-A queued context is aborted without wire activity in the following cases:
-its age reaches glb_cfg.stale_cycles (STALE, 0 disables), its session leaves
-ESTABLISHED (CLOSED), or its session's window credit less reservations is
-negative when it would be offered (WINDOW). An offered context is not
-withdrawn except by an abort.
+A queued or offered context is aborted without wire activity in the
+following cases: its age reaches glb_cfg.stale_cycles (STALE, 0 disables),
+its session leaves ESTABLISHED (CLOSED), or its session's window credit less
+reservations (win_neg) is negative when it would be offered, or in two
+consecutive cycles while it is offered (WINDOW). The age counts from the
+allocation while the context is queued or offered, and a change of template
+does not clear it. Each condition is formed from registers and sets the
+abort flag at the next edge. For an offered context the same edge sets its
+wire-pending bit, so spec_abort names the context one cycle after the
+condition, or two when a decision abort or a late field for the frame ahead
+takes that cycle. A grant in the cycle of the condition or later therefore
+meets spec_abort in S or S+1, and the MAC cancels it before /S/. The filter
+on win_neg for offered contexts is needed because a commit's snd_max
+write-back comes one cycle before its commit_wb, so a session's credit less
+reservations can be negative for one cycle with nothing lost.
 
-A change of template is taken for a queued context only. It enters the
-admission pipeline in its own cycle when no request is transferred in that
-cycle and no other change waits, and otherwise in the next cycle without a
-request. It passes the template and credit checks for the difference in
-length. The new descriptor and field map replace the old ones one cycle after
-the change is taken, and fields received up to the cycle of the change are
-discarded. A field in the cycle the new map is loaded is checked against the
-new map and kept. When the change had to wait for a free cycle, fields that
-arrive while it waits are discarded with the old ones. A change that fails,
-or any change once the context has been offered, ends the frame with
-TEMPLATE. The reason is that the frame length is fixed in spec_desc when the
-offer is made.
+A change of template for a queued context sets its pending change. For an
+offered context, and for a started context in the cycle after its grant
+(pos_q of 1, cycle S+1), the change also withdraws the frame. The decision
+port's abort candidate names the context on spec_abort in the same cycle, the
+builder drops the offer or frame, the MAC cancels the grant, and the context
+returns to queued with its change pending. A change for a started context
+with pos_q of 2 or more aborts it (TEMPLATE). A pending change enters the
+admission pipeline in a cycle without a request when no other change is in
+cycle 1, and a change from the decision port goes in its own cycle when
+nothing else waits. Cycle 1 makes the checks of the second admission
+(ESTABLISHED, template valid, window and ring for the new length with the
+old length returned, class not paused). A pass replaces the context's
+template and descriptor, adds the difference in length to the reservation,
+and loads the new field map into tmb_spec_fld, which clears the stored
+fields and the delta accumulator. A failure aborts the context (TEMPLATE).
+A field in the load cycle is checked against the new map and takes its byte
+enables and word order from it. A field that names a context whose change is
+still pending cannot be mapped, so it aborts the context (TEMPLATE). The
+pending change is cleared whenever the context leaves the queue for any
+reason, so a stale pending bit never delays another change.
+
+The builder reloads every frame register from the context at the next
+offer, so the IP total length, the IP and TCP checksums, the field selects,
+the decision deadline and spec_desc.len all follow the new descriptor.
+Nothing of the withdrawn frame was bound or captured, because the sequence
+number is bound in S+3 and the first payload beat leaves in S+6 or later.
 
 4 Frame builder
 ===============
