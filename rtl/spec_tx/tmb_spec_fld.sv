@@ -6,13 +6,14 @@ module tmb_spec_fld
   import tmb_pkg::*;
   import tmb_spec_pkg::*;
 #(
-    parameter tmb_cfg_t CFG = TMB_CFG
+    parameter tmb_cfg_t CFG = TMB_CFG,
+    parameter type fld_t = tmb_ord_fld_t
 ) (
     input  logic                                            clk,
     input  logic                                            rst_n,
     // Late-field channel
     input  logic                                            ord_fld_tvalid,
-    input  tmb_ord_fld_t                                    ord_fld_tdata,
+    input  fld_t                                            ord_fld_tdata,
     // Context state
     input  logic           [CONTEXTS-1:0]                   ctx_open,
     input  logic           [CONTEXTS-1:0][ TAG_W-1:0]       ctx_tag,
@@ -29,6 +30,7 @@ module tmb_spec_fld
     // Late field abort
     output logic                                            late_valid,
     output logic           [   CTX_W-1:0]                   late_ctx,
+    output logic           [CONTEXTS-1:0]                   fld_hit,
     // Merge sources
     output logic           [CONTEXTS-1:0][FIELDS-1:0]       fld_arrived,
     output logic           [CONTEXTS-1:0][FIELDS-1:0][63:0] fld_value,
@@ -75,11 +77,15 @@ module tmb_spec_fld
   assign port_field = FIELDS'(1) << ord_fld_tdata.index;
 
   // Byte enables and word order of the stored field, taken with the value
+  // A field in the cycle of a change's load takes the new map
   always_comb begin
     tmb_spec_field_t map_sel;
     map_sel = '0;
     for (int c = 0; c < CONTEXTS; c++) begin
-      if (store[c]) map_sel = map_q[c][ord_fld_tdata.index];
+      if (store[c]) begin
+        map_sel = (load_valid && (load_ctx == CTX_W'(c))) ? load_desc.field[ord_fld_tdata.index] :
+                                                            map_q[c][ord_fld_tdata.index];
+      end
     end
     for (int j = 0; j < 8; j++) port_bytes[j] = (3'(j) <= map_sel.len_m1);
     port_swap = map_sel.offset[0];
@@ -134,6 +140,7 @@ module tmb_spec_fld
     end
   end
 
+  assign fld_hit    = hit;
   assign pend_valid = pend_q;
   assign pend_ctx   = pend_ctx_q;
   assign pend_words = words;
