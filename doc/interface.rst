@@ -506,9 +506,12 @@ Fields follow the new template. Every field accepted for the order before
 the cycle of the change is discarded, and a field in the cycle of the change
 is ignored. From the cycle after the change enters the pipeline, fields are
 checked against the new template's field map and deadlines, with S the grant
-of the new frame. A field accepted for the order while its change waits for
-the pipeline is not lost. It ends the order with end code TEMPLATE. When the
-change enters the pipeline in its own cycle, no field can meet this case.
+of the new frame. A field accepted for the order while its change waits, from
+the cycle after the change up to and including the cycle in which it enters
+the pipeline, is not lost. It ends the order with end code TEMPLATE. When the
+change enters the pipeline in its own cycle, no field can meet this case. The
+end event of an order ended by its change has no fixed cycle, as for every
+other end event without wire activity.
 
 3.6 Withdrawal before the start
 -------------------------------

@@ -136,9 +136,6 @@ The parts of the requirements and plan that are not built are listed below.
    * - ARP next-hop resolution
      - tmb_ctl_proto answers ARP requests but sends none. The peer MAC of
        every session is configured through APB.
-   * - Change of template after the offer
-     - A change of template is taken only while the context is queued. Once
-       the frame is offered to the scheduler the change ends it (TEMPLATE).
 
 4 Weaknesses
 ============
@@ -157,13 +154,16 @@ below with their effect.
        order request, so a strategy that requests on every cycle can hold
        PREADY low past 64 cycles.
    * - Change of template that meets a request
-     - A change that arrives with a request in the same cycle waits, and
-       fields for that order that arrive while it waits are dropped.
-   * - Stale, window and closed aborts of offered frames
-     - STALE, WINDOW and CLOSED apply only to queued contexts. A context
-       already offered to the scheduler waits for its grant. The soak saw a
-       context start 3,143 cycles after its request with a stale bound of
-       3,000 cycles. Soak runs with ``+known_issues=1`` skip that check.
+     - A change that arrives with a request in the same cycle waits for the
+       next cycle without a request, so a request on every cycle holds it
+       without bound. A field for the order while it waits ends the order
+       (TEMPLATE), as interface section 3.5 states.
+   * - Window check of a queued order at its turn
+     - A commit's snd_max write-back reaches the unit one cycle before its
+       commit_wb, so a session's window credit less reservations can read
+       negative for one cycle. A queued order of that session whose turn
+       comes in that cycle ends WINDOW although its window covers it.
+       Offered orders need two negative cycles and are not affected.
    * - Slack of the soak's model
      - The specification gives no cycle count from a peer segment on XGMII
        RX to the admission credit or to the ACK and TSecr of an order

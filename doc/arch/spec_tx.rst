@@ -14,7 +14,7 @@ sub-modules and their connections are shown below.
 
    ord_req --> tmb_spec_adm (admission, change of template)
                     |
-   ord_dec --> tmb_spec_ctx (4 contexts, start order, decisions) --> ord_sts
+   ord_dec --> tmb_spec_ctx (4 contexts, tmb_spec_dec, tmb_spec_pick) --> ord_sts
                     |    ^           |              |
                     |    |           +--> tmb_spec_end (end events, commit queue) --> commit
                     v    |           +--> spec_abort, spec_commit
@@ -45,8 +45,13 @@ The sub-modules are listed below.
    * - tmb_spec_adm
      - Admission pipeline, refusal checks, change of template injection
    * - tmb_spec_ctx
-     - Order contexts, start order, decisions, abort path, outcomes, status
-       and statistics
+     - Order contexts, change of template, decision deadline, outcomes,
+       status and statistics
+   * - tmb_spec_dec
+     - Decision port tag match, direct abort path and spec_commit
+   * - tmb_spec_pick
+     - Start order, offer to the builder, stale, closed and window
+       conditions
    * - tmb_spec_end
      - End event queue, reservation release, commit queue waiting for
        cap_done
@@ -440,6 +445,34 @@ STALE, CLOSED and WINDOW, speculation off, a change of template, template
 writes while in use, 60 random orders, context release and a reset in
 mid-frame followed by a request in the first cycle after reset.
 
+The change case sends a change in every cycle from the request (c0) to
+c0+7 on an idle port, where S is c0+2, for three template pairs: the padded
+one-byte template to the compensation template, the compensation template to
+the in-time template on the session with timestamps, and the in-time template
+to the 128-byte one. It runs untagged and with a C-tag. A change in c0 or c0+1
+names no live tag and is ignored. A change in S or S+1 must leave the first
+frame with its abort in S or S+1, restart the order, and commit it at the
+deadline of the new frame (S' + 2 + floor(L / 8) with the new L), with a
+field of the new template sent after the change merged and a field sent for
+the old template before it discarded. A change in S+2 or later must end
+TEMPLATE with its abort in the cycle of the change. The refused-change case
+fails the second admission on an invalid template, on the window, on the ring
+and on a paused class, and each order must end TEMPLATE with nothing on the
+wire.
+
+The offered-abort case holds the scheduler stand-in while an order is offered.
+With STALE set to N = 30 and the request in c0, a grant in c0+N+1 must start
+the frame and a grant in c0+N+2 or c0+N+3 must end STALE with the abort in S or
+S+1. A held order must end STALE, WINDOW and CLOSED with no start. For a
+window set to 0 by a write-back in cycle x, a grant up to x+2 must commit and a
+grant in x+3 or x+4 must end WINDOW with nothing on the wire. For a session
+leaving ESTABLISHED in x, a grant in x must commit and a grant in x+1 or x+2
+must end CLOSED with nothing on the wire. The waiting-change case sends a
+change in the cycle of a request, so it waits one cycle, and a field for the
+order in that cycle must end it TEMPLATE. A field one cycle later, and a field
+in the cycle after a change that was not delayed, must be merged under the
+new field map, and a field in the cycle of the change must be ignored.
+
 The release case holds four live orders with cap_done twelve cycles after the
 last capture beat. A request one cycle before an end event is refused with
 NO_CONTEXT, a request in the cycle of the end event that reuses the ended tag
@@ -505,6 +538,9 @@ The paths that cross that budget by design are listed below.
    * - ord_dec to the builder load enables
      - A decision or abort for the picked context holds the offer in the same
        cycle
+   * - ord_dec to the descriptor RAM address
+     - A change of template enters the admission pipeline in its own cycle,
+       so the fields that follow it meet the new field map
 
 9 Known limitations
 ===================

@@ -7,13 +7,14 @@ module tmb_spec_adm
   import tmb_spec_pkg::*;
 #(
     parameter tmb_cfg_t CFG = TMB_CFG,
+    parameter type req_t = tmb_ord_req_t,
     localparam int TEMPLATES = 1 << TPL_ID_W
 ) (
     input  logic                                          clk,
     input  logic                                          rst_n,
     // Request port
     input  logic                                          ord_req_tvalid,
-    input  tmb_ord_req_t                                  ord_req_tdata,
+    input  req_t                                          ord_req_tdata,
     // Configuration and state, shared structs carry fields for other units
     // verilator lint_off UNUSEDSIGNAL
     input  tmb_glb_cfg_t                                  glb_cfg,
@@ -54,7 +55,7 @@ module tmb_spec_adm
     output logic           [    CTX_W-1:0]                chg_ctx,
     // Answer in cycle 1
     output logic                                          a1_req,
-    output tmb_ord_req_t                                  a1,
+    output req_t                                          a1,
     output tmb_adm_code_e                                 a1_code,
     output logic                                          a1_accept,
     output logic           [    CTX_W-1:0]                a1_alloc,
@@ -95,7 +96,7 @@ module tmb_spec_adm
     for (int c = CONTEXTS - 1; c >= 0; c--) begin
       if (chg_pend[c] && !chg_busy[c] && ctx_queued[c]) begin
         chg_go      = !port_req && !(|chg_busy);
-        chg_ctx     = CTX_W'(c);
+        chg_ctx     = CTX_W'(unsigned'(c));
         chg_tpl_sel = chg_tpl[c];
       end
     end
@@ -142,16 +143,16 @@ module tmb_spec_adm
       free_mask[c] = !ctx_live[c];
     end
     for (int c = CONTEXTS - 1; c >= 0; c--) begin
-      if (free_mask[c]) a1_alloc = CTX_W'(c);
+      if (free_mask[c]) a1_alloc = CTX_W'(unsigned'(c));
     end
     a1_no_ctx = !(|free_mask) || !cm_room;
 
     // The limits take the two admissions not yet in the table and the old
     // length of a change from registers, so the descriptor RAM output meets
     // only the compare
-    a1_delta  = 10'(adm_desc.plen);
-    if (a1_chg) a1_delta = a1_delta - 10'(ctx_plen[a1_ctx]);
-    a1_recent = a1_chg ? 12'(ctx_plen[a1_ctx]) : 12'd0;
+    a1_delta  = signed'(10'(adm_desc.plen));
+    if (a1_chg) a1_delta = a1_delta - signed'(10'(ctx_plen[a1_ctx]));
+    a1_recent = a1_chg ? signed'(12'(ctx_plen[a1_ctx])) : 12'sd0;
     if (b1_valid_q && (b1_session_q == a1.session)) a1_recent = a1_recent - 12'(b1_delta_q);
     if (b2_valid_q && (b2_session_q == a1.session)) a1_recent = a1_recent - 12'(b2_delta_q);
     a1_win_lim  = $signed({3'b000, a1_win_q}) + a1_recent;
@@ -170,7 +171,7 @@ module tmb_spec_adm
 
     a1_accept = a1_req && (a1_code == ADM_ACCEPTED);
     a1_chg_ok   = a1_chg && ctx_queued[a1_ctx] && !ctx_aborted[a1_ctx] && a1_est && a1_tpl_ok &&
-                  a1_win_ok && a1_ring_ok;
+                  a1_win_ok && a1_ring_ok && !a1_paused;
     a1_chg_fail = a1_chg && ctx_queued[a1_ctx] && !ctx_aborted[a1_ctx] && !a1_chg_ok;
   end
 
@@ -231,7 +232,8 @@ module tmb_spec_adm
 
 `ifndef SYNTHESIS
   initial begin
-    if (CFG.sessions != SESSIONS) $error("tmb_spec_adm: session count differs from the package");
+    if (CFG.sessions != unsigned'(SESSIONS))
+      $error("tmb_spec_adm: session count differs from the package");
   end
 
   a_one_source :

@@ -6,7 +6,9 @@ module tmb_spec_build
   import tmb_pkg::*;
   import tmb_spec_pkg::*;
 #(
-    parameter tmb_cfg_t CFG = TMB_CFG
+    parameter tmb_cfg_t CFG = TMB_CFG,
+    parameter type cap_t = tmb_cap_t,
+    parameter type beat_t = tmb_txb_t
 ) (
     input  logic                                              clk,
     input  logic                                              rst_n,
@@ -29,7 +31,7 @@ module tmb_spec_build
     output logic                                              spec_valid,
     input  logic                                              spec_ready,
     output tmb_txd_t                                          spec_desc,
-    output tmb_txb_t                                          spec_beat,
+    output beat_t                                             spec_beat,
     // Events
     output logic                                              grant_valid,
     output logic           [     CTX_W-1:0]                   grant_ctx,
@@ -53,7 +55,7 @@ module tmb_spec_build
     input  logic           [         255:0]                   bld_data,
     // Capture
     output logic                                              cap_valid,
-    output tmb_cap_t                                          cap
+    output cap_t                                              cap
 );
 
   typedef enum logic [1:0] {
@@ -142,7 +144,7 @@ module tmb_spec_build
 
   assign grant_valid  = (state_q == B_OFFER) && transfer;
   assign grant_ctx    = ctx_q;
-  assign bind_valid   = (state_q == B_STREAM) && (cnt_q == BEAT_W'(3));
+  assign bind_valid   = (state_q == B_STREAM) && (cnt_q == BEAT_W'(3'd3));
   assign bind_ctx     = ctx_q;
   assign bind_session = sess_q;
 
@@ -160,11 +162,11 @@ module tmb_spec_build
   logic           [FLEN8_W-1:0]      load_comp_byte;
   logic           [        7:0][7:0] load_beat0;
 
-  assign load_scfg      = sess_cfg[load.session];
-  assign load_mir       = mirror[load.session];
-  assign load_hlen      = FLEN8_W'(hdr_len(load.ts));
-  assign load_pld_end   = load_hlen + load.desc.plen;
-  assign load_len       = (load_pld_end < FLEN8_W'(MIN_LEN)) ? FLEN8_W'(MIN_LEN) : load_pld_end;
+  assign load_scfg = sess_cfg[load.session];
+  assign load_mir = mirror[load.session];
+  assign load_hlen = FLEN8_W'(hdr_len(load.ts));
+  assign load_pld_end = load_hlen + load.desc.plen;
+  assign load_len       = (load_pld_end < FLEN8_W'(unsigned'(MIN_LEN))) ? FLEN8_W'(unsigned'(MIN_LEN)) : load_pld_end;
   assign load_comp_byte = load_hlen + FLEN8_W'(load.desc.comp_off);
 
   always_comb begin
@@ -233,7 +235,7 @@ module tmb_spec_build
     logic [7:0] field_last;
     field_last = '0;
     for (int j = 0; j < 8; j++) begin
-      frame_byte         = {next_k, 3'(j)};
+      frame_byte         = {next_k, 3'(unsigned'(j))};
       offset             = frame_byte - hlen_q;
       next_beat[j]       = '0;
       next_fsel_valid[j] = 1'b0;
@@ -248,7 +250,7 @@ module tmb_spec_build
           if (desc_q.mask[i] && (offset >= 8'(desc_q.field[i].offset)) &&
               (offset <= field_last)) begin
             next_fsel_valid[j] = 1'b1;
-            next_fsel_field[j] = 3'(i);
+            next_fsel_field[j] = 3'(unsigned'(i));
             next_fsel_byte[j]  = 3'(offset - 8'(desc_q.field[i].offset));
           end
         end
@@ -312,7 +314,7 @@ module tmb_spec_build
   always_comb begin
     patch_en = '0;
     patch    = '0;
-    if (!desc_q.comp_mode && (cnt_q == BEAT_W'(CSUM_BEAT))) begin
+    if (!desc_q.comp_mode && (cnt_q == BEAT_W'(unsigned'(CSUM_BEAT)))) begin
       patch_en = 4'b0010;
       patch    = swap16(csum_patch);
     end
@@ -346,9 +348,9 @@ module tmb_spec_build
     bld_rd    = 1'b0;
     read_word = '0;
     for (int w = 0; w < 4; w++) begin
-      if ((state_q == B_STREAM) && (cnt_q == read_at_q[w]) && (2'(w) <= last_word_q)) begin
+      if ((state_q == B_STREAM) && (cnt_q == read_at_q[w]) && (2'(unsigned'(w)) <= last_word_q)) begin
         bld_rd    = 1'b1;
-        read_word = 2'(w);
+        read_word = 2'(unsigned'(w));
       end
     end
   end
@@ -480,7 +482,7 @@ module tmb_spec_build
       comp_off_q  <= load.desc.comp_off[5:0];
       last_word_q <= 2'((load.desc.plen - 8'd1) >> 5);
       for (int w = 0; w < 4; w++) begin
-        read_at_q[w] <= BEAT_W'(((load_hlen + FLEN8_W'(32 * w)) >> 3) - 8'd4);
+        read_at_q[w] <= BEAT_W'(((load_hlen + FLEN8_W'(unsigned'(32 * w))) >> 3) - 8'd4);
       end
       peer_mac_q  <= load_scfg.peer_mac;
       local_mac_q <= glb_cfg.local_mac;
@@ -516,7 +518,7 @@ module tmb_spec_build
   always_comb begin
     logic [7:0] frame_byte;
     for (int j = 0; j < 8; j++) begin
-      frame_byte  = {cnt_q, 3'(j)};
+      frame_byte  = {cnt_q, 3'(unsigned'(j))};
       pld_keep[j] = (frame_byte >= hlen_q) && (frame_byte < hlen_q + desc_q.plen);
     end
     patched = out_data;

@@ -7,17 +7,20 @@ module tmb_spec_ctx
   import tmb_spec_pkg::*;
 #(
     parameter tmb_cfg_t CFG = TMB_CFG,
+    parameter type req_t = tmb_ord_req_t,
+    parameter type dec_t = tmb_ord_dec_t,
+    parameter type sts_t = tmb_ord_sts_t,
     localparam int TEMPLATES = 1 << TPL_ID_W
 ) (
     input  logic                                          clk,
     input  logic                                          rst_n,
     // Order channels
     input  logic                                          ord_req_tvalid,
-    input  tmb_ord_req_t                                  ord_req_tdata,
+    input  req_t                                          ord_req_tdata,
     input  logic                                          ord_dec_tvalid,
-    input  tmb_ord_dec_t                                  ord_dec_tdata,
+    input  dec_t                                          ord_dec_tdata,
     output logic                                          ord_sts_tvalid,
-    output tmb_ord_sts_t                                  ord_sts_tdata,
+    output sts_t                                          ord_sts_tdata,
     // Configuration and state, shared structs carry fields for other units
     // verilator lint_off UNUSEDSIGNAL
     input  tmb_glb_cfg_t                                  glb_cfg,
@@ -66,6 +69,7 @@ module tmb_spec_ctx
     output logic                                          fld_load_ts,
     input  logic                                          late_valid,
     input  logic            [    CTX_W-1:0]               late_ctx,
+    input  logic            [ CONTEXTS-1:0]               fld_hit,
     // Builder
     input  logic                                          can_load,
     output logic                                          load_valid,
@@ -102,8 +106,6 @@ module tmb_spec_ctx
     CX_DONE
   } ctx_state_e;
 
-  localparam int AGE_W = 16;
-
   // ===========================================================================
   // Context registers
   // ===========================================================================
@@ -134,7 +136,6 @@ module tmb_spec_ctx
   logic           [CONTEXTS-1:0]                chg_busy_q;
   logic           [CONTEXTS-1:0][    TPL_W-1:0] chg_tpl_q;
   logic           [CONTEXTS-1:0][ CONTEXTS-1:0] older_q;
-  logic           [CONTEXTS-1:0]                wire_pend_q;
   logic           [CONTEXTS-1:0]                last_committed_q;
 
   logic           [CONTEXTS-1:0]                queued;
@@ -165,43 +166,42 @@ module tmb_spec_ctx
   // ===========================================================================
 
   logic [CONTEXTS-1:0] dec_hit;
-  logic [CONTEXTS-1:0] dec_wire;
   logic [CONTEXTS-1:0] late_wire;
-  logic [CONTEXTS-1:0] wire_cand;
-  logic [CONTEXTS-1:0] wire_sel;
+  logic [CONTEXTS-1:0] offer_abort;
+  logic [CONTEXTS-1:0] withdraw;
+  logic [CONTEXTS-1:0] chg_here;
 
+  tmb_spec_dec #(
+      .dec_t(dec_t)
+  ) u_dec (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ord_dec_tvalid  (ord_dec_tvalid),
+      .ord_dec_tdata   (ord_dec_tdata),
+      .ctx_live        (ctx_live),
+      .ctx_open        (open),
+      .ctx_on_wire     (on_wire),
+      .ctx_tag         (tag_q),
+      .ctx_commit      (commit_q),
+      .ctx_aborted     (aborted_q),
+      .late_valid      (late_valid),
+      .late_ctx        (late_ctx),
+      .offer_abort     (offer_abort),
+      .dec_hit         (dec_hit),
+      .late_wire       (late_wire),
+      .spec_abort_valid(spec_abort_valid),
+      .spec_abort      (spec_abort),
+      .spec_commit     (spec_commit)
+  );
+
+  // A change of template is taken until the cycle after the grant. On an
+  // offered or started context it withdraws the frame through the decision
+  // abort, and the context waits in the queue for its second admission.
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
-      dec_hit[c]   = ord_dec_tvalid && rst_n && open[c] && (tag_q[c] == ord_dec_tdata.tag);
-      dec_wire[c]  = dec_hit[c] && on_wire[c] && (ord_dec_tdata.op != DEC_COMMIT);
-      late_wire[c] = late_valid && (late_ctx == CTX_W'(c)) && !dec_hit[c];
-    end
-    wire_cand = dec_wire | late_wire | wire_pend_q;
-    wire_sel  = '0;
-    if (|dec_wire) wire_sel = dec_wire;
-    else if (|late_wire) wire_sel = late_wire;
-    else begin
-      for (int c = CONTEXTS - 1; c >= 0; c--) begin
-        if (wire_pend_q[c]) wire_sel = CONTEXTS'(1) << c;
-      end
-    end
-  end
-
-  // Direct abort path, no register between the ports and these outputs. A
-  // commit taken in the cycle the MAC samples it must count, so the port
-  // commit also reaches spec_commit without a register.
-  always_comb begin
-    for (int c = 0; c < CONTEXTS; c++) begin
-      spec_commit[c] = (commit_q[c] || (dec_hit[c] && (ord_dec_tdata.op == DEC_COMMIT))) &&
-                       !aborted_q[c] && ctx_live[c];
-    end
-  end
-
-  always_comb begin
-    spec_abort_valid = |wire_sel;
-    spec_abort       = '0;
-    for (int c = 0; c < CONTEXTS; c++) begin
-      if (wire_sel[c]) spec_abort.ctx = CTX_W'(c);
+      withdraw[c] = dec_hit[c] && (ord_dec_tdata.op == DEC_CHANGE) &&
+                    (offered[c] || (started[c] && (pos_q[c] == POS_W'(1'b1))));
+      chg_here[c] = dec_hit[c] && (ord_dec_tdata.op == DEC_CHANGE) && (queued[c] || withdraw[c]);
     end
   end
 
@@ -230,15 +230,16 @@ module tmb_spec_ctx
     chg_now_ctx = '0;
     for (int c = 0; c < CONTEXTS; c++) begin
       ctx_plen[c] = desc_q[c].plen;
-      if (dec_hit[c] && (ord_dec_tdata.op == DEC_CHANGE) && queued[c]) begin
+      if (chg_here[c]) begin
         chg_now     = 1'b1;
-        chg_now_ctx = CTX_W'(c);
+        chg_now_ctx = CTX_W'(unsigned'(c));
       end
     end
   end
 
   tmb_spec_adm #(
-      .CFG(CFG)
+      .CFG  (CFG),
+      .req_t(req_t)
   ) u_adm (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -292,79 +293,65 @@ module tmb_spec_ctx
   );
 
   // ===========================================================================
-  // Start order: request order in a session, oldest eligible overall
+  // Start order and internal aborts
   // ===========================================================================
 
   logic [CONTEXTS-1:0] stale_now;
   logic [CONTEXTS-1:0] closed_now;
-  logic [CONTEXTS-1:0] elig;
-  logic [CONTEXTS-1:0] pick;
+  logic [CONTEXTS-1:0] window_now;
+  logic [CONTEXTS-1:0] quiet_abort;
   logic                pick_any;
   logic [   CTX_W-1:0] pick_ctx;
   logic                pick_window;
-  logic                new_elig;
-  logic                load_new;
-  logic                load_old;
 
+  tmb_spec_pick #(
+      .req_t(req_t)
+  ) u_pick (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .glb_cfg     (glb_cfg),
+      .mirror      (mirror),
+      .adm_scfg    (adm_scfg),
+      .adm_mir     (adm_mir),
+      .pause_prio  (pause_prio),
+      .win_neg     (win_neg),
+      .ctx_queued  (queued),
+      .ctx_offered (offered),
+      .ctx_aborted (aborted_q),
+      .ctx_older   (older_q),
+      .ctx_session (session_q),
+      .ctx_tpl     (tpl_q),
+      .ctx_urgency (urg_q),
+      .ctx_ts      (ts_q),
+      .ctx_spec_en (spec_en_q),
+      .ctx_commit  (commit_q),
+      .ctx_age     (age_q),
+      .ctx_chg_wait(chg_pend_q | chg_busy_q),
+      .ctx_desc    (desc_q),
+      .dec_hit     (dec_hit),
+      .a1_accept   (a1_accept),
+      .a1_alloc    (a1_alloc),
+      .a1          (a1_q),
+      .adm_desc    (adm_desc),
+      .stale_now   (stale_now),
+      .closed_now  (closed_now),
+      .window_now  (window_now),
+      .can_load    (can_load),
+      .pick_any    (pick_any),
+      .pick_ctx    (pick_ctx),
+      .pick_window (pick_window),
+      .load_valid  (load_valid),
+      .load        (load)
+  );
+
+  // Stale, closed and window aborts, unless a decision abort or a late field
+  // takes the context in this cycle. An offered context is also withdrawn
+  // from the scheduler, one cycle later through the pending abort.
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
-      logic older_same;
-      older_same = 1'b0;
-      for (int d = 0; d < CONTEXTS; d++) begin
-        if (queued[d] && older_q[d][c] && (session_q[d] == session_q[c])) older_same = 1'b1;
-      end
-      stale_now[c]  = queued[c] && (glb_cfg.stale_cycles != '0) &&
-                      (age_q[c] >= AGE_W'(glb_cfg.stale_cycles));
-      closed_now[c] = queued[c] && !mirror[session_q[c]].est;
-      elig[c] = queued[c] && !older_same && !aborted_q[c] && !chg_pend_q[c] && !chg_busy_q[c] &&
-                !stale_now[c] && !closed_now[c] &&
-                !is_paused(urg_q[c], glb_cfg.urgency, pause_prio) && (spec_en_q[c] || commit_q[c]);
-    end
-    pick     = '0;
-    pick_ctx = '0;
-    for (int c = 0; c < CONTEXTS; c++) begin
-      logic beaten;
-      beaten = 1'b0;
-      for (int d = 0; d < CONTEXTS; d++) begin
-        if (elig[d] && older_q[d][c]) beaten = 1'b1;
-      end
-      if (elig[c] && !beaten) begin
-        pick[c]  = 1'b1;
-        pick_ctx = CTX_W'(c);
-      end
-    end
-    pick_any    = |pick;
-    pick_window = win_neg[session_q[pick_ctx]];
-
-    new_elig = a1_accept && adm_scfg.spec_en;
-    for (int c = 0; c < CONTEXTS; c++) begin
-      if (queued[c] && (session_q[c] == a1_q.session)) new_elig = 1'b0;
-    end
-    // A decision for the picked context holds the offer for this cycle. It is
-    // kept out of the pick, so the port meets only this gate.
-    load_old = can_load && pick_any && !pick_window && !dec_hit[pick_ctx];
-    load_new = can_load && !pick_any && new_elig;
-  end
-
-  assign load_valid = load_old || load_new;
-
-  // The load sources are chosen by the pick alone, which a new order never
-  // meets, so the builder's selects wait for no admission or abort result
-  always_comb begin
-    if (!pick_any) begin
-      load.ctx     = a1_alloc;
-      load.session = a1_q.session;
-      load.tpl     = a1_q.tpl;
-      load.urgency = a1_q.urgency;
-      load.ts      = adm_mir.ts_ok;
-      load.desc    = adm_desc;
-    end else begin
-      load.ctx     = pick_ctx;
-      load.session = session_q[pick_ctx];
-      load.tpl     = tpl_q[pick_ctx];
-      load.urgency = urg_q[pick_ctx];
-      load.ts      = ts_q[pick_ctx];
-      load.desc    = desc_q[pick_ctx];
+      quiet_abort[c] = (stale_now[c] || closed_now[c] || window_now[c]) && !aborted_q[c] &&
+                       !(dec_hit[c] && (ord_dec_tdata.op != DEC_COMMIT)) && !late_wire[c];
+      offer_abort[c] = quiet_abort[c] && offered[c];
     end
   end
 
@@ -381,7 +368,7 @@ module tmb_spec_ctx
   always_comb begin
     logic [8:0] frame_len;
     frame_len = 9'(hdr_len(load.ts)) + 9'(load.desc.plen);
-    if (frame_len < 9'(MIN_LEN)) frame_len = 9'(MIN_LEN);
+    if (frame_len < 9'(unsigned'(MIN_LEN))) frame_len = 9'(unsigned'(MIN_LEN));
     case (!pick_any ? adm_scfg.tag_mode : ctx_tag_mode[pick_ctx])
       TAG_CTAG: frame_len = frame_len + 9'd4;
       TAG_STAG: frame_len = frame_len + 9'd8;
@@ -413,7 +400,7 @@ module tmb_spec_ctx
   always_comb begin
     bind_live = 1'b0;
     for (int c = 0; c < CONTEXTS; c++) begin
-      if ((CTX_W'(c) != bind_ctx) && started[c] && bound_q[c] &&
+      if ((CTX_W'(unsigned'(c)) != bind_ctx) && started[c] && bound_q[c] &&
           (session_q[c] == session_q[bind_ctx])) begin
         bind_live = 1'b1;
       end
@@ -440,7 +427,7 @@ module tmb_spec_ctx
     for (int c = CONTEXTS - 1; c >= 0; c--) begin
       if (resolve[c] && commit_q[c]) begin
         cm_push = 1'b1;
-        cm_ctx  = CTX_W'(c);
+        cm_ctx  = CTX_W'(unsigned'(c));
       end
     end
     cm_captured   = cap_done_q[cm_ctx] || (cap_done_valid && (cap_done.ctx == cm_ctx));
@@ -514,14 +501,11 @@ module tmb_spec_ctx
       chg_busy_q       <= '0;
       chg_tpl_q        <= '0;
       older_q          <= '0;
-      wire_pend_q      <= '0;
       last_committed_q <= '0;
     end else begin
-      wire_pend_q <= wire_cand & ~wire_sel;
-
       for (int c = 0; c < CONTEXTS; c++) begin
         // Age and position
-        if (queued[c] && (age_q[c] != '1)) age_q[c] <= age_q[c] + 1'b1;
+        if ((queued[c] || offered[c]) && (age_q[c] != '1)) age_q[c] <= age_q[c] + 1'b1;
         if (started[c] && (pos_q[c] != '1)) pos_q[c] <= pos_q[c] + 1'b1;
 
         // Decisions, first commit and first abort count
@@ -529,9 +513,10 @@ module tmb_spec_ctx
           case (ord_dec_tdata.op)
             DEC_COMMIT: commit_q[c] <= 1'b1;
             DEC_CHANGE: begin
-              if (queued[c]) begin
+              if (chg_here[c]) begin
                 chg_pend_q[c] <= 1'b1;
                 chg_tpl_q[c]  <= ord_dec_tdata.tpl;
+                if (withdraw[c]) state_q[c] <= CX_QUEUED;
               end else begin
                 aborted_q[c] <= 1'b1;
                 code_q[c]    <= END_TEMPLATE;
@@ -545,18 +530,24 @@ module tmb_spec_ctx
         end else if (late_wire[c]) begin
           aborted_q[c] <= 1'b1;
           code_q[c]    <= END_LATE_FIELD;
-        end else if (stale_now[c] && !aborted_q[c]) begin
+        end else if (fld_hit[c] && chg_pend_q[c] && !aborted_q[c]) begin
+          // The field map of a waiting change is not known yet
           aborted_q[c] <= 1'b1;
-          code_q[c]    <= END_STALE;
-        end else if (closed_now[c] && !aborted_q[c]) begin
+          code_q[c]    <= END_TEMPLATE;
+        end
+
+        if (quiet_abort[c]) begin
           aborted_q[c] <= 1'b1;
-          code_q[c]    <= END_CLOSED;
+          if (stale_now[c]) code_q[c] <= END_STALE;
+          else if (closed_now[c]) code_q[c] <= END_CLOSED;
+          else code_q[c] <= END_WINDOW;
         end
 
         // Outcome: aborts end at once, others at the decision deadline
         if (aborted_q[c] && (queued[c] || on_wire[c])) begin
-          state_q[c]   <= CX_DONE;
-          end_req_q[c] <= 1'b1;
+          state_q[c]    <= CX_DONE;
+          end_req_q[c]  <= 1'b1;
+          chg_pend_q[c] <= 1'b0;
         end
         if (resolve[c]) begin
           state_q[c]          <= CX_DONE;
@@ -565,14 +556,14 @@ module tmb_spec_ctx
           last_committed_q[c] <= commit_q[c];
         end
 
-        if (cap_done_valid && (cap_done.ctx == CTX_W'(c))) cap_done_q[c] <= 1'b1;
-        if (cap_end_valid && (cap_end_ctx == CTX_W'(c))) cap_end_q[c] <= 1'b1;
-        if (bind_valid && (bind_ctx == CTX_W'(c))) begin
+        if (cap_done_valid && (cap_done.ctx == CTX_W'(unsigned'(c)))) cap_done_q[c] <= 1'b1;
+        if (cap_end_valid && (cap_end_ctx == CTX_W'(unsigned'(c)))) cap_end_q[c] <= 1'b1;
+        if (bind_valid && (bind_ctx == CTX_W'(unsigned'(c)))) begin
           seq_q[c]   <= bind_seq;
           bound_q[c] <= 1'b1;
         end
-        if (end_push && (end_ctx == CTX_W'(c))) end_sent_q[c] <= 1'b1;
-        if (end_valid && (end_out.ctx == CTX_W'(c))) end_done_q[c] <= 1'b1;
+        if (end_push && (end_ctx == CTX_W'(unsigned'(c)))) end_sent_q[c] <= 1'b1;
+        if (end_valid && (end_out.ctx == CTX_W'(unsigned'(c)))) end_done_q[c] <= 1'b1;
 
         // Release in the cycle after the end event is presented
         if ((state_q[c] == CX_DONE) && end_done_q[c]) begin
@@ -633,9 +624,9 @@ module tmb_spec_ctx
         cap_end_q[load.ctx]  <= 1'b0;
         cap_done_q[load.ctx] <= 1'b0;
       end
-      if (grant_valid && !aborted_q[grant_ctx]) begin
+      if (grant_valid && !aborted_q[grant_ctx] && !withdraw[grant_ctx]) begin
         state_q[grant_ctx] <= CX_STARTED;
-        pos_q[grant_ctx]   <= POS_W'(1);
+        pos_q[grant_ctx]   <= POS_W'(1'b1);
       end
     end
   end
@@ -687,18 +678,9 @@ module tmb_spec_ctx
 
 `ifndef SYNTHESIS
   initial begin
-    if (CFG.contexts != CONTEXTS) $error("tmb_spec_ctx: context count differs from the package");
+    if (CFG.contexts != unsigned'(CONTEXTS))
+      $error("tmb_spec_ctx: context count differs from the package");
   end
-
-  a_abort_on_wire :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   spec_abort_valid |-> ctx_live[spec_abort.ctx])
-  else $error("tmb_spec_ctx: wire abort for a free context");
-
-  a_load_queued :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   load_old |-> queued[pick_ctx] && !aborted_q[pick_ctx])
-  else $error("tmb_spec_ctx: offer of a context that is not queued");
 
   a_grant_offered :
   assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> offered[grant_ctx] || aborted_q[grant_ctx])
@@ -724,9 +706,14 @@ module tmb_spec_ctx
                    |-> last_committed_q[spec_done.ctx])
   else $error("tmb_spec_ctx: MAC committed a frame that was not committed here");
 
-  a_tags_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(dec_hit))
-  else $error("tmb_spec_ctx: decision tag matches two contexts");
+  a_withdraw_before_beat2 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (withdraw != '0) |-> spec_abort_valid && withdraw[spec_abort.ctx])
+  else $error("tmb_spec_ctx: change of template without its withdrawal");
+
+  a_quiet_not_started :
+  assert property (@(posedge clk) disable iff (!rst_n) (quiet_abort & started) == '0)
+  else $error("tmb_spec_ctx: stale, closed or window abort of a started frame");
 `endif
 
 endmodule

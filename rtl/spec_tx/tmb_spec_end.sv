@@ -58,7 +58,7 @@ module tmb_spec_end
     for (int c = CONTEXTS - 1; c >= 0; c--) begin
       if (end_req[c]) begin
         end_push = !end_full;
-        end_ctx  = CTX_W'(c);
+        end_ctx  = CTX_W'(unsigned'(c));
       end
     end
     end_in.ctx  = end_ctx;
@@ -125,7 +125,7 @@ module tmb_spec_end
   always_comb begin
     live_count = '0;
     for (int c = 0; c < CONTEXTS; c++) live_count = live_count + CM_CNT_W'(ctx_live[c]);
-    cm_room = ({1'b0, live_count} + {1'b0, cm_count_q}) < (CM_CNT_W + 1)'(CM_DEPTH);
+    cm_room = ({1'b0, live_count} + {1'b0, cm_count_q}) < (CM_CNT_W + 1)'(unsigned'(CM_DEPTH));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -176,7 +176,8 @@ module tmb_spec_end
 
 `ifndef SYNTHESIS
   initial begin
-    if (CFG.contexts != CONTEXTS) $error("tmb_spec_end: context count differs from the package");
+    if (CFG.contexts != unsigned'(CONTEXTS))
+      $error("tmb_spec_end: context count differs from the package");
   end
 
   a_end_no_overflow :
@@ -185,7 +186,7 @@ module tmb_spec_end
 
   a_commit_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   cm_push |-> (cm_count_q < CM_CNT_W'(CM_DEPTH)) || cm_pop)
+                   cm_push |-> (cm_count_q < CM_CNT_W'(unsigned'(CM_DEPTH))) || cm_pop)
   else $error("tmb_spec_end: commit queue overflow");
 
   a_commit_hold :

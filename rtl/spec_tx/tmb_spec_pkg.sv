@@ -21,6 +21,7 @@ package tmb_spec_pkg;
   localparam int AVAIL_W = 9;  // saturated credit after reservations
   localparam int OCNT_W = 4;  // commits not yet written back
   localparam int CM_DEPTH = 2 * CONTEXTS;  // commits waiting for capture
+  localparam int AGE_W = 16;  // cycles since admission
 
   localparam int HDR_BYTES = 54;
   localparam int HDR_TS_BYTES = 66;
@@ -142,7 +143,7 @@ package tmb_spec_pkg;
 
   // Header length for the timestamp option setting
   function automatic logic [6:0] hdr_len(input logic ts);
-    return ts ? 7'(HDR_TS_BYTES) : 7'(HDR_BYTES);
+    return ts ? 7'(unsigned'(HDR_TS_BYTES)) : 7'(unsigned'(HDR_BYTES));
   endfunction
 
 endpackage

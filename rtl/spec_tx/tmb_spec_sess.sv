@@ -80,7 +80,7 @@ module tmb_spec_sess
   // in 0 .. RING. This keeps the 32-bit subtract as the only carry chain.
   always_comb begin
     pin_gap = pin_q.start - pin_mir.snd_max;
-    if (pin_gap == '0) pin_room = RING_W'(RING);
+    if (pin_gap == '0) pin_room = RING_W'(unsigned'(RING));
     else if (&pin_gap[SEQ_W-1:RING_BITS]) pin_room = {1'b0, pin_gap[RING_BITS-1:0]};
     else pin_room = '0;
   end
@@ -134,7 +134,7 @@ module tmb_spec_sess
         // verilator lint_on UNUSEDSIGNAL
         win_clip = mirror[s].win_clip;
         ring_use = mirror[s].ring_credit;
-        if (pin_q.valid && (pin_q.session == SESSION_W'(s))) begin
+        if (pin_q.valid && (pin_q.session == SESSION_W'(unsigned'(s)))) begin
           if (pin_moved) ring_use = '0;
           else if (pin_room_q < ring_use) ring_use = pin_room_q;
         end
@@ -142,7 +142,7 @@ module tmb_spec_sess
         win_left  = credit_left(win_clip, reserved_q[s]);
         ring_left = credit_left(ring_clip, reserved_q[s]);
         avail_win_q[s] <= win_left[AVAIL_W-1:0];
-        if (retx_pin.valid && (retx_pin.session == SESSION_W'(s)) && pin_fresh) begin
+        if (retx_pin.valid && (retx_pin.session == SESSION_W'(unsigned'(s))) && pin_fresh) begin
           avail_ring_q[s] <= '0;
         end else begin
           avail_ring_q[s] <= ring_left[AVAIL_W-1:0];
@@ -167,23 +167,25 @@ module tmb_spec_sess
         logic [RES_W-1:0] sub;
         add = '0;
         sub = '0;
-        if (res_add_valid && (res_add_session == SESSION_W'(s))) add = RES_W'(res_add_delta);
-        if (res_rel_valid && (res_rel_session == SESSION_W'(s))) sub = RES_W'(res_rel_len);
-        if (commit_wb_valid && (commit_wb.session == SESSION_W'(s))) begin
+        if (res_add_valid && (res_add_session == SESSION_W'(unsigned'(s))))
+          add = unsigned'(RES_W'(res_add_delta));
+        if (res_rel_valid && (res_rel_session == SESSION_W'(unsigned'(s))))
+          sub = RES_W'(res_rel_len);
+        if (commit_wb_valid && (commit_wb.session == SESSION_W'(unsigned'(s)))) begin
           sub = sub + RES_W'(commit_wb.len);
         end
         reserved_q[s] <= reserved_q[s] + add - sub;
 
         case ({
-          out_valid && (out_session == SESSION_W'(s)),
-          commit_wb_valid && (commit_wb.session == SESSION_W'(s))
+          out_valid && (out_session == SESSION_W'(unsigned'(s))),
+          commit_wb_valid && (commit_wb.session == SESSION_W'(unsigned'(s)))
         })
           2'b10:   ocnt_q[s] <= ocnt_q[s] + 1'b1;
           2'b01:   ocnt_q[s] <= ocnt_q[s] - 1'b1;
           default: ;
         endcase
 
-        if (out_valid && (out_session == SESSION_W'(s))) next_seq_q[s] <= out_next_seq;
+        if (out_valid && (out_session == SESSION_W'(unsigned'(s)))) next_seq_q[s] <= out_next_seq;
       end
     end
   end
@@ -194,7 +196,8 @@ module tmb_spec_sess
 
 `ifndef SYNTHESIS
   initial begin
-    if (CFG.sessions != SESSIONS) $error("tmb_spec_sess: session count differs from the package");
+    if (CFG.sessions != unsigned'(SESSIONS))
+      $error("tmb_spec_sess: session count differs from the package");
     if (CFG.ring_bytes != (1 << RING_BITS)) $error("tmb_spec_sess: ring size is not 2^(RING_W-1)");
   end
 
@@ -231,7 +234,7 @@ module tmb_spec_sess
   a_pin_room :
   assert property (@(posedge clk) disable iff (!rst_n)
                    res_add_valid && (res_add_delta > 0) && pin_steady &&
-                   (retx_pin.session == res_add_session) |-> pin_need <= (SEQ_W + 2)'(RING))
+                   (retx_pin.session == res_add_session) |-> pin_need <= (SEQ_W + 2)'(unsigned'(RING)))
   else $error("tmb_spec_sess: admission beyond the ring room above the pin");
 
   logic [RES_W:0] res_add_sel;
@@ -241,7 +244,7 @@ module tmb_spec_sess
     res_add_sel = '0;
     res_sub_sel = '0;
     if (res_add_valid && (res_add_session == res_rel_session)) begin
-      res_add_sel = (RES_W + 1)'(res_add_delta);
+      res_add_sel = unsigned'((RES_W + 1)'(res_add_delta));
     end
     if (res_rel_valid) res_sub_sel = (RES_W + 1)'(res_rel_len);
   end

@@ -6,21 +6,27 @@ module tmb_spec_tx
   import tmb_pkg::*;
   import tmb_spec_pkg::*;
 #(
-    parameter tmb_cfg_t CFG = TMB_CFG
+    parameter tmb_cfg_t CFG = TMB_CFG,
+    parameter type req_t = tmb_ord_req_t,
+    parameter type fld_t = tmb_ord_fld_t,
+    parameter type dec_t = tmb_ord_dec_t,
+    parameter type sts_t = tmb_ord_sts_t,
+    parameter type cap_t = tmb_cap_t,
+    parameter type beat_t = tmb_txb_t
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
     input  logic                              ord_req_tvalid,
     output logic                              ord_req_tready,
-    input  tmb_ord_req_t                      ord_req_tdata,
+    input  req_t                              ord_req_tdata,
     input  logic                              ord_fld_tvalid,
     output logic                              ord_fld_tready,
-    input  tmb_ord_fld_t                      ord_fld_tdata,
+    input  fld_t                              ord_fld_tdata,
     input  logic                              ord_dec_tvalid,
     output logic                              ord_dec_tready,
-    input  tmb_ord_dec_t                      ord_dec_tdata,
+    input  dec_t                              ord_dec_tdata,
     output logic                              ord_sts_tvalid,
-    output tmb_ord_sts_t                      ord_sts_tdata,
+    output sts_t                              ord_sts_tdata,
     input  tmb_glb_cfg_t                      glb_cfg,
     input  logic                              scfg_wr_valid,
     input  tmb_sess_cfg_wr_t                  scfg_wr,
@@ -37,14 +43,14 @@ module tmb_spec_tx
     output logic                              spec_valid,
     input  logic                              spec_ready,
     output tmb_txd_t                          spec_desc,
-    output tmb_txb_t                          spec_beat,
+    output beat_t                             spec_beat,
     output logic                              spec_abort_valid,
     output tmb_spec_abort_t                   spec_abort,
     output logic              [ CONTEXTS-1:0] spec_commit,
     input  logic                              spec_done_valid,
     input  tmb_spec_done_t                    spec_done,
     output logic                              cap_valid,
-    output tmb_cap_t                          cap,
+    output cap_t                              cap,
     input  logic                              cap_done_valid,
     input  tmb_cap_done_t                     cap_done,
     input  tmb_retx_pin_t                     retx_pin,
@@ -107,6 +113,7 @@ module tmb_spec_tx
   logic                                                fld_load_ts;
   logic                                                late_valid;
   logic           [     CTX_W-1:0]                     late_ctx;
+  logic           [  CONTEXTS-1:0]                     fld_hit;
   logic           [  CONTEXTS-1:0][  FIELDS-1:0]       fld_arrived;
   logic           [  CONTEXTS-1:0][  FIELDS-1:0][63:0] fld_value;
   logic           [  CONTEXTS-1:0][        15:0]       delta_acc;
@@ -280,7 +287,10 @@ module tmb_spec_tx
   // ===========================================================================
 
   tmb_spec_ctx #(
-      .CFG(CFG)
+      .CFG  (CFG),
+      .req_t(req_t),
+      .dec_t(dec_t),
+      .sts_t(sts_t)
   ) u_ctx (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -329,6 +339,7 @@ module tmb_spec_tx
       .fld_load_ts     (fld_load_ts),
       .late_valid      (late_valid),
       .late_ctx        (late_ctx),
+      .fld_hit         (fld_hit),
       .can_load        (can_load),
       .load_valid      (load_valid),
       .load            (load),
@@ -358,7 +369,8 @@ module tmb_spec_tx
   // ===========================================================================
 
   tmb_spec_fld #(
-      .CFG(CFG)
+      .CFG  (CFG),
+      .fld_t(fld_t)
   ) u_fld (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -375,6 +387,7 @@ module tmb_spec_tx
       .load_ts       (fld_load_ts),
       .late_valid    (late_valid),
       .late_ctx      (late_ctx),
+      .fld_hit       (fld_hit),
       .fld_arrived   (fld_arrived),
       .fld_value     (fld_value),
       .delta_acc     (delta_acc),
@@ -389,7 +402,9 @@ module tmb_spec_tx
   // ===========================================================================
 
   tmb_spec_build #(
-      .CFG(CFG)
+      .CFG   (CFG),
+      .cap_t (cap_t),
+      .beat_t(beat_t)
   ) u_build (
       .clk          (clk),
       .rst_n        (rst_n),

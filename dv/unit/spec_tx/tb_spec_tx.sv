@@ -1290,7 +1290,13 @@ module tb_spec_tx;
     send_req(b, 1, 2, 0, c0);
     expect_end(b, END_STALE, "stale");
     expect_eq("stale without wire", start_cycle.exists(b), 0);
+    // The held offer passes the same bound
+    expect_end(a, END_STALE, "stale offer");
+    expect_eq("stale offer without wire", start_cycle.exists(a), 0);
     glb_cfg.stale_cycles = 0;
+    repeat (2) @(negedge clk);
+    a = new_tag();
+    send_req(a, 0, 2, 0, c0);
 
     b = new_tag();
     send_req(b, 1, 2, 0, c0);
@@ -1327,9 +1333,9 @@ module tb_spec_tx;
     expect_end(a, END_COMMITTED, "before change");
     expect_end(b, END_COMMITTED, "changed template");
     wait_idle();
-    // Change after the grant
+    // Change once the IP total length has left
     order_fast(0, 2, a, sc);
-    send_dec(a, DEC_CHANGE, 0, sc + 1);
+    send_dec(a, DEC_CHANGE, 0, sc + 2);
     expect_end(a, END_TEMPLATE, "change after start");
     wait_idle();
 
@@ -1562,6 +1568,331 @@ module tb_spec_tx;
     $display("reset: done");
   endtask
 
+  // ===========================================================================
+  // Order context cases: change of template, withdrawal, waiting change
+  // ===========================================================================
+
+  // Frame length on the wire for a template of a session, tags included
+  function automatic int wire_len_of(int s, int t);
+    int len;
+    len = hdr_len_of(s) + tpls[s*4+t].plen;
+    if (len < 60) len = 60;
+    return len + tag_bytes(s);
+  endfunction
+
+  // Waits for a start reported after cycle after_cycle
+  task automatic wait_restart(input int tag, input int after_cycle, output int s_cycle);
+    int n = 0;
+    while (!(start_cycle.exists(tag) && start_cycle[tag] > after_cycle) && !end_code.exists(tag) &&
+           n < 400) begin
+      @(negedge clk);
+      n++;
+    end
+    s_cycle = (start_cycle.exists(tag) && start_cycle[tag] > after_cycle) ? start_cycle[tag] - 1 : -1;
+  endtask
+
+  // The first frame of a withdrawn order must leave no trace: its abort is
+  // seen in S or S+1
+  function automatic void expect_no_trace(int fi, string what);
+    checks++;
+    if (fi < 0 || fi >= frames.size()) begin
+      fail($sformatf("%s: no frame recorded", what));
+    end else if (frames[fi].abort_cycle < frames[fi].s_cycle ||
+                 frames[fi].abort_cycle > frames[fi].s_cycle + 1) begin
+      fail($sformatf("%s: frame granted in %0d aborted in %0d", what, frames[fi].s_cycle,
+                     frames[fi].abort_cycle));
+    end
+  endfunction
+
+  // A change in cycle c0+k of an order on an idle port, where the request is
+  // in c0, S = c0+2 and the IP total length leaves in S+2. The tag is live
+  // from c0+2, so a change in c0 or c0+1 is ignored. A change in S or S+1 is
+  // taken and the frame is built again from the new template, and a change
+  // in S+2 or later ends the order TEMPLATE.
+  task automatic change_at(input int s, input int t_old, input int t_new, input int k);
+    int tag, c0, sc, fi, s2, dl, t_end;
+    string what;
+    what = $sformatf("change s%0d %0d->%0d at c0+%0d tags %0d", s, t_old, t_new, k,
+                     tag_bytes(s));
+    tag = new_tag();
+    send_dec(tag, DEC_CHANGE, t_new, cyc + 1 + k);
+    c0 = cyc + 1;
+    send_req(tag, s, t_old, 0, sc);
+    expect_eq({what, ": request cycle"}, sc, c0);
+    sc = c0 + 2;
+    // A field for the old template before the change is discarded
+    if (k >= 3) send_fld(tag, 0, 64'hA5A5_A5A5_A5A5_A5A5, c0 + 2, 0);
+    t_end = (k <= 1) ? t_old : t_new;
+    if (k <= 1) begin
+      send_dec(tag, DEC_COMMIT, 0, c0 + 4);
+      expect_end(tag, END_COMMITTED, {what, ": ignored before the answer"});
+    end else if (k >= 4) begin
+      expect_end(tag, END_TEMPLATE, {what, ": after the IP length beat"});
+      if (start_frame.exists(tag)) begin
+        expect_eq({what, ": abort cycle"}, frames[start_frame[tag]].abort_cycle, c0 + k);
+      end
+    end else begin
+      orders[tag].tpl = t_new;
+      // A field for the new template after the change
+      if (tpls[s*4+t_new].mask[1]) send_fld(tag, 1, 64'h0011_2233_4455_6677, c0 + k + 1, 1);
+      wait_start(tag, s2);
+      fi = start_frame.exists(tag) ? start_frame[tag] : -1;
+      expect_eq({what, ": first grant"}, s2, sc);
+      wait_restart(tag, sc + 1, s2);
+      expect_no_trace(fi, what);
+      checks++;
+      if (s2 < 0) begin
+        fail({what, ": no second start"});
+      end else begin
+        dl = s2 + 2 + wire_len_of(s, t_new) / 8;
+        expect_eq({what, ": new frame length"}, frames[start_frame[tag]].tlen, wire_len_of(s, t_new));
+        send_dec(tag, DEC_COMMIT, 0, dl);
+      end
+      expect_end(tag, END_COMMITTED, what);
+    end
+    wait_idle();
+  endtask
+
+  task automatic test_change_every_cycle();
+    tmb_tag_mode_e modes[2] = '{TAG_NONE, TAG_CTAG};
+    foreach (modes[m]) begin
+      sess_cfg[0].tag_mode = modes[m];
+      sess_cfg[1].tag_mode = modes[m];
+      repeat (2) @(negedge clk);
+      for (int k = 0; k <= 7; k++) begin
+        // Padded one-byte frame to the compensation template
+        change_at(0, 3, 1, k);
+        // Compensation to in-time with timestamps
+        change_at(1, 1, 0, k);
+        // In-time to the full template
+        change_at(0, 0, 2, k);
+      end
+    end
+    sess_cfg[0].tag_mode = TAG_NONE;
+    sess_cfg[1].tag_mode = TAG_NONE;
+    repeat (2) @(negedge clk);
+    $display("change in every cycle: done");
+  endtask
+
+  // A change that fails its second admission ends TEMPLATE with no wire
+  task automatic test_change_refused();
+    int tag, c0, fi, s2;
+    // Template not valid (session 1 has no template 3), change at S
+    tag = new_tag();
+    send_req(tag, 1, 0, 0, c0);
+    send_dec(tag, DEC_CHANGE, 3, c0 + 2);
+    expect_end(tag, END_TEMPLATE, "change to an invalid template");
+    if (start_frame.exists(tag)) expect_no_trace(start_frame[tag], "change to an invalid template");
+    wait_idle();
+
+    // Window too small for the new length, change at S+1
+    mirror[0].win_credit = 100;
+    repeat (4) @(negedge clk);
+    tag = new_tag();
+    send_req(tag, 0, 0, 0, c0);
+    send_dec(tag, DEC_CHANGE, 2, c0 + 3);
+    expect_end(tag, END_TEMPLATE, "change beyond the window");
+    if (start_frame.exists(tag)) expect_no_trace(start_frame[tag], "change beyond the window");
+    mirror[0].win_credit = 100000;
+    wait_idle();
+
+    // Ring too small for the new length, change while offered
+    sched_hold = 1'b1;
+    mirror[0].ring_credit = 100;
+    repeat (4) @(negedge clk);
+    tag = new_tag();
+    send_req(tag, 0, 0, 0, c0);
+    send_dec(tag, DEC_CHANGE, 2, c0 + 4);
+    expect_end(tag, END_TEMPLATE, "change beyond the ring");
+    expect_eq("change beyond the ring: no start", start_cycle.exists(tag), 0);
+    mirror[0].ring_credit = 4096;
+    repeat (4) @(negedge clk);
+
+    // Class paused while offered
+    tag = new_tag();
+    send_req(tag, 0, 0, 0, c0);
+    at_cycle(c0 + 4);
+    pause_prio = 8'h01;
+    send_dec(tag, DEC_CHANGE, 1, c0 + 5);
+    expect_end(tag, END_TEMPLATE, "change while paused");
+    expect_eq("change while paused: no start", start_cycle.exists(tag), 0);
+    pause_prio = 8'h00;
+    sched_hold = 1'b0;
+    wait_idle();
+
+    // The same changes pass once the limits allow them
+    tag = new_tag();
+    send_req(tag, 0, 0, 0, c0);
+    send_dec(tag, DEC_CHANGE, 2, c0 + 2);
+    orders[tag].tpl = 2;
+    wait_restart(tag, c0 + 3, s2);
+    if (s2 >= 0) send_dec(tag, DEC_COMMIT, 0, s2 + 3);
+    expect_end(tag, END_COMMITTED, "change in the grant cycle");
+    wait_idle();
+    $display("refused change: done");
+  endtask
+
+  // An order offered but held by the scheduler, ended by STALE, WINDOW or
+  // CLOSED, at the offer and in the cycle of the grant
+  task automatic test_offered_aborts();
+    int tag, c0, n, x;
+    n = 30;
+
+    // STALE while held: never granted
+    glb_cfg.stale_cycles = 16'(n);
+    repeat (2) @(negedge clk);
+    sched_hold = 1'b1;
+    tag = new_tag();
+    send_req(tag, 0, 0, 0, c0);
+    expect_end(tag, END_STALE, "stale while offered");
+    expect_eq("stale while offered: no start", start_cycle.exists(tag), 0);
+    expect_eq("stale while offered: offer withdrawn", spec_valid, 0);
+    sched_hold = 1'b0;
+    wait_idle();
+
+    // STALE meets the grant in cycle N+2: withdrawn, and in N+1: sent
+    for (int g = n + 1; g <= n + 3; g++) begin
+      sched_hold = 1'b1;
+      tag = new_tag();
+      send_req(tag, 0, 0, 0, c0);
+      at_cycle(c0 + g);
+      sched_hold = 1'b0;
+      if (g <= n + 1) begin
+        send_dec(tag, DEC_COMMIT, 0, c0 + g + 2);
+        expect_end(tag, END_COMMITTED, $sformatf("stale bound, grant at c0+%0d", g));
+      end else begin
+        expect_end(tag, END_STALE, $sformatf("stale bound, grant at c0+%0d", g));
+        if (start_frame.exists(tag)) begin
+          expect_eq("stale grant cycle", frames[start_frame[tag]].s_cycle, c0 + g);
+          expect_no_trace(start_frame[tag], "stale in the grant cycle");
+        end
+      end
+      wait_idle();
+    end
+    glb_cfg.stale_cycles = 0;
+    repeat (2) @(negedge clk);
+
+    // WINDOW while held. A write-back of cycle x reaches the copy at the end
+    // of x, the credit table at the end of x+1, and the second negative
+    // cycle is x+3.
+    for (int g = -1; g <= 4; g++) begin
+      sched_hold = 1'b1;
+      tag = new_tag();
+      send_req(tag, 0, 0, 0, c0);
+      at_cycle(c0 + 6);
+      x = cyc;
+      mirror[0].win_credit = 0;
+      if (g >= 0) begin
+        at_cycle(x + g);
+        sched_hold = 1'b0;
+      end
+      if (g >= 0 && g <= 2) begin
+        send_dec(tag, DEC_COMMIT, 0, x + g + 2);
+        expect_end(tag, END_COMMITTED, $sformatf("window, grant at x+%0d", g));
+      end else begin
+        expect_end(tag, END_WINDOW, $sformatf("window, grant at x+%0d", g));
+        if (g >= 0 && start_frame.exists(tag)) expect_no_trace(start_frame[tag], "window in the grant cycle");
+        if (g < 0) expect_eq("window while offered: no start", start_cycle.exists(tag), 0);
+      end
+      sched_hold = 1'b0;
+      mirror[0].win_credit = 100000;
+      wait_idle();
+    end
+
+    // CLOSED while held, and meeting the grant. The copy shows the new state
+    // from x+1.
+    for (int g = -1; g <= 2; g++) begin
+      sched_hold = 1'b1;
+      tag = new_tag();
+      send_req(tag, 1, 0, 0, c0);
+      at_cycle(c0 + 6);
+      x = cyc;
+      mirror[1].state = TCP_FIN_WAIT_1;
+      if (g >= 0) begin
+        at_cycle(x + g);
+        sched_hold = 1'b0;
+      end
+      if (g == 0) begin
+        send_dec(tag, DEC_COMMIT, 0, x + 2);
+        expect_end(tag, END_COMMITTED, "closed, grant at x");
+      end else begin
+        expect_end(tag, END_CLOSED, $sformatf("closed, grant at x+%0d", g));
+        if (g >= 0 && start_frame.exists(tag)) expect_no_trace(start_frame[tag], "closed in the grant cycle");
+        if (g < 0) expect_eq("closed while offered: no start", start_cycle.exists(tag), 0);
+      end
+      sched_hold = 1'b0;
+      mirror[1].state = TCP_ESTABLISHED;
+      wait_idle();
+    end
+    $display("offered aborts: done");
+  endtask
+
+  // Fields around a change that waits behind a request
+  task automatic test_change_wait_field();
+    int a, b, c0, t, s2;
+    // Field in the cycle of the change is ignored, one after the load is kept
+    sched_hold = 1'b1;
+    a = new_tag();
+    send_req(a, 0, 1, 0, c0);
+    t = c0 + 4;
+    send_dec(a, DEC_CHANGE, 0, t);
+    send_fld(a, 0, 64'h1111_1111_1111_1111, t, 0);
+    send_fld(a, 1, 64'h0022_3344, t + 1, 1);
+    orders[a].tpl = 0;
+    at_cycle(t + 4);
+    sched_hold = 1'b0;
+    wait_restart(a, t, s2);
+    if (s2 >= 0) send_dec(a, DEC_COMMIT, 0, s2 + 3);
+    expect_end(a, END_COMMITTED, "field with the change ignored, field after kept");
+    wait_idle();
+
+    // A change that meets a request waits one cycle, and a field in that
+    // cycle ends the order
+    sched_hold = 1'b1;
+    a = new_tag();
+    send_req(a, 0, 1, 0, c0);
+    t = c0 + 4;
+    at_cycle(t - 1);
+    b = new_tag();
+    send_dec(a, DEC_CHANGE, 0, t);
+    send_fld(a, 1, 64'h0055_6677, t + 1, 1);
+    send_req(b, 1, 0, 0, c0);
+    expect_eq("request in the cycle of the change", c0, t);
+    expect_end(a, END_TEMPLATE, "field while the change waits");
+    sched_hold = 1'b0;
+    send_dec(b, DEC_COMMIT, 0, cyc + 2);
+    expect_end(b, END_COMMITTED, "request that met the change");
+    wait_idle();
+
+    // The same waiting change with its field one cycle later is applied
+    sched_hold = 1'b1;
+    a = new_tag();
+    send_req(a, 0, 1, 0, c0);
+    t = c0 + 4;
+    at_cycle(t - 1);
+    b = new_tag();
+    send_dec(a, DEC_CHANGE, 0, t);
+    send_fld(a, 1, 64'h0099_8877, t + 2, 1);
+    send_req(b, 1, 0, 0, c0);
+    orders[a].tpl = 0;
+    at_cycle(t + 4);
+    sched_hold = 1'b0;
+    send_dec(b, DEC_COMMIT, 0, cyc + 2);
+    wait_restart(a, t, s2);
+    if (s2 >= 0) send_dec(a, DEC_COMMIT, 0, s2 + 3);
+    expect_end(a, END_COMMITTED, "field after the waiting change entered");
+    expect_end(b, END_COMMITTED, "request that met the change, second run");
+    wait_idle();
+    $display("change and fields: done");
+  endtask
+
+  task automatic test_order_context();
+    test_change_every_cycle();
+    test_change_refused();
+    test_offered_aborts();
+    test_change_wait_field();
+  endtask
+
   initial begin
     glb_cfg.local_mac  = 48'h02_00_00_00_00_01;
     glb_cfg.local_ip   = 32'h0A00_0001;
@@ -1606,6 +1937,7 @@ module tb_spec_tx;
     test_back_to_back(0, 8);
     test_back_to_back(1, 6);
     test_queued();
+    test_order_context();
     test_in_use();
     test_random(60);
     test_commit_queue(6, 100);
