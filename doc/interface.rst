@@ -1576,7 +1576,10 @@ force in the cycle its frame is loaded for the start. On an idle port that is
 the cycle after the request, so an order whose request transfers in the
 access cycle or later uses the new values, and an earlier order the old ones.
 An order that waits behind another frame, or for its commit with speculation
-off, uses the values in force when it starts. A retransmitted or control frame uses the values of the cycle in which
+off, uses the values in force when it starts, and an order whose frame was
+withdrawn by a change of template uses those in force when its new frame is
+loaded. The tag mode of a frame sets both the tags inserted and the decision
+deadline D (section 3.3). A retransmitted or control frame uses the values of the cycle in which
 its build starts. Every frame carries one configuration throughout. SPEC_EN is
 taken by an order at its admission. TS_EN and WS_EN are used when the SYN is built, so
 a change applies at the next open.

@@ -1886,11 +1886,38 @@ module tb_spec_tx;
     $display("change and fields: done");
   endtask
 
+  // A tag mode written while an order waits is taken when its frame is
+  // loaded, for the deadline and the descriptor alike. A 182-byte frame has
+  // D = S + 25 with a C-tag and S + 24 without.
+  task automatic test_tag_write_waiting();
+    int a, b, c0, s2;
+    sched_hold = 1'b1;
+    a = new_tag();
+    send_req(a, 0, 2, 0, c0);
+    b = new_tag();
+    send_req(b, 1, 2, 0, c0);
+    repeat (3) @(negedge clk);
+    sess_cfg[1].tag_mode = TAG_CTAG;
+    repeat (3) @(negedge clk);
+    send_dec(a, DEC_COMMIT, 0, cyc + 1);
+    sched_hold = 1'b0;
+    expect_end(a, END_COMMITTED, "order ahead of the tag write");
+    wait_start(b, s2);
+    expect_eq("tagged length of the waiting order", frames[start_frame[b]].tlen,
+              wire_len_of(1, 2));
+    send_dec(b, DEC_COMMIT, 0, s2 + 2 + wire_len_of(1, 2) / 8);
+    expect_end(b, END_COMMITTED, "tag write while waiting, commit at the tagged deadline");
+    sess_cfg[1].tag_mode = TAG_NONE;
+    wait_idle();
+    $display("tag write while waiting: done");
+  endtask
+
   task automatic test_order_context();
     test_change_every_cycle();
     test_change_refused();
     test_offered_aborts();
     test_change_wait_field();
+    test_tag_write_waiting();
   endtask
 
   initial begin
