@@ -140,7 +140,13 @@ module tmb_spec_fld
     end
   end
 
-  assign fld_hit    = hit;
+  // Any field for the tag, enabled in a map or not
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      fld_hit[c] = ord_fld_tvalid && ctx_open[c] && (ctx_tag[c] == ord_fld_tdata.tag);
+    end
+  end
+
   assign pend_valid = pend_q;
   assign pend_ctx   = pend_ctx_q;
   assign pend_words = words;
