@@ -14,11 +14,11 @@ sub-modules and their connections are shown below.
 
    ord_req --> tmb_spec_adm (admission, change of template)
                     |
-   ord_dec --> tmb_spec_ctx (4 contexts, start order, decisions) --> ord_sts
+   ord_dec --> tmb_spec_ctx (4 contexts, tmb_spec_dec, tmb_spec_pick) --> ord_sts
                     |    ^           |              |
                     |    |           +--> tmb_spec_end (end events, commit queue) --> commit
                     v    |           +--> spec_abort, spec_commit
-   tpl_req --> tmb_spec_tpl (template RAM, descriptor RAMs, publish)
+   tpl_req --> tmb_spec_tpl (template RAM, descriptor copies, publish)
                     |
    ord_fld --> tmb_spec_fld (field registers, checksum deltas)
                     |
@@ -37,16 +37,22 @@ The sub-modules are listed below.
    * - tmb_spec_pkg
      - Descriptor and load types, one's-complement helpers
    * - tmb_spec_tpl
-     - Template RAM (tmb_ram_sp 1024 x 256), descriptor RAM and field-sum
-       RAM (tmb_ram_sp 256 x 128 each), valid bits, host access and publish
+     - Template RAM (tmb_ram_sp 1024 x 256), two copies of the descriptor
+       and field-sum RAM (tmb_ram_sp 256 x 256 each), valid bits, host
+       access and publish
    * - tmb_spec_sess
      - Per-session reservations, credit table, ring room above the
        retransmit pin, outstanding commits, next sequence number
    * - tmb_spec_adm
      - Admission pipeline, refusal checks, change of template injection
    * - tmb_spec_ctx
-     - Order contexts, start order, decisions, abort path, outcomes, status
-       and statistics
+     - Order contexts, change of template, decision deadline, outcomes,
+       status and statistics
+   * - tmb_spec_dec
+     - Decision port tag match, direct abort path and spec_commit
+   * - tmb_spec_pick
+     - Start order, offer to the builder, stale, closed and window
+       conditions
    * - tmb_spec_end
      - End event queue, reservation release, commit queue waiting for
        cap_done
@@ -112,7 +118,7 @@ input, one cycle behind tmb_host.
 ===========
 
 The request channel has no register in front of the unit. In cycle 0 the
-request's session and template address the descriptor and field-sum RAMs, the
+request's session and template address the descriptor and field-sum RAM, the
 session selects its entry of the credit table, and the session addresses the
 registered reads of the sess_cfg and mirror copies. All results are
 registered. In cycle 1 the checks are made on registers and RAM outputs, the
@@ -128,7 +134,7 @@ The pipeline of one request is listed below.
    * - Cycle
      - Action
    * - 0
-     - Descriptor and field-sum RAM read, credit entry select, registered
+     - Descriptor and field-sum read, credit entry select, registered
        reads of the session's sess_cfg and mirror copies (with the write of
        this cycle), all addressed from the port
    * - 1
@@ -233,24 +239,48 @@ only this gate in front of the builder's load enables. The builder's end of
 frame is taken from its own beat count without spec_ready, because a started
 frame is never stalled.
 
-A queued context is aborted without wire activity in the following cases:
-its age reaches glb_cfg.stale_cycles (STALE, 0 disables), its session leaves
-ESTABLISHED (CLOSED), or its session's window credit less reservations is
-negative when it would be offered (WINDOW). An offered context is not
-withdrawn except by an abort.
+A queued or offered context is aborted without wire activity in the
+following cases: its age reaches glb_cfg.stale_cycles (STALE, 0 disables),
+its session leaves ESTABLISHED (CLOSED), or its session's window credit less
+reservations (win_neg) is negative when it would be offered, or in two
+consecutive cycles while it is offered (WINDOW). The age counts from the
+allocation while the context is queued or offered, and a change of template
+does not clear it. Each condition is formed from registers and sets the
+abort flag at the next edge. For an offered context the same edge sets its
+wire-pending bit, so spec_abort names the context one cycle after the
+condition, or two when a decision abort or a late field for the frame ahead
+takes that cycle. A grant in the cycle of the condition or later therefore
+meets spec_abort in S or S+1, and the MAC cancels it before /S/. The filter
+on win_neg for offered contexts is needed because a commit's snd_max
+write-back comes one cycle before its commit_wb, so a session's credit less
+reservations can be negative for one cycle with nothing lost.
 
-A change of template is taken for a queued context only. It enters the
-admission pipeline in its own cycle when no request is transferred in that
-cycle and no other change waits, and otherwise in the next cycle without a
-request. It passes the template and credit checks for the difference in
-length. The new descriptor and field map replace the old ones one cycle after
-the change is taken, and fields received up to the cycle of the change are
-discarded. A field in the cycle the new map is loaded is checked against the
-new map and kept. When the change had to wait for a free cycle, fields that
-arrive while it waits are discarded with the old ones. A change that fails,
-or any change once the context has been offered, ends the frame with
-TEMPLATE. The reason is that the frame length is fixed in spec_desc when the
-offer is made.
+A change of template for a queued context sets its pending change. For an
+offered context, and for a started context in the cycle after its grant
+(pos_q of 1, cycle S+1), the change also withdraws the frame. The decision
+port's abort candidate names the context on spec_abort in the same cycle, the
+builder drops the offer or frame, the MAC cancels the grant, and the context
+returns to queued with its change pending. A change for a started context
+with pos_q of 2 or more aborts it (TEMPLATE). A pending change enters the
+admission pipeline in a cycle without a request when no other change is in
+cycle 1, and a change from the decision port goes in its own cycle when
+nothing else waits. Cycle 1 makes the checks of the second admission
+(ESTABLISHED, template valid, window and ring for the new length with the
+old length returned, class not paused). A pass replaces the context's
+template and descriptor, adds the difference in length to the reservation,
+and loads the new field map into tmb_spec_fld, which clears the stored
+fields and the delta accumulator. A failure aborts the context (TEMPLATE).
+A field in the load cycle is checked against the new map and takes its byte
+enables and word order from it. A field that names a context whose change is
+still pending cannot be mapped, so it aborts the context (TEMPLATE). The
+pending change is cleared whenever the context leaves the queue for any
+reason, so a stale pending bit never delays another change.
+
+The builder reloads every frame register from the context at the next
+offer, so the IP total length, the IP and TCP checksums, the field selects,
+the decision deadline and spec_desc.len all follow the new descriptor.
+Nothing of the withdrawn frame was bound or captured, because the sequence
+number is bound in S+3 and the first payload beat leaves in S+6 or later.
 
 4 Frame builder
 ===============
@@ -387,13 +417,56 @@ context resolved and is ignored, so the end event stands.
 
 tmb_spec_tpl serves one tpl_req at a time and answers with one tpl_rsp pulse.
 The payload RAM has no write mask, so a payload write reads the 32-byte word
-and writes it back merged. The descriptor RAM is written only when no
-admission reads it, and the payload RAM only when the builder does not read
-it. Publishing reads the descriptor, checks the layout, scans the payload
-eight bytes per cycle for the template sum and the eight field sums, and
-writes both RAMs. A publish also fails when two enabled fields overlap. The
-in-use count is the number of contexts that name the template and are not
-free.
+and writes it back merged. The builder has first call on the payload RAM. It
+never reads in two consecutive cycles (a_read_no_collision), so a host read or
+write of the payload RAM waits at most one cycle.
+
+The descriptor and the eight field sums of a template share one 256-bit entry,
+which is held in two copies. The host reads copy B, and writes copy A and then
+copy B in the next cycle. Admission reads copy A, or copy B in the cycle in
+which the host writes copy A, and a registered select picks the copy at the
+output. Neither side therefore waits for the other, and a request in every
+cycle cannot hold off the host. The select adds one 2:1 mux between the RAM
+output and the checks of admission cycle 1. The copies differ for one cycle only, in the
+entry of a template that is neither valid nor in use, or in a republish that
+writes the values already held.
+
+Publishing reads the descriptor, checks the layout, scans the payload eight
+bytes per cycle for the template sum and the eight field sums, and writes both
+copies. A publish also fails when two enabled fields overlap. The in-use count
+is the number of contexts that name the template and are not free.
+
+The host cycles of each access, counted from the cycle of tpl_req to the
+cycle of tpl_rsp, are listed below with the APB wait states they give through
+tmb_host (one more). The interface bound is 40 wait states, and a_host_bound
+checks the host side of it on every access.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Host cycles
+     - APB wait states
+   * - CTRL or IN_USE read, retract, write to SUM or IN_USE, unmapped word
+     - 3
+     - 4
+   * - LAYOUT, FIELD or SUM read
+     - 4
+     - 5
+   * - LAYOUT or FIELD write
+     - 6
+     - 7
+   * - Payload read
+     - 4 to 5
+     - 5 to 6
+   * - Payload write
+     - 5 to 7
+     - 6 to 8
+   * - Publish of LEN bytes, W = ceil(LEN / 32) words
+     - 6 + 6 W to 6 + 7 W
+     - 7 + 6 W to 7 + 7 W (at most 35)
+
+A refused write or a layout that fails its check ends the access earlier.
 
 7 Verification
 ==============
@@ -413,8 +486,60 @@ cycle late in both modes, every refusal code, an abort in every cycle of a
 182-byte frame, silence and a commit at and after the deadline, back-to-back
 orders on one session with decisions at the deadline and aborts between them,
 STALE, CLOSED and WINDOW, speculation off, a change of template, template
-writes while in use, 60 random orders, context release and a reset in
-mid-frame followed by a request in the first cycle after reset.
+writes while in use, 60 random orders, context release, the field map and
+layout cases below, and a reset in mid-frame followed by a request in the
+first cycle after reset.
+
+The field map case publishes four templates on one session with fields at
+indexes 4 to 7 (LEN 51 in time with field 4 at 26+5, LEN 128 in compensation
+mode with fields 4 and 5 at 33+7 and 51+2, and two layouts with all eight
+fields), reads every FIELD word back after the publish, and commits orders
+that carry only the high fields, six of eight in time and all eight in
+compensation mode. The layout case publishes 122 layouts with five to eight
+enabled fields, half of them placed in order with small gaps, and expects
+PSLVERR exactly when the rules of interface section 6.6 fail by the
+testbench's own check. A good layout must also read back its SUM and fields.
+The late-field case sends field 0 one cycle after its deadline in the cycle of
+the commit, in time and in compensation mode, on sessions with and without
+timestamps, untagged and with 802.1ad tags, and once with the commit a cycle
+ahead of the field. Every one must end LATE_FIELD with the wire abort in the
+field's cycle.
+
+The access bound case sends a request in every cycle for 12,000 cycles,
+which keeps all four contexts busy and the builder reading the payload RAM,
+and meanwhile runs template accesses of every kind back to back: payload
+reads and writes, FIELD reads and writes, a refused write, a publish of a
+128-byte template, SUM and IN_USE reads and a retract. Every access must end
+within 40 wait states, and every request must still be answered in cycle 2.
+The run measured at most 33 wait states over 156 rounds of accesses.
+
+The change case sends a change in every cycle from the request (c0) to
+c0+7 on an idle port, where S is c0+2, for three template pairs: the padded
+one-byte template to the compensation template, the compensation template to
+the in-time template on the session with timestamps, and the in-time template
+to the 128-byte one. It runs untagged and with a C-tag. A change in c0 or c0+1
+names no live tag and is ignored. A change in S or S+1 must leave the first
+frame with its abort in S or S+1, restart the order, and commit it at the
+deadline of the new frame (S' + 2 + floor(L / 8) with the new L), with a
+field of the new template sent after the change merged and a field sent for
+the old template before it discarded. A change in S+2 or later must end
+TEMPLATE with its abort in the cycle of the change. The refused-change case
+fails the second admission on an invalid template, on the window, on the ring
+and on a paused class, and each order must end TEMPLATE with nothing on the
+wire.
+
+The offered-abort case holds the scheduler stand-in while an order is offered.
+With STALE set to N = 30 and the request in c0, a grant in c0+N+1 must start
+the frame and a grant in c0+N+2 or c0+N+3 must end STALE with the abort in S or
+S+1. A held order must end STALE, WINDOW and CLOSED with no start. For a
+window set to 0 by a write-back in cycle x, a grant up to x+2 must commit and a
+grant in x+3 or x+4 must end WINDOW with nothing on the wire. For a session
+leaving ESTABLISHED in x, a grant in x must commit and a grant in x+1 or x+2
+must end CLOSED with nothing on the wire. The waiting-change case sends a
+change in the cycle of a request, so it waits one cycle, and a field for the
+order in that cycle must end it TEMPLATE. A field one cycle later, and a field
+in the cycle after a change that was not delayed, must be merged under the
+new field map, and a field in the cycle of the change must be ignored.
 
 The release case holds four live orders with cap_done twelve cycles after the
 last capture beat. A request one cycle before an end event is refused with
@@ -481,6 +606,9 @@ The paths that cross that budget by design are listed below.
    * - ord_dec to the builder load enables
      - A decision or abort for the picked context holds the offer in the same
        cycle
+   * - ord_dec to the descriptor RAM address
+     - A change of template enters the admission pipeline in its own cycle,
+       so the fields that follow it meet the new field map
 
 9 Known limitations
 ===================
@@ -488,5 +616,4 @@ The paths that cross that budget by design are listed below.
 The decision deadline ignores the lane of /S/. For a frame that starts in
 lane 4 and whose length modulo 8 is 4 or more, the MAC's deadline is one cycle
 later, and a decision in that cycle is ignored here, so the frame ends
-SILENT on both sides. Template access waits for a cycle without an order
-request, so a request on every cycle delays it beyond 64 cycles.
+SILENT on both sides.

@@ -6,13 +6,14 @@ module tmb_spec_fld
   import tmb_pkg::*;
   import tmb_spec_pkg::*;
 #(
-    parameter tmb_cfg_t CFG = TMB_CFG
+    parameter tmb_cfg_t CFG = TMB_CFG,
+    parameter type fld_t = tmb_ord_fld_t
 ) (
     input  logic                                            clk,
     input  logic                                            rst_n,
     // Late-field channel
     input  logic                                            ord_fld_tvalid,
-    input  tmb_ord_fld_t                                    ord_fld_tdata,
+    input  fld_t                                            ord_fld_tdata,
     // Context state
     input  logic           [CONTEXTS-1:0]                   ctx_open,
     input  logic           [CONTEXTS-1:0][ TAG_W-1:0]       ctx_tag,
@@ -29,6 +30,7 @@ module tmb_spec_fld
     // Late field abort
     output logic                                            late_valid,
     output logic           [   CTX_W-1:0]                   late_ctx,
+    output logic           [CONTEXTS-1:0]                   fld_hit,
     // Merge sources
     output logic           [CONTEXTS-1:0][FIELDS-1:0]       fld_arrived,
     output logic           [CONTEXTS-1:0][FIELDS-1:0][63:0] fld_value,
@@ -72,16 +74,23 @@ module tmb_spec_fld
   logic [7:0] port_bytes;
   logic port_swap;
 
-  assign port_field = FIELDS'(1) << ord_fld_tdata.index;
+  assign port_field = FIELDS'(1'b1) << ord_fld_tdata.index;
 
   // Byte enables and word order of the stored field, taken with the value
+  // A field in the cycle of a change's load takes the new map
   always_comb begin
     tmb_spec_field_t map_sel;
     map_sel = '0;
     for (int c = 0; c < CONTEXTS; c++) begin
-      if (store[c]) map_sel = map_q[c][ord_fld_tdata.index];
+      if (store[c]) begin
+        if (load_valid && (load_ctx == CTX_W'(unsigned'(c)))) begin
+          map_sel = load_desc.field[ord_fld_tdata.index];
+        end else begin
+          map_sel = map_q[c][ord_fld_tdata.index];
+        end
+      end
     end
-    for (int j = 0; j < 8; j++) port_bytes[j] = (3'(j) <= map_sel.len_m1);
+    for (int j = 0; j < 8; j++) port_bytes[j] = (3'(unsigned'(j)) <= map_sel.len_m1);
     port_swap = map_sel.offset[0];
   end
 
@@ -90,7 +99,7 @@ module tmb_spec_fld
     late_ctx   = '0;
     for (int c = 0; c < CONTEXTS; c++) begin
       // A field in the cycle of a change's load meets the new field map
-      mask_now[c] = (load_valid && (load_ctx == CTX_W'(c))) ? load_desc.mask : mask_q[c];
+      mask_now[c] = (load_valid && (load_ctx == CTX_W'(unsigned'(c)))) ? load_desc.mask : mask_q[c];
       hit[c]   = ord_fld_tvalid && ctx_open[c] && (ctx_tag[c] == ord_fld_tdata.tag) &&
                  mask_now[c][ord_fld_tdata.index];
       // A map is loaded only into a free or queued context, so a started
@@ -103,7 +112,7 @@ module tmb_spec_fld
     for (int c = CONTEXTS - 1; c >= 0; c--) begin
       if (late[c]) begin
         late_valid = 1'b1;
-        late_ctx   = CTX_W'(c);
+        late_ctx   = CTX_W'(unsigned'(c));
       end
     end
   end
@@ -131,6 +140,13 @@ module tmb_spec_fld
     for (int w = 0; w < 4; w++) begin
       words[w] = {masked[16*w+:8], masked[16*w+8+:8]};
       if (pend_swap_q) words[w] = swap16(words[w]);
+    end
+  end
+
+  // Any field for the tag, enabled in a map or not
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      fld_hit[c] = ord_fld_tvalid && ctx_open[c] && (ctx_tag[c] == ord_fld_tdata.tag);
     end
   end
 
@@ -173,7 +189,7 @@ module tmb_spec_fld
         if (store[c]) begin
           fld_arrived[c] <= fld_arrived[c] | port_field;
           pend_q         <= 1'b1;
-          pend_ctx_q     <= CTX_W'(c);
+          pend_ctx_q     <= CTX_W'(unsigned'(c));
           pend_index_q   <= ord_fld_tdata.index;
           pend_value_q   <= ord_fld_tdata.value;
           pend_bytes_q   <= port_bytes;
@@ -205,7 +221,8 @@ module tmb_spec_fld
 
 `ifndef SYNTHESIS
   initial begin
-    if (CFG.fields != FIELDS) $error("tmb_spec_fld: field count differs from the package");
+    if (CFG.fields != unsigned'(FIELDS))
+      $error("tmb_spec_fld: field count differs from the package");
   end
 
   a_one_owner :

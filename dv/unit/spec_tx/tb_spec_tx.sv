@@ -1290,7 +1290,13 @@ module tb_spec_tx;
     send_req(b, 1, 2, 0, c0);
     expect_end(b, END_STALE, "stale");
     expect_eq("stale without wire", start_cycle.exists(b), 0);
+    // The held offer passes the same bound
+    expect_end(a, END_STALE, "stale offer");
+    expect_eq("stale offer without wire", start_cycle.exists(a), 0);
     glb_cfg.stale_cycles = 0;
+    repeat (2) @(negedge clk);
+    a = new_tag();
+    send_req(a, 0, 2, 0, c0);
 
     b = new_tag();
     send_req(b, 1, 2, 0, c0);
@@ -1327,9 +1333,9 @@ module tb_spec_tx;
     expect_end(a, END_COMMITTED, "before change");
     expect_end(b, END_COMMITTED, "changed template");
     wait_idle();
-    // Change after the grant
+    // Change once the IP total length has left
     order_fast(0, 2, a, sc);
-    send_dec(a, DEC_CHANGE, 0, sc + 1);
+    send_dec(a, DEC_CHANGE, 0, sc + 2);
     expect_end(a, END_TEMPLATE, "change after start");
     wait_idle();
 
@@ -1562,6 +1568,703 @@ module tb_spec_tx;
     $display("reset: done");
   endtask
 
+  // ===========================================================================
+  // Order context cases: change of template, withdrawal, waiting change
+  // ===========================================================================
+
+  // Frame length on the wire for a template of a session, tags included
+  function automatic int wire_len_of(int s, int t);
+    int len;
+    len = hdr_len_of(s) + tpls[s*4+t].plen;
+    if (len < 60) len = 60;
+    return len + tag_bytes(s);
+  endfunction
+
+  // Waits for a start reported after cycle after_cycle
+  task automatic wait_restart(input int tag, input int after_cycle, output int s_cycle);
+    int n = 0;
+    while (!(start_cycle.exists(tag) && start_cycle[tag] > after_cycle) && !end_code.exists(tag) &&
+           n < 400) begin
+      @(negedge clk);
+      n++;
+    end
+    s_cycle = (start_cycle.exists(tag) && start_cycle[tag] > after_cycle) ? start_cycle[tag] - 1 : -1;
+  endtask
+
+  // The first frame of a withdrawn order must leave no trace: its abort is
+  // seen in S or S+1
+  function automatic void expect_no_trace(int fi, string what);
+    checks++;
+    if (fi < 0 || fi >= frames.size()) begin
+      fail($sformatf("%s: no frame recorded", what));
+    end else if (frames[fi].abort_cycle < frames[fi].s_cycle ||
+                 frames[fi].abort_cycle > frames[fi].s_cycle + 1) begin
+      fail($sformatf("%s: frame granted in %0d aborted in %0d", what, frames[fi].s_cycle,
+                     frames[fi].abort_cycle));
+    end
+  endfunction
+
+  // A change in cycle c0+k of an order on an idle port, where the request is
+  // in c0, S = c0+2 and the IP total length leaves in S+2. The tag is live
+  // from c0+2, so a change in c0 or c0+1 is ignored. A change in S or S+1 is
+  // taken and the frame is built again from the new template, and a change
+  // in S+2 or later ends the order TEMPLATE.
+  task automatic change_at(input int s, input int t_old, input int t_new, input int k);
+    int tag, c0, sc, fi, s2, dl, t_end;
+    string what;
+    what = $sformatf("change s%0d %0d->%0d at c0+%0d tags %0d", s, t_old, t_new, k,
+                     tag_bytes(s));
+    tag = new_tag();
+    send_dec(tag, DEC_CHANGE, t_new, cyc + 1 + k);
+    c0 = cyc + 1;
+    send_req(tag, s, t_old, 0, sc);
+    expect_eq({what, ": request cycle"}, sc, c0);
+    sc = c0 + 2;
+    // A field for the old template before the change is discarded
+    if (k >= 3) send_fld(tag, 0, 64'hA5A5_A5A5_A5A5_A5A5, c0 + 2, 0);
+    t_end = (k <= 1) ? t_old : t_new;
+    if (k <= 1) begin
+      send_dec(tag, DEC_COMMIT, 0, c0 + 4);
+      expect_end(tag, END_COMMITTED, {what, ": ignored before the answer"});
+    end else if (k >= 4) begin
+      expect_end(tag, END_TEMPLATE, {what, ": after the IP length beat"});
+      if (start_frame.exists(tag)) begin
+        expect_eq({what, ": abort cycle"}, frames[start_frame[tag]].abort_cycle, c0 + k);
+      end
+    end else begin
+      orders[tag].tpl = t_new;
+      // A field for the new template after the change
+      if (tpls[s*4+t_new].mask[1]) send_fld(tag, 1, 64'h0011_2233_4455_6677, c0 + k + 1, 1);
+      wait_start(tag, s2);
+      fi = start_frame.exists(tag) ? start_frame[tag] : -1;
+      expect_eq({what, ": first grant"}, s2, sc);
+      wait_restart(tag, sc + 1, s2);
+      expect_no_trace(fi, what);
+      checks++;
+      if (s2 < 0) begin
+        fail({what, ": no second start"});
+      end else begin
+        dl = s2 + 2 + wire_len_of(s, t_new) / 8;
+        expect_eq({what, ": new frame length"}, frames[start_frame[tag]].tlen, wire_len_of(s, t_new));
+        send_dec(tag, DEC_COMMIT, 0, dl);
+      end
+      expect_end(tag, END_COMMITTED, what);
+    end
+    wait_idle();
+  endtask
+
+  task automatic test_change_every_cycle();
+    tmb_tag_mode_e modes[2] = '{TAG_NONE, TAG_CTAG};
+    foreach (modes[m]) begin
+      sess_cfg[0].tag_mode = modes[m];
+      sess_cfg[1].tag_mode = modes[m];
+      repeat (2) @(negedge clk);
+      for (int k = 0; k <= 7; k++) begin
+        // Padded one-byte frame to the compensation template
+        change_at(0, 3, 1, k);
+        // Compensation to in-time with timestamps
+        change_at(1, 1, 0, k);
+        // In-time to the full template
+        change_at(0, 0, 2, k);
+      end
+    end
+    sess_cfg[0].tag_mode = TAG_NONE;
+    sess_cfg[1].tag_mode = TAG_NONE;
+    repeat (2) @(negedge clk);
+    $display("change in every cycle: done");
+  endtask
+
+  // A change that fails its second admission ends TEMPLATE with no wire
+  task automatic test_change_refused();
+    int tag, c0, fi, s2;
+    // Template not valid (session 1 has no template 3), change at S
+    tag = new_tag();
+    send_req(tag, 1, 0, 0, c0);
+    send_dec(tag, DEC_CHANGE, 3, c0 + 2);
+    expect_end(tag, END_TEMPLATE, "change to an invalid template");
+    if (start_frame.exists(tag)) expect_no_trace(start_frame[tag], "change to an invalid template");
+    wait_idle();
+
+    // Window too small for the new length, change at S+1
+    mirror[0].win_credit = 100;
+    repeat (4) @(negedge clk);
+    tag = new_tag();
+    send_req(tag, 0, 0, 0, c0);
+    send_dec(tag, DEC_CHANGE, 2, c0 + 3);
+    expect_end(tag, END_TEMPLATE, "change beyond the window");
+    if (start_frame.exists(tag)) expect_no_trace(start_frame[tag], "change beyond the window");
+    mirror[0].win_credit = 100000;
+    wait_idle();
+
+    // Ring too small for the new length, change while offered
+    sched_hold = 1'b1;
+    mirror[0].ring_credit = 100;
+    repeat (4) @(negedge clk);
+    tag = new_tag();
+    send_req(tag, 0, 0, 0, c0);
+    send_dec(tag, DEC_CHANGE, 2, c0 + 4);
+    expect_end(tag, END_TEMPLATE, "change beyond the ring");
+    expect_eq("change beyond the ring: no start", start_cycle.exists(tag), 0);
+    mirror[0].ring_credit = 4096;
+    repeat (4) @(negedge clk);
+
+    // Class paused while offered
+    tag = new_tag();
+    send_req(tag, 0, 0, 0, c0);
+    at_cycle(c0 + 4);
+    pause_prio = 8'h01;
+    send_dec(tag, DEC_CHANGE, 1, c0 + 5);
+    expect_end(tag, END_TEMPLATE, "change while paused");
+    expect_eq("change while paused: no start", start_cycle.exists(tag), 0);
+    pause_prio = 8'h00;
+    sched_hold = 1'b0;
+    wait_idle();
+
+    // The same changes pass once the limits allow them
+    tag = new_tag();
+    send_req(tag, 0, 0, 0, c0);
+    send_dec(tag, DEC_CHANGE, 2, c0 + 2);
+    orders[tag].tpl = 2;
+    wait_restart(tag, c0 + 3, s2);
+    if (s2 >= 0) send_dec(tag, DEC_COMMIT, 0, s2 + 3);
+    expect_end(tag, END_COMMITTED, "change in the grant cycle");
+    wait_idle();
+    $display("refused change: done");
+  endtask
+
+  // An order offered but held by the scheduler, ended by STALE, WINDOW or
+  // CLOSED, at the offer and in the cycle of the grant
+  task automatic test_offered_aborts();
+    int tag, c0, n, x;
+    n = 30;
+
+    // STALE while held: never granted
+    glb_cfg.stale_cycles = 16'(n);
+    repeat (2) @(negedge clk);
+    sched_hold = 1'b1;
+    tag = new_tag();
+    send_req(tag, 0, 0, 0, c0);
+    expect_end(tag, END_STALE, "stale while offered");
+    expect_eq("stale while offered: no start", start_cycle.exists(tag), 0);
+    expect_eq("stale while offered: offer withdrawn", spec_valid, 0);
+    sched_hold = 1'b0;
+    wait_idle();
+
+    // STALE meets the grant in cycle N+2: withdrawn, and in N+1: sent
+    for (int g = n + 1; g <= n + 3; g++) begin
+      sched_hold = 1'b1;
+      tag = new_tag();
+      send_req(tag, 0, 0, 0, c0);
+      at_cycle(c0 + g);
+      sched_hold = 1'b0;
+      if (g <= n + 1) begin
+        send_dec(tag, DEC_COMMIT, 0, c0 + g + 2);
+        expect_end(tag, END_COMMITTED, $sformatf("stale bound, grant at c0+%0d", g));
+      end else begin
+        expect_end(tag, END_STALE, $sformatf("stale bound, grant at c0+%0d", g));
+        if (start_frame.exists(tag)) begin
+          expect_eq("stale grant cycle", frames[start_frame[tag]].s_cycle, c0 + g);
+          expect_no_trace(start_frame[tag], "stale in the grant cycle");
+        end
+      end
+      wait_idle();
+    end
+    glb_cfg.stale_cycles = 0;
+    repeat (2) @(negedge clk);
+
+    // WINDOW while held. A write-back of cycle x reaches the copy at the end
+    // of x, the credit table at the end of x+1, and the second negative
+    // cycle is x+3.
+    for (int g = -1; g <= 4; g++) begin
+      sched_hold = 1'b1;
+      tag = new_tag();
+      send_req(tag, 0, 0, 0, c0);
+      at_cycle(c0 + 6);
+      x = cyc;
+      mirror[0].win_credit = 0;
+      if (g >= 0) begin
+        at_cycle(x + g);
+        sched_hold = 1'b0;
+      end
+      if (g >= 0 && g <= 2) begin
+        send_dec(tag, DEC_COMMIT, 0, x + g + 2);
+        expect_end(tag, END_COMMITTED, $sformatf("window, grant at x+%0d", g));
+      end else begin
+        expect_end(tag, END_WINDOW, $sformatf("window, grant at x+%0d", g));
+        if (g >= 0 && start_frame.exists(tag)) expect_no_trace(start_frame[tag], "window in the grant cycle");
+        if (g < 0) expect_eq("window while offered: no start", start_cycle.exists(tag), 0);
+      end
+      sched_hold = 1'b0;
+      mirror[0].win_credit = 100000;
+      wait_idle();
+    end
+
+    // CLOSED while held, and meeting the grant. The copy shows the new state
+    // from x+1.
+    for (int g = -1; g <= 2; g++) begin
+      sched_hold = 1'b1;
+      tag = new_tag();
+      send_req(tag, 1, 0, 0, c0);
+      at_cycle(c0 + 6);
+      x = cyc;
+      mirror[1].state = TCP_FIN_WAIT_1;
+      if (g >= 0) begin
+        at_cycle(x + g);
+        sched_hold = 1'b0;
+      end
+      if (g == 0) begin
+        send_dec(tag, DEC_COMMIT, 0, x + 2);
+        expect_end(tag, END_COMMITTED, "closed, grant at x");
+      end else begin
+        expect_end(tag, END_CLOSED, $sformatf("closed, grant at x+%0d", g));
+        if (g >= 0 && start_frame.exists(tag)) expect_no_trace(start_frame[tag], "closed in the grant cycle");
+        if (g < 0) expect_eq("closed while offered: no start", start_cycle.exists(tag), 0);
+      end
+      sched_hold = 1'b0;
+      mirror[1].state = TCP_ESTABLISHED;
+      wait_idle();
+    end
+    $display("offered aborts: done");
+  endtask
+
+  // Fields around a change that waits behind a request
+  task automatic test_change_wait_field();
+    int a, b, c0, t, s2;
+    // Field in the cycle of the change is ignored, one after the load is kept
+    sched_hold = 1'b1;
+    a = new_tag();
+    send_req(a, 0, 1, 0, c0);
+    t = c0 + 4;
+    send_dec(a, DEC_CHANGE, 0, t);
+    send_fld(a, 0, 64'h1111_1111_1111_1111, t, 0);
+    send_fld(a, 1, 64'h0022_3344, t + 1, 1);
+    orders[a].tpl = 0;
+    at_cycle(t + 4);
+    sched_hold = 1'b0;
+    wait_restart(a, t, s2);
+    if (s2 >= 0) send_dec(a, DEC_COMMIT, 0, s2 + 3);
+    expect_end(a, END_COMMITTED, "field with the change ignored, field after kept");
+    wait_idle();
+
+    // A change that meets a request waits one cycle, and a field in that
+    // cycle ends the order
+    sched_hold = 1'b1;
+    a = new_tag();
+    send_req(a, 0, 1, 0, c0);
+    t = c0 + 4;
+    at_cycle(t - 1);
+    b = new_tag();
+    send_dec(a, DEC_CHANGE, 0, t);
+    send_fld(a, 1, 64'h0055_6677, t + 1, 1);
+    send_req(b, 1, 0, 0, c0);
+    expect_eq("request in the cycle of the change", c0, t);
+    expect_end(a, END_TEMPLATE, "field while the change waits");
+    sched_hold = 1'b0;
+    send_dec(b, DEC_COMMIT, 0, cyc + 2);
+    expect_end(b, END_COMMITTED, "request that met the change");
+    wait_idle();
+
+    // The same waiting change with its field one cycle later is applied
+    sched_hold = 1'b1;
+    a = new_tag();
+    send_req(a, 0, 1, 0, c0);
+    t = c0 + 4;
+    at_cycle(t - 1);
+    b = new_tag();
+    send_dec(a, DEC_CHANGE, 0, t);
+    send_fld(a, 1, 64'h0099_8877, t + 2, 1);
+    send_req(b, 1, 0, 0, c0);
+    orders[a].tpl = 0;
+    at_cycle(t + 4);
+    sched_hold = 1'b0;
+    send_dec(b, DEC_COMMIT, 0, cyc + 2);
+    wait_restart(a, t, s2);
+    if (s2 >= 0) send_dec(a, DEC_COMMIT, 0, s2 + 3);
+    expect_end(a, END_COMMITTED, "field after the waiting change entered");
+    expect_end(b, END_COMMITTED, "request that met the change, second run");
+    wait_idle();
+    $display("change and fields: done");
+  endtask
+
+  // A tag mode written while an order waits is taken when its frame is
+  // loaded, for the deadline and the descriptor alike. A 182-byte frame has
+  // D = S + 25 with a C-tag and S + 24 without.
+  task automatic test_tag_write_waiting();
+    int a, b, c0, s2;
+    sched_hold = 1'b1;
+    a = new_tag();
+    send_req(a, 0, 2, 0, c0);
+    b = new_tag();
+    send_req(b, 1, 2, 0, c0);
+    repeat (3) @(negedge clk);
+    sess_cfg[1].tag_mode = TAG_CTAG;
+    repeat (3) @(negedge clk);
+    send_dec(a, DEC_COMMIT, 0, cyc + 1);
+    sched_hold = 1'b0;
+    expect_end(a, END_COMMITTED, "order ahead of the tag write");
+    wait_start(b, s2);
+    expect_eq("tagged length of the waiting order", frames[start_frame[b]].tlen,
+              wire_len_of(1, 2));
+    send_dec(b, DEC_COMMIT, 0, s2 + 2 + wire_len_of(1, 2) / 8);
+    expect_end(b, END_COMMITTED, "tag write while waiting, commit at the tagged deadline");
+    sess_cfg[1].tag_mode = TAG_NONE;
+    wait_idle();
+    $display("tag write while waiting: done");
+  endtask
+
+  task automatic test_order_context();
+    test_change_every_cycle();
+    test_change_refused();
+    test_offered_aborts();
+    test_change_wait_field();
+    test_tag_write_waiting();
+  endtask
+
+  // ===========================================================================
+  // Field map, layout rules, late field with commit, template access bound
+  // ===========================================================================
+
+  // Layout rules of the published descriptor, from the interface specification
+  function automatic bit layout_good(tpl_t tp);
+    if (tp.plen < 1 || tp.plen > 128) return 0;
+    for (int i = 0; i < 8; i++) begin
+      if (tp.mask[i]) begin
+        if (tp.foff[i] + tp.flen[i] > tp.plen) return 0;
+        if (tp.comp && (tp.foff[i] + tp.flen[i] > tp.comp_off)) return 0;
+        for (int k = i + 1; k < 8; k++) begin
+          if (tp.mask[k] && (tp.foff[i] < tp.foff[k] + tp.flen[k]) &&
+              (tp.foff[k] < tp.foff[i] + tp.flen[i]))
+            return 0;
+        end
+      end
+    end
+    if (tp.comp && ((tp.comp_off % 2) != 0 || tp.comp_off + 2 > tp.plen)) return 0;
+    return 1;
+  endfunction
+
+  task automatic write_layout(input int s, input int t, input tpl_t tp);
+    tpl_wr(TPL_DESCRIPTOR, s, t, 1, {tp.mask, 1'b0, 7'(tp.comp_off), 7'd0, tp.comp, 8'(tp.plen)}, 0,
+           "layout write");
+    for (int i = 0; i < 8; i++) begin
+      tpl_wr(TPL_DESCRIPTOR, s, t, 2 + i, {21'd0, 3'(tp.flen[i] - 1), 1'b0, 7'(tp.foff[i])}, 0,
+             "field write");
+    end
+  endtask
+
+  function automatic tpl_t with_fields(tpl_t tp, int n, int off[], int len[], int idx[]);
+    for (int k = 0; k < n; k++) begin
+      tp.mask[idx[k]] = 1'b1;
+      tp.foff[idx[k]] = off[k];
+      tp.flen[idx[k]] = len[k];
+    end
+    return tp;
+  endfunction
+
+  // Fields 4 to 7 land at their own offsets, and publishing keeps them
+  task automatic test_field_map();
+    tpl_t tp;
+    int tag, sc;
+    logic [31:0] rdata;
+    tp = make_tpl(51, 0, 0, 21);
+    tp = with_fields(tp, 5, '{1, 6, 11, 23, 26}, '{5, 4, 2, 1, 5}, '{0, 1, 2, 3, 4});
+    load_template(3, 0, tp);
+    tp = make_tpl(128, 1, 58, 22);
+    tp = with_fields(tp, 4, '{7, 20, 33, 51}, '{2, 2, 7, 2}, '{2, 3, 4, 5});
+    load_template(3, 1, tp);
+    tp = make_tpl(100, 0, 0, 23);
+    tp = with_fields(tp, 8, '{0, 12, 24, 36, 48, 60, 72, 84}, '{1, 2, 3, 4, 5, 6, 7, 8},
+                     '{0, 1, 2, 3, 4, 5, 6, 7});
+    load_template(3, 2, tp);
+    tp = make_tpl(128, 1, 120, 24);
+    tp = with_fields(tp, 8, '{0, 14, 28, 42, 56, 70, 84, 98}, '{8, 7, 6, 5, 4, 3, 2, 1},
+                     '{7, 6, 5, 4, 3, 2, 1, 0});
+    load_template(3, 3, tp);
+    for (int t = 0; t < 4; t++) begin
+      for (int i = 0; i < 8; i++) begin
+        tpl_rd(TPL_DESCRIPTOR, 3, t, 2 + i, rdata);
+        expect_eq($sformatf("field %0d of template %0d after publish", i, t), rdata,
+                  {21'd0, 3'(tpls[12+t].flen[i] - 1), 1'b0, 7'(tpls[12+t].foff[i])});
+      end
+    end
+
+    // Words 0x30 to 0x3C hold no register
+    for (int w = 12; w < 16; w++) begin
+      bit err;
+      tpl_access(1'b0, TPL_DESCRIPTOR, 3, 0, w, 0, err, rdata);
+      expect_eq($sformatf("read of unmapped word %0d error", w), err, 1);
+      expect_eq("read of unmapped word data", rdata, 0);
+    end
+
+    // Field 4 alone, in the admission answer cycle
+    order_fast(3, 0, tag, sc);
+    send_fld(tag, 4, 64'h1122_3344_5566_7788, sc, 1);
+    send_dec(tag, DEC_COMMIT, 0, sc + 8);
+    expect_end(tag, END_COMMITTED, "in-time field 4 alone");
+    wait_idle();
+    order_fast(3, 1, tag, sc);
+    send_fld(tag, 4, 64'hBD97_DF93_93F4_9AB2, sc, 1);
+    send_dec(tag, DEC_COMMIT, 0, sc + 8);
+    expect_end(tag, END_COMMITTED, "compensation field 4 alone");
+    wait_idle();
+    order_fast(3, 1, tag, sc);
+    send_fld(tag, 5, 64'hA1A4_AFA9_CA98_6360, sc, 1);
+    send_fld(tag, 4, 64'h0F0E_0D0C_0B0A_0908, sc + 1, 1);
+    send_dec(tag, DEC_COMMIT, 0, sc + 8);
+    expect_end(tag, END_COMMITTED, "compensation fields 4 and 5");
+    wait_idle();
+
+    // Six fields of eight in time, then all eight in compensation mode
+    order_fast(3, 2, tag, sc);
+    for (int i = 2; i < 8; i++) send_fld(tag, i, 64'h0101_0101_0101_0101 * (i + 3), sc + i - 2, 1);
+    send_dec(tag, DEC_COMMIT, 0, sc + 8);
+    expect_end(tag, END_COMMITTED, "in-time fields 2 to 7");
+    wait_idle();
+    order_fast(3, 3, tag, sc);
+    for (int i = 0; i < 8; i++) send_fld(tag, 7 - i, 64'h3C5A_9687_F0E1_D2C3 + i, sc + i, 1);
+    send_dec(tag, DEC_COMMIT, 0, sc + 9);
+    expect_end(tag, END_COMMITTED, "compensation fields 0 to 7");
+    wait_idle();
+    $display("field map: done");
+  endtask
+
+  // Publish answers PSLVERR exactly when a layout rule fails
+  task automatic test_layout_rules(input int n);
+    tpl_t tp;
+    bit err;
+    logic [31:0] rdata;
+    int good, bad;
+    tp = make_tpl(128, 0, 0, 31);
+    for (int w = 0; w < 32; w++) begin
+      logic [31:0] word;
+      for (int i = 0; i < 4; i++) word[8*i+:8] = tp.data[4*w+i];
+      tpl_wr(TPL_PAYLOAD, 2, 1, w, word, 0, "layout payload write");
+    end
+    good = 0;
+    bad  = 0;
+    for (int r = 0; r < n + 2; r++) begin
+      tpl_t lt;
+      bit exp_good;
+      lt = tp;
+      lt.mask = '0;
+      for (int i = 0; i < 8; i++) begin
+        lt.foff[i] = $urandom_range(127);
+        lt.flen[i] = $urandom_range(8, 1);
+      end
+      if (r == 0) begin
+        lt.plen = 94;
+        lt.comp = 0;
+        lt.comp_off = 0;
+        lt = with_fields(lt, 6, '{0, 17, 22, 30, 38, 50}, '{6, 1, 1, 2, 8, 3}, '{0, 1, 3, 5, 6, 7});
+      end else if (r == 1) begin
+        lt.plen = 103;
+        lt.comp = 0;
+        lt.comp_off = 0;
+        lt = with_fields(lt, 5, '{0, 10, 20, 42, 44}, '{2, 2, 2, 7, 3}, '{0, 1, 2, 5, 6});
+      end else begin
+        int count, pos;
+        lt.plen = ($urandom_range(9) == 0) ? $urandom_range(255) : $urandom_range(128, 40);
+        lt.comp = $urandom_range(1);
+        lt.comp_off = $urandom_range(127);
+        if ($urandom_range(1) == 0) lt.comp_off = lt.comp_off & ~1;
+        count = $urandom_range(8, 5);
+        while ($countones(lt.mask) < count) lt.mask[$urandom_range(7)] = 1'b1;
+        // Half the layouts place their fields in order with gaps of 0 to 3 bytes
+        if ($urandom_range(1) == 0) begin
+          pos = $urandom_range(3);
+          for (int i = 0; i < 8; i++) begin
+            if (lt.mask[i]) begin
+              lt.foff[i] = pos;
+              pos = pos + lt.flen[i] + $urandom_range(3);
+            end
+          end
+          if (lt.comp) lt.comp_off = ((pos + 1) / 2) * 2 + 2 * $urandom_range(1);
+          if (lt.plen < pos + 2) lt.plen = (pos + 2 + $urandom_range(6) > 128) ? 128 :
+                                            pos + 2 + $urandom_range(6);
+        end
+        for (int i = 0; i < 8; i++) lt.foff[i] = lt.foff[i] & 8'h7F;
+        lt.comp_off = lt.comp_off & 8'h7F;
+      end
+      exp_good = layout_good(lt);
+      write_layout(2, 1, lt);
+      tpl_wr(TPL_DESCRIPTOR, 2, 1, 0, 1, !exp_good, $sformatf(
+             "publish layout %0d (LEN %0d comp %0d at %0d mask %b)",
+             r,
+             lt.plen,
+             lt.comp,
+             lt.comp_off,
+             lt.mask
+             ));
+      tpl_rd(TPL_DESCRIPTOR, 2, 1, 0, rdata);
+      expect_eq("valid after publish", rdata, exp_good);
+      if (exp_good) begin
+        good++;
+        tpl_rd(TPL_DESCRIPTOR, 2, 1, 10, rdata);
+        expect_eq("layout sum", rdata, sum_bytes(lt.data, 0, lt.plen));
+        for (int i = 0; i < 8; i++) begin
+          tpl_rd(TPL_DESCRIPTOR, 2, 1, 2 + i, rdata);
+          expect_eq("field after publish", rdata, {21'd0, 3'(lt.flen[i] - 1), 1'b0, 7'(lt.foff[i])});
+        end
+        tpl_wr(TPL_DESCRIPTOR, 2, 1, 0, 0, 0, "retract");
+      end else begin
+        bad++;
+      end
+    end
+    $display("layout rules: %0d good and %0d bad layouts: done", good, bad);
+  endtask
+
+  // A field one cycle late in the cycle of the commit ends LATE_FIELD
+  task automatic test_late_field_commit();
+    tmb_tag_mode_e modes[2] = '{TAG_NONE, TAG_STAG};
+    int tag, sc, late;
+    foreach (modes[m]) begin
+      sess_cfg[0].tag_mode = modes[m];
+      sess_cfg[1].tag_mode = modes[m];
+      repeat (3) @(negedge clk);
+      for (int s = 0; s < 2; s++) begin
+        // In time: every field by S+5
+        order_fast(s, 0, tag, sc);
+        send_fld(tag, 0, 64'h5, sc + 6, 0);
+        send_dec(tag, DEC_COMMIT, 0, sc + 6);
+        expect_end(tag, END_LATE_FIELD, $sformatf("in-time late field with commit, session %0d", s));
+        if (start_frame.exists(tag))
+          expect_eq("late field abort cycle", frames[start_frame[tag]].abort_cycle, sc + 6);
+        wait_idle();
+        // Compensation: field 0 at payload byte 3
+        late = (hdr_len_of(s) + 3) / 8;
+        order_fast(s, 1, tag, sc);
+        send_fld(tag, 0, 64'h5, sc + late, 0);
+        send_dec(tag, DEC_COMMIT, 0, sc + late);
+        expect_end(tag, END_LATE_FIELD, $sformatf("compensation late field with commit, session %0d",
+                                                  s));
+        if (start_frame.exists(tag))
+          expect_eq("late field abort cycle", frames[start_frame[tag]].abort_cycle, sc + late);
+        wait_idle();
+        // Commit first, late field in the next cycle
+        order_fast(s, 0, tag, sc);
+        send_dec(tag, DEC_COMMIT, 0, sc + 5);
+        send_fld(tag, 1, 64'h5, sc + 6, 0);
+        expect_end(tag, END_LATE_FIELD, $sformatf("late field after commit, session %0d", s));
+        wait_idle();
+      end
+    end
+    sess_cfg[0].tag_mode = TAG_NONE;
+    sess_cfg[1].tag_mode = TAG_NONE;
+    repeat (3) @(negedge clk);
+    $display("late field with commit: done");
+  endtask
+
+  // Template accesses of every kind while a request arrives in every cycle.
+  // The APB wait states are the cycles from tpl_req to tpl_rsp plus one.
+  localparam int APB_WAIT_BOUND = 40;
+
+  bit          flood_on = 1'b0;
+  int          flood_tag[$];
+  int          flood_c0[$];
+  int          flood_reqs = 0;
+
+  always @(negedge clk) begin
+    if (flood_on && rst_n) begin
+      int tag;
+      tag = new_tag();
+      ord_req_tvalid = 1'b1;
+      ord_req_tdata.tag = TAG_W'(tag);
+      ord_req_tdata.session = SESSION_W'(3);
+      ord_req_tdata.tpl = TPL_W'($urandom_range(1));
+      ord_req_tdata.urgency = '0;
+      flood_tag.push_back(tag);
+      flood_c0.push_back(cyc);
+      flood_reqs++;
+    end else if (flood_c0.size() != 0) begin
+      ord_req_tvalid = 1'b0;
+    end
+    while (flood_c0.size() != 0 && flood_c0[0] + 3 <= cyc) begin
+      checks++;
+      if (!adm_cycle.exists(flood_tag[0]) || adm_cycle[flood_tag[0]] != flood_c0[0] + 2)
+        fail($sformatf("request of cycle %0d not answered in cycle 2", flood_c0[0]));
+      void'(flood_tag.pop_front());
+      void'(flood_c0.pop_front());
+    end
+  end
+
+  task automatic timed_access(input bit write, input tmb_tpl_space_e space, input int s,
+                              input int t, input int word, input logic [31:0] wdata,
+                              input bit exp_err, inout int worst, output logic [31:0] rdata);
+    int c_req, waits;
+    @(negedge clk);
+    tpl_req_valid = 1'b1;
+    tpl_req.write = write;
+    tpl_req.space = space;
+    tpl_req.session = SESSION_W'(s);
+    tpl_req.tpl = TPL_W'(t);
+    tpl_req.word = 5'(word);
+    tpl_req.wdata = wdata;
+    c_req = cyc;
+    @(negedge clk);
+    tpl_req_valid = 1'b0;
+    while (!tpl_rsp_valid && cyc - c_req <= 4 * APB_WAIT_BOUND) @(negedge clk);
+    waits = cyc - c_req + 1;
+    if (waits > worst) worst = waits;
+    checks++;
+    if (waits > APB_WAIT_BOUND)
+      fail($sformatf("template access (space %0d word %0d) took %0d wait states", space, word, waits));
+    expect_eq($sformatf("timed access error (space %0d word %0d)", space, word), tpl_rsp.error,
+              exp_err);
+    rdata = tpl_rsp.rdata;
+  endtask
+
+  task automatic test_access_bound(input int cycles);
+    tpl_t tp;
+    int worst, rounds, c_end;
+    logic [31:0] rdata;
+    tp = make_tpl(128, 0, 0, 41);
+    tp.mask = 8'b1000_0001;
+    tp.foff[0] = 3;
+    tp.flen[0] = 8;
+    tp.foff[7] = 100;
+    tp.flen[7] = 6;
+    load_template(2, 2, tp);
+    tpl_wr(TPL_DESCRIPTOR, 2, 2, 0, 0, 0, "retract for the bound run");
+    worst  = 0;
+    rounds = 0;
+    flood_on = 1'b1;
+    c_end = cyc + cycles;
+    while (cyc < c_end) begin
+      int w;
+      w = $urandom_range(31);
+      timed_access(0, TPL_PAYLOAD, 3, 0, w, 0, 0, worst, rdata);
+      expect_eq("payload read under requests", rdata, {
+                tpls[12].data[4*w+3], tpls[12].data[4*w+2], tpls[12].data[4*w+1], tpls[12].data[4*w]});
+      timed_access(1, TPL_PAYLOAD, 2, 2, w, 32'h0102_0304 * (w + 1), 0, worst, rdata);
+      timed_access(0, TPL_PAYLOAD, 2, 2, w, 0, 0, worst, rdata);
+      expect_eq("payload write under requests", rdata, 32'h0102_0304 * (w + 1));
+      for (int i = 0; i < 4; i++) tp.data[4*w+i] = byte'(rdata >> (8 * i));
+      timed_access(0, TPL_DESCRIPTOR, 3, 1, 6, 0, 0, worst, rdata);
+      expect_eq("field read under requests", rdata, {21'd0, 3'd6, 1'b0, 7'd33});
+      timed_access(1, TPL_DESCRIPTOR, 2, 2, 9, {21'd0, 3'(rounds % 4), 1'b0, 7'd110}, 0, worst,
+                   rdata);
+      timed_access(1, TPL_DESCRIPTOR, 3, 0, 2, 0, 1, worst, rdata);
+      timed_access(1, TPL_DESCRIPTOR, 2, 2, 0, 1, 0, worst, rdata);
+      timed_access(0, TPL_DESCRIPTOR, 2, 2, 10, 0, 0, worst, rdata);
+      expect_eq("sum under requests", rdata, sum_bytes(tp.data, 0, tp.plen));
+      timed_access(0, TPL_DESCRIPTOR, 3, 0, 11, 0, 0, worst, rdata);
+      timed_access(1, TPL_DESCRIPTOR, 2, 2, 0, 0, 0, worst, rdata);
+      rounds++;
+    end
+    flood_on = 1'b0;
+    wait_idle();
+    expect_eq("requests in the bound run", flood_reqs >= cycles, 1);
+    $display("access bound: %0d rounds under %0d requests, worst %0d wait states (bound %0d)",
+             rounds, flood_reqs, worst, APB_WAIT_BOUND);
+    $display("access bound: done");
+  endtask
+
+  task automatic test_template_cases();
+    test_field_map();
+    test_layout_rules(120);
+    test_late_field_commit();
+    test_access_bound(12000);
+  endtask
+
   initial begin
     glb_cfg.local_mac  = 48'h02_00_00_00_00_01;
     glb_cfg.local_ip   = 32'h0A00_0001;
@@ -1606,11 +2309,13 @@ module tb_spec_tx;
     test_back_to_back(0, 8);
     test_back_to_back(1, 6);
     test_queued();
+    test_order_context();
     test_in_use();
     test_random(60);
     test_commit_queue(6, 100);
     test_commit_queue(7, 40);
     test_release();
+    test_template_cases();
     test_reset();
 
     repeat (10) @(negedge clk);
