@@ -502,7 +502,7 @@ module tmb_tcp_rx_hdr
       // Control changes from the connection state machine
       if (rx_ctl_valid) begin
         for (int k = 0; k < SLOTS; k++) begin
-          if (slot_q[k].session == rx_ctl.session) slot_valid_q[k] <= 1'b0;
+          if (slot_valid_q[k] && slot_q[k].session == rx_ctl.session) slot_valid_q[k] <= 1'b0;
         end
         if (check_session_q == rx_ctl.session && !(stage_q[3] && !kill4)) check_q <= 1'b0;
       end
