@@ -54,10 +54,13 @@ test-unit:
 TB_SRCS := $(wildcard dv/tb/*.cpp)
 TB_HDRS := $(wildcard dv/tb/*.h) sw/include/tmb_regs.h
 
-$(BUILD)/top/Vtmb_top: $(RTL_SRCS) $(TB_SRCS) $(TB_HDRS)
+BIND_F       := dv/bind/bind.f
+BIND_SRCS    := $(shell scripts/flatten_f.sh $(BIND_F) 2>/dev/null)
+
+$(BUILD)/top/Vtmb_top: $(RTL_SRCS) $(BIND_SRCS) $(TB_SRCS) $(TB_HDRS)
 	mkdir -p $(BUILD)/top
 	$(VERILATOR) --cc --exe --build $(VFLAGS_COMMON) $(VFLAGS_BUILD) \
-	  -f $(RTL_F) -f $(MACRO_F) --top-module $(TOP) \
+	  -f $(RTL_F) -f $(MACRO_F) -f $(BIND_F) --top-module $(TOP) \
 	  -CFLAGS "-I$(CURDIR)/dv/tb -I$(CURDIR)/sw/include" -LDFLAGS "-lz" \
 	  --Mdir $(BUILD)/top/obj -o $(abspath $@) $(addprefix $(CURDIR)/,$(TB_SRCS))
 

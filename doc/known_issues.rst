@@ -110,11 +110,18 @@ is listed below with its best figure.
        case of an RTO and a new order contending for one retransmit bank is
        not shown. Both are listed as known misses in
        ``dv/coverage/exclusions.txt``.
-   * - Formal proofs not built
-     - ``make formal`` proves no property of the reorder slots of
-       tmb_tcp_rx or of the order contexts of tmb_spec_tx (one owner per
-       context, contiguous committed sequence space). Both are checked only
-       by assertions and the top-level invariant checkers in simulation.
+   * - Progress of the reorder slots
+     - ``make formal`` proves that no reorder slot of tmb_tcp_rx is lost or
+       handed out twice, but not that an owned slot is drained within a
+       bound. That depends on the peer filling the hole and on the mover's
+       completions, and is checked only in simulation.
+   * - Scope of the order context proof
+     - The proof of tmb_spec_tx covers orders on 2 sessions with one
+       connection each (no change of epoch). It takes four rules of
+       tmb_spec_build and tmb_tcp_state as given (grant spacing, the bind 3
+       cycles after the grant, at most 4 commits of a session held before
+       write-back, and ``snd_max`` at a binding). These are asserted in every
+       simulation but not proved.
    * - Formal proof of the timer
      - That an expiry is never early and never comes twice for one arm is
        proved bounded (20 cycles at a tick of 6, 17 cycles at a tick of 2).

@@ -26,6 +26,15 @@ testbench fails unless every property module has seen enough activity (for
 example 1,000 scheduler frames, 100 tracked timer expiries and 100 released
 ingress words in 200,000 cycles).
 
+The property modules of the reorder slots and of the order contexts are
+checkers with ports. A proof top (``formal/<name>/<name>_top.sv``) connects
+the checker to the unit with free inputs. In simulation the same checker is
+bound into the unit by ``dv/bind`` and runs in the unit testbenches
+``tb_tcp_rx`` and ``tb_spec_tx`` and in every top-level test. There the
+assumptions of the proof become assertions on the neighbouring units, so
+each rule the proof takes from a neighbour is checked against the real
+neighbour in every run.
+
 Every proof starts from reset in its first cycle and then lets reset toggle
 freely, so each property also holds across a reset in mid-traffic. The
 asynchronous resets are modelled as synchronous to the proof clock, so a
@@ -41,7 +50,8 @@ TIMEOUT, or a missing result, fails the run.
 
 The following table lists every proof. Times were measured with
 ``make formal`` (``scripts/run_formal.sh``) running two proofs at a time,
-and the whole run took 44 s. The simulation form of each runs in
+and the whole run took 97 s on the
+shared build machine. The simulation form of each runs in
 ``make test-unit``.
 
 .. list-table::
@@ -68,7 +78,7 @@ and the whole run took 44 s. The simulation form of each runs in
      - ``tmb_fifo``, 4 entries
      - unbounded
      - abc pdr
-     - 1 s
+     - 2 s
      - PASS
      - ``make formal``
    * - tmb_skid
@@ -84,7 +94,7 @@ and the whole run took 44 s. The simulation form of each runs in
      - ``tmb_rst_sync``, 2 stages
      - unbounded
      - abc pdr
-     - 1 s
+     - 0 s
      - PASS
      - ``make formal``
    * - tmb_rst_sync_stages3
@@ -92,7 +102,7 @@ and the whole run took 44 s. The simulation form of each runs in
      - ``tmb_rst_sync``, 3 stages
      - unbounded
      - abc pdr
-     - 1 s
+     - 0 s
      - PASS
      - ``make formal``
    * - tmb_sess_table
@@ -108,7 +118,7 @@ and the whole run took 44 s. The simulation form of each runs in
      - ``tmb_tx_bucket``, full size
      - unbounded (k = 4)
      - smtbmc bitwuzla
-     - 0 s
+     - 1 s
      - PASS
      - ``make formal``
    * - tmb_tx_sched_beats4
@@ -124,7 +134,7 @@ and the whole run took 44 s. The simulation form of each runs in
      - ``tmb_tx_sched``, frames of up to 192 beats
      - unbounded
      - abc pdr
-     - 23 s
+     - 39 s
      - PASS
      - ``make formal``
    * - tmb_timer_tick6
@@ -132,7 +142,7 @@ and the whole run took 44 s. The simulation form of each runs in
      - ``tmb_timer``, 2 slots, tick 6, 2 sessions
      - 20
      - abc bmc3
-     - 10 s
+     - 18 s
      - PASS
      - ``make formal``
    * - tmb_timer_tick2
@@ -140,7 +150,7 @@ and the whole run took 44 s. The simulation form of each runs in
      - ``tmb_timer``, 2 slots, tick 2, 2 sessions
      - 17
      - abc bmc3
-     - 13 s
+     - 25 s
      - PASS
      - ``make formal``
    * - tmb_timer_tick
@@ -164,7 +174,7 @@ and the whole run took 44 s. The simulation form of each runs in
      - ``tmb_crc32_step``, full size
      - combinational
      - smtbmc yices
-     - 2 s
+     - 1 s
      - PASS
      - ``make formal``
    * - tmb_rx_ingress
@@ -172,16 +182,26 @@ and the whole run took 44 s. The simulation form of each runs in
      - ingress buffer of ``tmb_rx_parse``, full size
      - unbounded (k = 3)
      - smtbmc bitwuzla
-     - 13 s
+     - 24 s
+     - PASS
+     - ``make formal``
+   * - tmb_tcp_rx_slots
+     - No reorder slot lost or handed out twice, record held while owned
+     - header stage of ``tmb_tcp_rx``, full size (8 slots, 64 sessions)
+     - unbounded (k = 8)
+     - smtbmc bitwuzla
+     - 7 s
+     - PASS
+     - ``make formal``
+   * - tmb_spec_ctx
+     - One owner per order context, contiguous committed sequence space
+     - ``tmb_spec_ctx`` and ``tmb_spec_sess``, 4 contexts, 2 sessions
+     - unbounded (k = 4)
+     - smtbmc bitwuzla
+     - 40 s
      - PASS
      - ``make formal``
 
-Two properties asked of the block have no proof yet. The reorder slots of
-``tmb_tcp_rx`` (no slot lost or handed out twice) need a model of the mover's
-copy and drain completions around the five-stage header pipeline, and the
-order contexts of ``tmb_spec_tx`` (one owner per context, contiguous committed
-sequence space) are not written. The slot rule is asserted in simulation by
-``tmb_tcp_rx_hdr`` itself (``a_slot_alloc_free``).
 
 3 Properties
 ============
@@ -417,6 +437,122 @@ next cycle, the value the reference holds then, so a write in the cycle of
 the read is never lost. A copy of the module whose read port lacks the write
 bypass fails the proof.
 
+3.10 Reorder slots of tmb_tcp_rx
+--------------------------------
+
+The header stage ``tmb_tcp_rx_hdr`` is proved at full size, 8 slots and 64
+sessions. Descriptors, session states, the window, control changes and
+``seg_ready`` are free inputs. The registered read of the receive sequence
+table is cut, so every event sees a free ``rcv_nxt`` and the properties hold
+for any sequence numbers. The payload mover is replaced by its completions,
+which are free under one rule: a copy or drain completion names a slot for
+which such a command was pushed and has not yet completed.
+
+A reference in ``tmb_tcp_rx_slots_props`` keeps three owners per slot, each
+set and cleared by the events below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Owner
+     - Taken by
+     - Given up by
+   * - Session
+     - ``MV_COPY`` command
+     - ``MV_DRAIN`` command, release by a check event, or a control change of
+       the slot's own session
+   * - Mover copy
+     - ``MV_COPY`` command
+     - ``copy_done_valid``
+   * - Mover drain
+     - ``MV_DRAIN`` command
+     - ``drain_done_valid``
+
+The record of the slot (session, ``seq``, ``seq_end``, offset) is taken at the
+copy command. The properties are listed below.
+
+* A copy command names a slot with no owner.
+* A drain command and a release name a slot owned by the session of the
+  event.
+* The valid, copy and drain bits of every slot equal the three reference
+  owners in every cycle. A slot is therefore free exactly when it has no
+  owner, and none is lost or handed out twice.
+* While a slot has an owner, its record equals the one taken at its copy
+  command.
+
+Further assertions in the proof top keep one event in the pipeline, carry
+its session through the stages, tie the decision fields of the write-back
+stage to the command it pushes, and require the slot named by the
+write-back to be free for an allocation and owned by the event's session for
+a drain or release. With them, k-induction closes at k = 3, and the proof
+runs at k = 8 so that a fault gives a trace.
+
+Progress is outside the proof. A slot owned by its session is given up only
+by a drain, a release or a control change, and the first two wait for the
+peer to fill the hole below it. The mover's completions are taken as given.
+In simulation the completion rule is asserted against the real mover.
+
+3.11 Order contexts of tmb_spec_tx
+----------------------------------
+
+``tmb_spec_ctx`` (with ``tmb_spec_adm`` and ``tmb_spec_end``) and the session
+tables ``tmb_spec_sess`` are proved together with all 4 contexts and orders on
+2 sessions. Requests, decisions, late-field aborts, the configuration, the
+mirrors, the descriptor reads, the builder's grant, bind and capture signals,
+the MAC outcomes, the capture completions, ``commit_ready`` and the commit
+write-backs are free inputs. The credit tables are cut, because they decide
+only which orders are admitted. Every session keeps epoch 0, so the proof
+covers one connection per session.
+
+The proof takes the rules below from the neighbouring units. Each is an
+assertion of the checker in simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Unit
+   * - A grant names an offered or aborted context, and no other started frame
+       that is not aborted is before its decision deadline
+     - ``tmb_spec_build``
+   * - Every started frame that is not aborted binds its sequence number 3
+       cycles after its grant, on its own session, and no frame binds at any
+       other time
+     - ``tmb_spec_build``
+   * - A commit write-back follows a commit taken, and at most 4 commits of a
+       session are held before their write-back
+     - ``tmb_tcp_state``
+   * - While no commit of a session is held, ``snd_max`` of the mirror at a
+       binding equals the end of the session's last commit
+     - ``tmb_tcp_state``
+
+The properties are listed below.
+
+* Every context is in exactly one owner state (free, queued, offered,
+  started, done) and moves only along the edges free to queued, free to
+  offered (allocated and offered in one cycle), queued to offered, offered to
+  started, queued, offered or started to done, and done to free after its
+  end event has been presented.
+* An allocation names a free context, and an end event names a done context
+  whose event has not been presented yet.
+* A frame binds only when no other frame of its session is started and
+  bound, which the design asserts as ``a_bind_after_deadline``. Here it
+  follows from the grant rule.
+* Every commit handed to ``tmb_tcp_state`` starts where the previous commit of
+  its session ended (its ``seq`` equals the previous ``seq`` plus ``len``).
+  Aborted frames never reach the commit channel, so they consume no sequence
+  space. The first commit of a session after reset starts the check.
+
+Further assertions in the proof top make the properties inductive: the end
+event queue holds at most one event, for the context sent last, the commit
+queue is a prefix with room for every context that can still commit, the
+commits of a session in the queue are contiguous and end at the session's
+next sequence number, its outstanding count equals queued plus held
+commits, a started and bound frame carries the session's next sequence
+number, and two started frames overlap only in the cycle after the second
+grant, when the first is at its outcome. With them, k-induction closes at
+k = 4.
+
 4 Checks of the proofs
 ======================
 
@@ -435,7 +571,18 @@ table instead of its copy in ``tmb_tx_sched``, an expiry one tick early in ``tmb
 ingress buffer, a room check that admits a 257th word and a commit one word
 past the write pointer both ended UNKNOWN (induction fails, no trace within
 the base depth of 3), which fails the run but gives no counterexample,
-because both faults need more words than the base depth can write. The Verilator
+because both faults need more words than the base depth can write.
+For the reorder slots, the header stage as first written failed with a trace
+of 7 cycles: a control change for one session cleared the valid bit of a
+slot that was being allocated to another session in the same cycle, because
+the slot's stale record named the first session. The design now clears only
+valid slots. A slot allocation that ignores a pending drain ended UNKNOWN.
+For the order contexts, three faulty copies ended UNKNOWN: the next sequence
+number not advanced by a committed outcome, a context released before its
+end event, and a binding that takes ``snd_max`` while commits of the session
+wait for write-back. A bounded run of 22 cycles on the first of them failed
+with a trace of 15 cycles, in which the session's next sequence number no
+longer matched the end of its last queued commit. The Verilator
 run of the simulation form failed on the ``tmb_skid`` and timer tick base
 faults.
 

@@ -3,3 +3,4 @@ rtl/tmb_pkg.sv
 -f rtl/macros/macros.f
 -f rtl/spec_tx/spec_tx.f
 dv/unit/spec_tx/tb_spec_tx.sv
+-f dv/bind/spec_tx.f

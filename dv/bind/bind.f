@@ -1,0 +1,2 @@
+-f dv/bind/tcp_rx.f
+-f dv/bind/spec_tx.f

@@ -1,0 +1,173 @@
+// =============================================================================
+// tmb_tcp_rx_slots_props.sv : reorder slot ownership of tmb_tcp_rx_hdr
+// =============================================================================
+
+module tmb_tcp_rx_slots_props
+  import tmb_pkg::*;
+  import tmb_tcp_rx_pkg::*;
+(
+    input logic                        clk,
+    // Assertions use rst_n in disable iff.
+    // verilator lint_off SYNCASYNCNET
+    input logic                        rst_n,
+    // verilator lint_on SYNCASYNCNET
+    input logic                        mv_push,
+    input tmb_mv_cmd_t                 mv_cmd,
+    input logic                        copy_done_valid,
+    input logic        [   SLOT_W-1:0] copy_done_slot,
+    input logic                        drain_done_valid,
+    input logic        [   SLOT_W-1:0] drain_done_slot,
+    input logic                        rx_ctl_valid,
+    input tmb_rx_ctl_t                 rx_ctl,
+    input logic                        release_valid,
+    input logic        [   SLOT_W-1:0] release_slot,
+    input logic        [SESSION_W-1:0] release_session,
+    input logic        [    SEQ_W-1:0] alloc_seq,
+    input logic        [    SEQ_W-1:0] alloc_seq_end,
+    input logic        [    SLOTS-1:0] slot_valid,
+    input logic        [    SLOTS-1:0] slot_copy,
+    input logic        [    SLOTS-1:0] slot_drain,
+    input tmb_slot_t                   slot_rec        [SLOTS]
+);
+
+  // ===========================================================================
+  // Reference owners
+  // ===========================================================================
+
+  // A slot belongs to its session from the copy command until a drain
+  // command, a release by the header stage or a control change of that
+  // session. The copy and the drain each belong to the mover until it
+  // reports them done. A slot is free only when it has no owner.
+  logic      [SLOTS-1:0] own_q;
+  logic      [SLOTS-1:0] copy_q;
+  logic      [SLOTS-1:0] drain_q;
+  tmb_slot_t             rec_q     [SLOTS];
+  logic                  alloc;
+  logic                  drain_cmd;
+  tmb_slot_t             alloc_rec;
+
+  assign alloc = mv_push && (mv_cmd.op == MV_COPY);
+  assign drain_cmd = mv_push && (mv_cmd.op == MV_DRAIN);
+  assign alloc_rec = '{
+          session: mv_cmd.session,
+          seq: alloc_seq,
+          seq_end: alloc_seq_end,
+          offset: mv_cmd.addr[4:0]
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_q   <= '0;
+      copy_q  <= '0;
+      drain_q <= '0;
+    end else begin
+      for (int k = 0; k < SLOTS; k++) begin
+        if (copy_done_valid && copy_done_slot == SLOT_W'(k)) copy_q[k] <= 1'b0;
+        if (drain_done_valid && drain_done_slot == SLOT_W'(k)) drain_q[k] <= 1'b0;
+        if (rx_ctl_valid && rec_q[k].session == rx_ctl.session) own_q[k] <= 1'b0;
+        if (release_valid && release_slot == SLOT_W'(k)) own_q[k] <= 1'b0;
+        if (drain_cmd && mv_cmd.slot == SLOT_W'(k)) begin
+          own_q[k]   <= 1'b0;
+          drain_q[k] <= 1'b1;
+        end
+        if (alloc && mv_cmd.slot == SLOT_W'(k)) begin
+          own_q[k]  <= 1'b1;
+          copy_q[k] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Slot records are not reset, as in the design.
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < SLOTS; k++) begin
+      if (rst_n && alloc && mv_cmd.slot == SLOT_W'(k)) rec_q[k] <= alloc_rec;
+    end
+  end
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  logic [SLOTS-1:0] owned;
+  logic [SLOTS-1:0] record_held;
+  logic             alloc_free;
+  logic             drain_owned;
+  logic             release_owned;
+  logic             copy_done_held;
+  logic             drain_done_held;
+
+  for (genvar k = 0; k < SLOTS; k++) begin : g_slot
+    assign owned[k] = own_q[k] || copy_q[k] || drain_q[k];
+    assign record_held[k] = !owned[k] || (slot_rec[k] == rec_q[k]);
+  end
+
+  assign alloc_free = !alloc || !owned[mv_cmd.slot];
+  assign drain_owned = !drain_cmd ||
+      (own_q[mv_cmd.slot] && rec_q[mv_cmd.slot].session == mv_cmd.session);
+  assign release_owned = !release_valid ||
+      (own_q[release_slot] && rec_q[release_slot].session == release_session);
+
+  // Mover rule: a completion names a command the mover holds
+  assign copy_done_held = !copy_done_valid || copy_q[copy_done_slot];
+  assign drain_done_held = !drain_done_valid || drain_q[drain_done_slot];
+
+`ifdef FORMAL
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk) first_q <= 1'b0;
+
+  always_comb begin
+    if (first_q) assume (!rst_n);
+    if (rst_n) begin
+      assume (copy_done_held);
+      assume (drain_done_held);
+      assert (alloc_free);
+      assert (drain_owned);
+      assert (release_owned);
+      if (!first_q) begin
+        assert (slot_valid == own_q);
+        assert (slot_copy == copy_q);
+        assert (slot_drain == drain_q);
+        assert (record_held == '1);
+      end
+    end
+  end
+`else
+  a_copy_done_held :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_done_held)
+  else $error("tmb_tcp_rx_slots_props: copy completion for a slot without a copy");
+
+  a_drain_done_held :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_done_held)
+  else $error("tmb_tcp_rx_slots_props: drain completion for a slot without a drain");
+
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_free)
+  else $error("tmb_tcp_rx_slots_props: slot handed out while owned");
+
+  a_drain_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_owned)
+  else $error("tmb_tcp_rx_slots_props: drain of a slot its session does not own");
+
+  a_release_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) release_owned)
+  else $error("tmb_tcp_rx_slots_props: release of a slot its session does not own");
+
+  a_owners :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_valid == own_q && slot_copy == copy_q && slot_drain == drain_q)
+  else $error("tmb_tcp_rx_slots_props: slot state differs from its owners");
+
+  a_record_held :
+  assert property (@(posedge clk) disable iff (!rst_n) record_held == '1)
+  else $error("tmb_tcp_rx_slots_props: slot range or session changed while owned");
+
+  c_drained :
+  cover property (@(posedge clk) disable iff (!rst_n) drain_done_valid);
+
+  c_reset_owned :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_ctl_valid && |own_q);
+`endif
+
+endmodule
