@@ -14,7 +14,7 @@ sub-modules and their connections are shown below.
 
    ord_req --> tmb_spec_adm (admission, change of template)
                     |
-   ord_dec --> tmb_spec_ctx (4 contexts, start order, decisions) --> ord_sts
+   ord_dec --> tmb_spec_ctx (4 contexts, tmb_spec_dec, tmb_spec_pick) --> ord_sts
                     |    ^           |              |
                     |    |           +--> tmb_spec_end (end events, commit queue) --> commit
                     v    |           +--> spec_abort, spec_commit
@@ -45,8 +45,13 @@ The sub-modules are listed below.
    * - tmb_spec_adm
      - Admission pipeline, refusal checks, change of template injection
    * - tmb_spec_ctx
-     - Order contexts, start order, decisions, abort path, outcomes, status
-       and statistics
+     - Order contexts, change of template, decision deadline, outcomes,
+       status and statistics
+   * - tmb_spec_dec
+     - Decision port tag match, direct abort path and spec_commit
+   * - tmb_spec_pick
+     - Start order, offer to the builder, stale, closed and window
+       conditions
    * - tmb_spec_end
      - End event queue, reservation release, commit queue waiting for
        cap_done
@@ -233,24 +238,48 @@ only this gate in front of the builder's load enables. The builder's end of
 frame is taken from its own beat count without spec_ready, because a started
 frame is never stalled.
 
-A queued context is aborted without wire activity in the following cases:
-its age reaches glb_cfg.stale_cycles (STALE, 0 disables), its session leaves
-ESTABLISHED (CLOSED), or its session's window credit less reservations is
-negative when it would be offered (WINDOW). An offered context is not
-withdrawn except by an abort.
+A queued or offered context is aborted without wire activity in the
+following cases: its age reaches glb_cfg.stale_cycles (STALE, 0 disables),
+its session leaves ESTABLISHED (CLOSED), or its session's window credit less
+reservations (win_neg) is negative when it would be offered, or in two
+consecutive cycles while it is offered (WINDOW). The age counts from the
+allocation while the context is queued or offered, and a change of template
+does not clear it. Each condition is formed from registers and sets the
+abort flag at the next edge. For an offered context the same edge sets its
+wire-pending bit, so spec_abort names the context one cycle after the
+condition, or two when a decision abort or a late field for the frame ahead
+takes that cycle. A grant in the cycle of the condition or later therefore
+meets spec_abort in S or S+1, and the MAC cancels it before /S/. The filter
+on win_neg for offered contexts is needed because a commit's snd_max
+write-back comes one cycle before its commit_wb, so a session's credit less
+reservations can be negative for one cycle with nothing lost.
 
-A change of template is taken for a queued context only. It enters the
-admission pipeline in its own cycle when no request is transferred in that
-cycle and no other change waits, and otherwise in the next cycle without a
-request. It passes the template and credit checks for the difference in
-length. The new descriptor and field map replace the old ones one cycle after
-the change is taken, and fields received up to the cycle of the change are
-discarded. A field in the cycle the new map is loaded is checked against the
-new map and kept. When the change had to wait for a free cycle, fields that
-arrive while it waits are discarded with the old ones. A change that fails,
-or any change once the context has been offered, ends the frame with
-TEMPLATE. The reason is that the frame length is fixed in spec_desc when the
-offer is made.
+A change of template for a queued context sets its pending change. For an
+offered context, and for a started context in the cycle after its grant
+(pos_q of 1, cycle S+1), the change also withdraws the frame. The decision
+port's abort candidate names the context on spec_abort in the same cycle, the
+builder drops the offer or frame, the MAC cancels the grant, and the context
+returns to queued with its change pending. A change for a started context
+with pos_q of 2 or more aborts it (TEMPLATE). A pending change enters the
+admission pipeline in a cycle without a request when no other change is in
+cycle 1, and a change from the decision port goes in its own cycle when
+nothing else waits. Cycle 1 makes the checks of the second admission
+(ESTABLISHED, template valid, window and ring for the new length with the
+old length returned, class not paused). A pass replaces the context's
+template and descriptor, adds the difference in length to the reservation,
+and loads the new field map into tmb_spec_fld, which clears the stored
+fields and the delta accumulator. A failure aborts the context (TEMPLATE).
+A field in the load cycle is checked against the new map and takes its byte
+enables and word order from it. A field that names a context whose change is
+still pending cannot be mapped, so it aborts the context (TEMPLATE). The
+pending change is cleared whenever the context leaves the queue for any
+reason, so a stale pending bit never delays another change.
+
+The builder reloads every frame register from the context at the next
+offer, so the IP total length, the IP and TCP checksums, the field selects,
+the decision deadline and spec_desc.len all follow the new descriptor.
+Nothing of the withdrawn frame was bound or captured, because the sequence
+number is bound in S+3 and the first payload beat leaves in S+6 or later.
 
 4 Frame builder
 ===============
@@ -416,6 +445,34 @@ STALE, CLOSED and WINDOW, speculation off, a change of template, template
 writes while in use, 60 random orders, context release and a reset in
 mid-frame followed by a request in the first cycle after reset.
 
+The change case sends a change in every cycle from the request (c0) to
+c0+7 on an idle port, where S is c0+2, for three template pairs: the padded
+one-byte template to the compensation template, the compensation template to
+the in-time template on the session with timestamps, and the in-time template
+to the 128-byte one. It runs untagged and with a C-tag. A change in c0 or c0+1
+names no live tag and is ignored. A change in S or S+1 must leave the first
+frame with its abort in S or S+1, restart the order, and commit it at the
+deadline of the new frame (S' + 2 + floor(L / 8) with the new L), with a
+field of the new template sent after the change merged and a field sent for
+the old template before it discarded. A change in S+2 or later must end
+TEMPLATE with its abort in the cycle of the change. The refused-change case
+fails the second admission on an invalid template, on the window, on the ring
+and on a paused class, and each order must end TEMPLATE with nothing on the
+wire.
+
+The offered-abort case holds the scheduler stand-in while an order is offered.
+With STALE set to N = 30 and the request in c0, a grant in c0+N+1 must start
+the frame and a grant in c0+N+2 or c0+N+3 must end STALE with the abort in S or
+S+1. A held order must end STALE, WINDOW and CLOSED with no start. For a
+window set to 0 by a write-back in cycle x, a grant up to x+2 must commit and a
+grant in x+3 or x+4 must end WINDOW with nothing on the wire. For a session
+leaving ESTABLISHED in x, a grant in x must commit and a grant in x+1 or x+2
+must end CLOSED with nothing on the wire. The waiting-change case sends a
+change in the cycle of a request, so it waits one cycle, and a field for the
+order in that cycle must end it TEMPLATE. A field one cycle later, and a field
+in the cycle after a change that was not delayed, must be merged under the
+new field map, and a field in the cycle of the change must be ignored.
+
 The release case holds four live orders with cap_done twelve cycles after the
 last capture beat. A request one cycle before an end event is refused with
 NO_CONTEXT, a request in the cycle of the end event that reuses the ended tag
@@ -481,6 +538,9 @@ The paths that cross that budget by design are listed below.
    * - ord_dec to the builder load enables
      - A decision or abort for the picked context holds the offer in the same
        cycle
+   * - ord_dec to the descriptor RAM address
+     - A change of template enters the admission pipeline in its own cycle,
+       so the fields that follow it meet the new field map
 
 9 Known limitations
 ===================
