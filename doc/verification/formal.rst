@@ -495,12 +495,13 @@ In simulation the completion rule is asserted against the real mover.
 3.11 Order contexts of tmb_spec_tx
 ----------------------------------
 
-``tmb_spec_ctx`` (with ``tmb_spec_adm`` and ``tmb_spec_end``) and the session
-tables ``tmb_spec_sess`` are proved together with all 4 contexts and orders on
-2 sessions. Requests, decisions, late-field aborts, the configuration, the
-mirrors, the descriptor reads, the builder's grant, bind and capture signals,
-the MAC outcomes, the capture completions, ``commit_ready`` and the commit
-write-backs are free inputs. The credit tables are cut, because they decide
+``tmb_spec_ctx`` (with ``tmb_spec_adm``, ``tmb_spec_dec``, ``tmb_spec_pick``
+and ``tmb_spec_end``) and the session tables ``tmb_spec_sess`` are proved
+together with all 4 contexts and orders on 2 sessions. Requests, decisions,
+late-field aborts and hits, the configuration, the mirrors, the descriptor
+reads, the builder's grant, bind and capture signals, the MAC outcomes, the
+capture completions, ``commit_ready`` and the commit write-backs are free
+inputs. The credit tables are cut, because they decide
 only which orders are admitted. Every session keeps epoch 0, so the proof
 covers one connection per session.
 
@@ -531,8 +532,9 @@ The properties are listed below.
 * Every context is in exactly one owner state (free, queued, offered,
   started, done) and moves only along the edges free to queued, free to
   offered (allocated and offered in one cycle), queued to offered, offered to
-  started, queued, offered or started to done, and done to free after its
-  end event has been presented.
+  started, offered to queued and started to queued one cycle after the grant
+  (a change of template withdraws the frame), queued, offered or started to
+  done, and done to free after its end event has been presented.
 * An allocation names a free context, and an end event names a done context
   whose event has not been presented yet.
 * A frame binds only when no other frame of its session is started and

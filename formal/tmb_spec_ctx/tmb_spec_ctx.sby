@@ -11,7 +11,7 @@ vcd_sim on
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS --top tmb_spec_ctx_top tmb_pkg.sv tmb_spec_pkg.sv tmb_fifo.sv tmb_spec_adm.sv tmb_spec_end.sv tmb_spec_ctx.sv tmb_spec_sess.sv tmb_spec_ctx_props.sv tmb_spec_ctx_top.sv
+read_slang -D FORMAL -D SYNTHESIS --top tmb_spec_ctx_top tmb_pkg.sv tmb_spec_pkg.sv tmb_fifo.sv tmb_spec_adm.sv tmb_spec_end.sv tmb_spec_dec.sv tmb_spec_pick.sv tmb_spec_ctx.sv tmb_spec_sess.sv tmb_spec_ctx_props.sv tmb_spec_ctx_top.sv
 prep -top tmb_spec_ctx_top
 # Credits decide only which orders are admitted, so they are left free
 memory_map
@@ -24,6 +24,8 @@ prep -top tmb_spec_ctx_top
 ../../rtl/common/tmb_fifo.sv
 ../../rtl/spec_tx/tmb_spec_adm.sv
 ../../rtl/spec_tx/tmb_spec_end.sv
+../../rtl/spec_tx/tmb_spec_dec.sv
+../../rtl/spec_tx/tmb_spec_pick.sv
 ../../rtl/spec_tx/tmb_spec_ctx.sv
 ../../rtl/spec_tx/tmb_spec_sess.sv
 tmb_spec_ctx_props.sv

@@ -59,19 +59,23 @@ module tmb_spec_ctx_props
 
   // A context moves only along these edges: allocation (free to queued, or
   // straight to offered when the new order is loaded at once), offer, grant,
-  // outcome (queued, offered or started to done) and release after its end
-  // event (done to free).
-  logic [CONTEXTS-1:0][2:0] state_q;
-  logic [CONTEXTS-1:0]      ended_q;
-  logic [CONTEXTS-1:0]      legal_state;
-  logic [CONTEXTS-1:0]      legal_step;
+  // withdrawal by a change of template (offered, or started one cycle after
+  // its grant, back to queued), outcome (queued, offered or started to done)
+  // and release after its end event (done to free).
+  logic [CONTEXTS-1:0][      2:0] state_q;
+  logic [CONTEXTS-1:0][POS_W-1:0] pos_prev_q;
+  logic [CONTEXTS-1:0]            ended_q;
+  logic [CONTEXTS-1:0]            legal_state;
+  logic [CONTEXTS-1:0]            legal_step;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= '0;
-      ended_q <= '0;
+      state_q    <= '0;
+      pos_prev_q <= '0;
+      ended_q    <= '0;
     end else begin
-      state_q <= ctx_state;
+      state_q    <= ctx_state;
+      pos_prev_q <= ctx_pos;
       for (int c = 0; c < CONTEXTS; c++) begin
         if (ctx_state[c] != DONE) ended_q[c] <= 1'b0;
         if (end_valid && end_ctx == CTX_W'(c)) ended_q[c] <= 1'b1;
@@ -87,11 +91,14 @@ module tmb_spec_ctx_props
     assign legal_state[c] = (to <= DONE);
     always_comb begin
       case (from)
-        FREE:    legal_step[c] = (to == FREE) || (to == QUEUED) || (to == OFFERED);
-        QUEUED:  legal_step[c] = (to == QUEUED) || (to == OFFERED) || (to == DONE);
-        OFFERED: legal_step[c] = (to == OFFERED) || (to == STARTED) || (to == DONE);
-        STARTED: legal_step[c] = (to == STARTED) || (to == DONE);
-        DONE:    legal_step[c] = (to == DONE) || (to == FREE && ended_q[c]);
+        FREE: legal_step[c] = (to == FREE) || (to == QUEUED) || (to == OFFERED);
+        QUEUED: legal_step[c] = (to == QUEUED) || (to == OFFERED) || (to == DONE);
+        OFFERED:
+        legal_step[c] = (to == OFFERED) || (to == STARTED) || (to == QUEUED) || (to == DONE);
+        STARTED:
+        legal_step[c] = (to == STARTED) || (to == DONE) ||
+            (to == QUEUED && pos_prev_q[c] == POS_W'(1));
+        DONE: legal_step[c] = (to == DONE) || (to == FREE && ended_q[c]);
         default: legal_step[c] = 1'b0;
       endcase
     end
