@@ -127,7 +127,10 @@ is listed below with its best figure.
        proved bounded (20 cycles at a tick of 6, 17 cycles at a tick of 2).
        That a reached deadline is delivered within a bound is checked only
        in simulation (282 cycles at full size), because the proof depth
-       needed doubles the solver time with each cycle.
+       needed doubles the solver time with each cycle. An unbounded proof
+       by k-induction needs invariants that place each armed deadline in the
+       wheel, the scan copy, the visit pipeline or the expiry queue, and
+       these are not written.
 
 3 Features not built
 ====================

@@ -50,7 +50,7 @@ TIMEOUT, or a missing result, fails the run.
 
 The following table lists every proof. Times were measured with
 ``make formal`` (``scripts/run_formal.sh``) running two proofs at a time,
-and the whole run took 97 s on the
+and the whole run took 90 s on the
 shared build machine. The simulation form of each runs in
 ``make test-unit``.
 
@@ -78,7 +78,7 @@ shared build machine. The simulation form of each runs in
      - ``tmb_fifo``, 4 entries
      - unbounded
      - abc pdr
-     - 2 s
+     - 3 s
      - PASS
      - ``make formal``
    * - tmb_skid
@@ -86,7 +86,7 @@ shared build machine. The simulation form of each runs in
      - ``tmb_skid``, 8-bit word
      - unbounded
      - abc pdr
-     - 0 s
+     - 1 s
      - PASS
      - ``make formal``
    * - tmb_rst_sync_stages2
@@ -126,7 +126,7 @@ shared build machine. The simulation form of each runs in
      - ``tmb_tx_sched``, frames of up to 4 beats
      - unbounded
      - abc pdr
-     - 2 s
+     - 3 s
      - PASS
      - ``make formal``
    * - tmb_tx_sched_beats192
@@ -134,7 +134,7 @@ shared build machine. The simulation form of each runs in
      - ``tmb_tx_sched``, frames of up to 192 beats
      - unbounded
      - abc pdr
-     - 39 s
+     - 47 s
      - PASS
      - ``make formal``
    * - tmb_timer_tick6
@@ -142,7 +142,7 @@ shared build machine. The simulation form of each runs in
      - ``tmb_timer``, 2 slots, tick 6, 2 sessions
      - 20
      - abc bmc3
-     - 18 s
+     - 11 s
      - PASS
      - ``make formal``
    * - tmb_timer_tick2
@@ -150,7 +150,7 @@ shared build machine. The simulation form of each runs in
      - ``tmb_timer``, 2 slots, tick 2, 2 sessions
      - 17
      - abc bmc3
-     - 25 s
+     - 22 s
      - PASS
      - ``make formal``
    * - tmb_timer_tick
@@ -158,7 +158,7 @@ shared build machine. The simulation form of each runs in
      - tick base of ``tmb_timer``, full size
      - unbounded (k = 4)
      - smtbmc yices
-     - 1 s
+     - 2 s
      - PASS
      - ``make formal``
    * - tmb_crc32_step_basis
@@ -166,7 +166,7 @@ shared build machine. The simulation form of each runs in
      - ``tmb_crc32_step``, full size
      - combinational
      - smtbmc yices
-     - 4 s
+     - 5 s
      - PASS
      - ``make formal``
    * - tmb_crc32_step_one_byte
@@ -174,7 +174,7 @@ shared build machine. The simulation form of each runs in
      - ``tmb_crc32_step``, full size
      - combinational
      - smtbmc yices
-     - 1 s
+     - 2 s
      - PASS
      - ``make formal``
    * - tmb_rx_ingress
@@ -182,7 +182,7 @@ shared build machine. The simulation form of each runs in
      - ingress buffer of ``tmb_rx_parse``, full size
      - unbounded (k = 3)
      - smtbmc bitwuzla
-     - 24 s
+     - 16 s
      - PASS
      - ``make formal``
    * - tmb_tcp_rx_slots
@@ -190,7 +190,7 @@ shared build machine. The simulation form of each runs in
      - header stage of ``tmb_tcp_rx``, full size (8 slots, 64 sessions)
      - unbounded (k = 8)
      - smtbmc bitwuzla
-     - 7 s
+     - 4 s
      - PASS
      - ``make formal``
    * - tmb_spec_ctx
@@ -198,7 +198,7 @@ shared build machine. The simulation form of each runs in
      - ``tmb_spec_ctx`` and ``tmb_spec_sess``, 4 contexts, 2 sessions
      - unbounded (k = 4)
      - smtbmc bitwuzla
-     - 40 s
+     - 27 s
      - PASS
      - ``make formal``
 
@@ -501,9 +501,9 @@ together with all 4 contexts and orders on 2 sessions. Requests, decisions,
 late-field aborts and hits, the configuration, the mirrors, the descriptor
 reads, the builder's grant, bind and capture signals, the MAC outcomes, the
 capture completions, ``commit_ready`` and the commit write-backs are free
-inputs. The credit tables are cut, because they decide
-only which orders are admitted. Every session keeps epoch 0, so the proof
-covers one connection per session.
+inputs. The credit tables are cut, because they decide only which orders are
+admitted. Every session keeps epoch 0, so the proof covers one connection per
+session.
 
 The proof takes the rules below from the neighbouring units. Each is an
 assertion of the checker in simulation.
@@ -541,9 +541,9 @@ The properties are listed below.
   bound, which the design asserts as ``a_bind_after_deadline``. Here it
   follows from the grant rule.
 * Every commit handed to ``tmb_tcp_state`` starts where the previous commit of
-  its session ended (its ``seq`` equals the previous ``seq`` plus ``len``).
-  Aborted frames never reach the commit channel, so they consume no sequence
-  space. The first commit of a session after reset starts the check.
+  its session ended (its ``seq`` equals the previous ``seq`` plus ``len``),
+  so a frame aborted between two commits consumes no sequence space. The
+  first commit of a session after reset starts the check.
 
 Further assertions in the proof top make the properties inductive: the end
 event queue holds at most one event, for the context sent last, the commit

@@ -12,8 +12,6 @@ bind tmb_spec_tx tmb_spec_ctx_props u_ctx_props (
     .ctx_dec_pos    (u_ctx.dec_pos_q),
     .alloc_valid    (u_ctx.a1_accept),
     .alloc_ctx      (u_ctx.a1_alloc),
-    .load_valid     (load_valid),
-    .load_ctx       (load.ctx),
     .grant_valid    (grant_valid),
     .grant_ctx      (grant_ctx),
     .end_valid      (u_ctx.end_valid),

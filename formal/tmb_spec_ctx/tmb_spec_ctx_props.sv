@@ -20,8 +20,6 @@ module tmb_spec_ctx_props
     input logic           [ CONTEXTS-1:0][    POS_W-1:0] ctx_dec_pos,
     input logic                                          alloc_valid,
     input logic           [    CTX_W-1:0]                alloc_ctx,
-    input logic                                          load_valid,
-    input logic           [    CTX_W-1:0]                load_ctx,
     input logic                                          grant_valid,
     input logic           [    CTX_W-1:0]                grant_ctx,
     input logic                                          end_valid,
@@ -35,7 +33,10 @@ module tmb_spec_ctx_props
     input logic                                          commit_ready,
     input tmb_commit_t                                   commit,
     input logic                                          commit_wb_valid,
+    // Only the session of a write-back is used
+    // verilator lint_off UNUSEDSIGNAL
     input tmb_commit_wb_t                                commit_wb
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   // Context states of tmb_spec_ctx

@@ -213,8 +213,6 @@ module tmb_spec_ctx_top
       .ctx_dec_pos    (u_ctx.dec_pos_q),
       .alloc_valid    (u_ctx.a1_accept),
       .alloc_ctx      (u_ctx.a1_alloc),
-      .load_valid     (load_valid),
-      .load_ctx       (load.ctx),
       .grant_valid    (grant_valid),
       .grant_ctx      (grant_ctx),
       .end_valid      (u_ctx.end_valid),

@@ -12,6 +12,7 @@ module tmb_tcp_rx_slots_props
     input logic                        rst_n,
     // verilator lint_on SYNCASYNCNET
     input logic                        mv_push,
+    // verilator lint_off UNUSEDSIGNAL
     input tmb_mv_cmd_t                 mv_cmd,
     input logic                        copy_done_valid,
     input logic        [   SLOT_W-1:0] copy_done_slot,
@@ -19,6 +20,7 @@ module tmb_tcp_rx_slots_props
     input logic        [   SLOT_W-1:0] drain_done_slot,
     input logic                        rx_ctl_valid,
     input tmb_rx_ctl_t                 rx_ctl,
+    // verilator lint_on UNUSEDSIGNAL
     input logic                        release_valid,
     input logic        [   SLOT_W-1:0] release_slot,
     input logic        [SESSION_W-1:0] release_session,

@@ -101,7 +101,7 @@ named in the last column.
 | Receive of 64-byte segments over 64 sessions | 37.2 Mpps, 200,000 frames, no drop | 37.20 Mpps, no drop | `make perf` (20,000 frames in `make test`) |
 | Random soak over 64 sessions and an impaired link | | seeds 11 and 13 pass; seeds 1, 2, 3 and 12 are known failures | `make test` (tcp_soak) |
 | Line and branch coverage, unit and top-level tests merged | 90% per unit | 98.3% of lines, 97.9% of branches, every unit at least 92.3%; 119 of 121 cover points hit, 2 listed as known misses | `make coverage` |
-| Formal proofs | | 15 of 15 pass (13 unbounded, 2 bounded at 20 and 17 cycles) | `make formal` |
+| Formal proofs | | 17 of 17 pass (15 unbounded, 2 bounded at 20 and 17 cycles) | `make formal` |
 | Mutants | 30, at most 2 waived | 28 of 30 rows killed, 2 waived (equivalent by argument, not proved) | `make mutants` |
 | Protocol models | | 4 runs, no error | `make model` |
 | Synthesis, ASAP7, full size | 390.625 MHz | 769,694 cells, 213,001 um2, the sum of the eleven unit syntheses and the top-level glue (RTL before the table write-back change) | `make synth` (unit steps) |
