@@ -573,7 +573,10 @@ table instead of its copy in ``tmb_tx_sched``, an expiry one tick early in ``tmb
 ingress buffer, a room check that admits a 257th word and a commit one word
 past the write pointer both ended UNKNOWN (induction fails, no trace within
 the base depth of 3), which fails the run but gives no counterexample,
-because both faults need more words than the base depth can write.
+because both faults need more words than the base depth can write. The Verilator
+run of the simulation form failed on the ``tmb_skid`` and timer tick base
+faults.
+
 For the reorder slots, the header stage as first written failed with a trace
 of 7 cycles: a control change for one session cleared the valid bit of a
 slot that was being allocated to another session in the same cycle, because
@@ -584,9 +587,7 @@ number not advanced by a committed outcome, a context released before its
 end event, and a binding that takes ``snd_max`` while commits of the session
 wait for write-back. A bounded run of 22 cycles on the first of them failed
 with a trace of 15 cycles, in which the session's next sequence number no
-longer matched the end of its last queued commit. The Verilator
-run of the simulation form failed on the ``tmb_skid`` and timer tick base
-faults.
+longer matched the end of its last queued commit.
 
 5 Running
 =========
