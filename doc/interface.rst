@@ -1957,16 +1957,19 @@ presented on ``mirror_wr`` in cycle t, ring_credit is the smallest value of
 * snd_una.
 * The start of ``retx_pin`` in cycle t - 2, when that pin is valid for the
   session.
-* The seq of a ``retx_req`` of the session transferred in cycle t - 3 or
-  t - 2.
+* The seq of a ``retx_req`` of the session presented in cycle t - 1, or
+  transferred in cycle t - 3 or t - 2.
 
-The pin of a request transferred in cycle t - 3 or t - 2 appears on
-``retx_pin`` two cycles later, in cycle t - 1 or t, and starts at or above
-the request's seq, so ring_credit never counts space held by the pin of
-cycle t. When the seq of such a request lowers the credit,
-the session's mirror is written again, so the credit does not stay low when
-the request pins nothing. A pin that changes also makes the mirror of its
-old and new sessions be written again.
+The pin of a request transferred in cycle t - 3 to t - 1 appears on
+``retx_pin`` two cycles later, in cycle t - 1 to t + 1, and starts at or above
+the request's seq. The mirror written in cycle t therefore never counts space
+held by a pin, neither in cycle t nor later. When the seq of such a request
+lowers the credit, the session's mirror is written again, so the credit does
+not stay low when the request pins nothing or pins above its seq. A pin that
+changes also makes the mirror of its old and new sessions be written again.
+
+Admission (section 3.2) uses ring_credit as mirrored, so a pin that is set,
+moved or released changes no admission answer by itself.
 
 10.4.3 Congestion control
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -173,7 +173,7 @@ commit or expiry on its port.
      - C, D, E
      - tmb_tcp_cc: candidate windows and SRTT/RTTVAR (C), new cwnd and raw
        RTO (D), caps, clamps and min(snd_wnd, cwnd) (E). Ring credit from
-       snd_una, the registered pin and the accepted requests (E)
+       snd_una, the registered pin and the presented and accepted requests (E)
    * - 7
      - W (write-back)
      - Window credit, TCB and mirror write with ``mirror_wr``, outputs
@@ -229,32 +229,38 @@ credit comes from tmb_tcp_cc. The ring credit is formed in stage E and
 registered, so ``mirror_wr`` is driven from flops and no path runs from an
 input of the unit to an output.
 
-The ring credit must never count space that the pin of the write-back cycle
-holds (design review P-1 and R-3). Stage E sees ``retx_pin`` through one
-register, which is the pin of two cycles before the write-back. A pin that
-appears in the last two cycles comes from a request that tmb_retx_buf
-accepted two cycles before it, and its start is the request's seq clipped up
-to snd_una, so it is never below the seq. The unit registers every accepted
-request for two cycles and uses its seq as a stand-in base. Stage E forms the
-credit from four bases in parallel (snd_una, the registered pin, the two
-accepted requests), each a 32-bit subtraction and a range test, and takes the
-smallest result in two levels of 13-bit compares. When a stand-in lowered the
-credit, the write-back sets the refresh request of its session, so the credit
-recovers when the request pins nothing. A change of ``retx_pin`` sets a
-refresh request for the old and new sessions, and the refresh event rewrites
-the mirror.
+The ring credit must never count space that a pin holds, neither the pin of
+the write-back cycle nor one set before the session's next write-back,
+because tmb_spec_tx admits from the mirrored credit alone (design review
+P-1 and R-3). Stage E sees ``retx_pin`` through one register, which is the
+pin of two cycles before the write-back. A later pin comes from a request
+that is presented in stage E or was accepted one or two cycles before it.
+tmb_retx_buf clips the pin start up to the snd_una of the cycle after the
+acceptance, so the start is never below the request's seq. For a request
+accepted in stage E that snd_una is older than the write-back, so an ACK
+written back then can move snd_una past the pin start. Stage E therefore
+uses the seq of the presented request and of the requests accepted in the
+two cycles before as stand-in bases, from registers. It forms the credit
+from five bases in parallel (snd_una, the registered pin and the three
+requests), each a 32-bit subtraction and a range test, and takes the
+smallest result in three levels of 13-bit compares. When a stand-in lowered
+the credit, the write-back sets the refresh request of its session, so the
+credit recovers when the request pins nothing or pins above its seq. A
+change of ``retx_pin`` sets a refresh request for the old and new sessions,
+and the refresh event rewrites the mirror.
 
 Two ways of removing the feedthrough were weighed. tmb_retx_buf could export
 the next pin from a register, but the clip needs the snd_una of R1, so the
 pin itself would have to move one cycle later and leave one more cycle in
 which admission sees the range unpinned. The stand-in keeps the pin timing,
-adds no port, and costs about 80 flops and a refresh event only after a request
-whose credit term was the smallest. It is conservative only for the two
-cycles after a request is accepted. Assertions check that every new pin comes
+adds no port, and costs about 80 flops and a refresh event only after a
+request whose credit term was the smallest. It lowers the credit only for a
+write-back within three cycles of a request, and only when the request then
+pins above its seq or not at all. Assertions check that every new pin comes
 from the request accepted two cycles before it and starts at or above its
-seq, that the credit written never exceeds the credit counted from the live
-pin, and that it equals the snd_una credit when no pin or request names the
-session.
+seq, that a new pin never finds a mirror that counts its bytes as free, that
+the credit written never exceeds the credit counted from the live pin, and
+that it equals the snd_una credit when no pin or request names the session.
 
 4.2 Timer commands
 ------------------

@@ -474,15 +474,18 @@ module tmb_tcp_state
   // Ring credit, formed in stage E from registers only
   //
   // The pin is taken from pin_q, so in stage E it is the pin of two cycles
-  // before the write-back. A pin that appears later comes from a request
-  // accepted two or three cycles before the write-back, and its start is at
-  // or above that request's seq, so the request's seq stands in for it. A
-  // credit lowered that way asks for a refresh, because the request may
-  // never pin.
+  // before the write-back. A later pin comes from a request presented in
+  // stage E or accepted one or two cycles before it, and starts at or above
+  // that request's seq, so the seq stands in for it. The builder clips the
+  // pin to the snd_una of the cycle after the acceptance, which is older
+  // than this write-back when the request is accepted in stage E, so that
+  // request must count too. A credit lowered by a request asks for a
+  // refresh, because the request may never pin.
   tmb_retx_acc_t     acc_q;
   tmb_retx_acc_t     acc_d_q;
   logic [RING_W-1:0] e_room_una;
   logic [RING_W-1:0] e_room_pin;
+  logic [RING_W-1:0] e_room_req;
   logic [RING_W-1:0] e_room_acc;
   logic [RING_W-1:0] e_room_acc_d;
   logic [RING_W-1:0] e_room_low;
@@ -504,10 +507,14 @@ module tmb_tcp_state
   always_comb begin
     e_room_una   = ring_room(e_mir.snd_max, e_mir.snd_una);
     e_room_pin   = RING_W'(RING);
+    e_room_req   = RING_W'(RING);
     e_room_acc   = RING_W'(RING);
     e_room_acc_d = RING_W'(RING);
     if (pin_q.valid && pin_q.session == e_session) begin
       e_room_pin = ring_room(e_mir.snd_max, pin_q.start);
+    end
+    if (retx_req_valid && retx_req.session == e_session) begin
+      e_room_req = ring_room(e_mir.snd_max, retx_req.seq);
     end
     if (acc_q.valid && acc_q.session == e_session) begin
       e_room_acc = ring_room(e_mir.snd_max, acc_q.seq);
@@ -515,7 +522,7 @@ module tmb_tcp_state
     if (acc_d_q.valid && acc_d_q.session == e_session) begin
       e_room_acc_d = ring_room(e_mir.snd_max, acc_d_q.seq);
     end
-    e_room_low  = room_min(e_room_acc, e_room_acc_d);
+    e_room_low  = room_min(e_room_req, room_min(e_room_acc, e_room_acc_d));
     e_room_live = room_min(e_room_una, e_room_pin);
     e_room      = room_min(e_room_live, e_room_low);
   end
@@ -763,6 +770,14 @@ module tmb_tcp_state
   assert property (@(posedge clk) disable iff (!rst_n) w_valid |-> w_room_q <= live_room)
   else $error("tmb_tcp_state: ring credit counts space that the live pin holds");
 
+  // A new pin never finds a mirror that counts its bytes as free
+  a_pin_after_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   retx_pin.valid && retx_pin != pin_q |->
+                   mirror_q[retx_pin.session].ring_credit <=
+                   ring_room(mirror_q[retx_pin.session].snd_max, retx_pin.start))
+  else $error("tmb_tcp_state: mirrored ring credit counts the bytes of a new pin");
+
   // The stand-in above holds only if a new pin comes from the request
   // accepted two cycles before it and starts at or above its seq.
   a_pin_from_request :
@@ -775,6 +790,7 @@ module tmb_tcp_state
   a_ring_credit_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
                    w_valid && !($past(pin_q.valid) && $past(pin_q.session) == w_session) &&
+                   !($past(retx_req_valid) && $past(retx_req.session) == w_session) &&
                    !($past(acc_q.valid) && $past(acc_q.session) == w_session) &&
                    !($past(acc_d_q.valid) && $past(acc_d_q.session) == w_session) |->
                    w_room_q == ring_room(w_ctx.mir.snd_max, w_ctx.mir.snd_una))

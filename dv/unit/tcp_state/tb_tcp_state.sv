@@ -255,13 +255,14 @@ module tb_tcp_state;
   bit           tm_armed     [SESSIONS] [TIMER_KINDS];
   int unsigned  tm_deadline  [SESSIONS] [TIMER_KINDS];
   bit           tm_hold;
+  bit           retx_hold;
   int           lfsr_checked;
   int           stat_count   [  STAT_N];
 
   assign ts_now = 32'(cyc / TS_DIV);
   assign mir_rd_session = SESSION_W'(cyc);
   assign ctrl_ready = in_frame || !ctrl_hold;
-  assign retx_req_ready = 1'b1;
+  assign retx_req_ready = !retx_hold;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -867,6 +868,7 @@ module tb_tcp_state;
     retx_pin      = '0;
     ctrl_hold     = 1'b0;
     tm_hold       = 1'b0;
+    retx_hold     = 1'b0;
     last_sample   = -1000;
     lfsr_checked  = 0;
     repeat (5) @(negedge clk);
@@ -1435,6 +1437,47 @@ module tb_tcp_state;
       check(n_old_port == 3, $sformatf("%0d frames with the old port, expected 3", n_old_port));
       check(old_end <= syn_sent_at, "frame with the old port left after the reopen");
       send_cmd(20, CMD_RESET);
+      settle(40);
+      frames.delete();
+    end
+
+    // -------------------------------------------------------------------------
+    // Ring credit of an ACK written back while a retransmit request waits
+    // -------------------------------------------------------------------------
+    begin
+      int unsigned una0;
+      open_session(30, 1, 0, 0, 32'h3030_0000);
+      for (int i = 0; i < 3; i++) begin
+        send_commit(30, 1000);
+        m[30].max = m[30].max + 1000;
+      end
+      settle();
+      check_mirror(30, "three commits before the held request");
+      una0 = m[30].una;
+      retxs.delete();
+      retx_hold = 1'b1;
+      for (int d = 1; d <= 3; d++) begin
+        send_seg(30, 8'h10, m[30].peer_seq, una0, 65535, NO_OPTS);
+        settle(4);
+      end
+      check(retx_req_valid && retx_req.session == 6'd30 && retx_req.seq == una0,
+            "fast retransmit request presented and held");
+      // The builder would clip a pin of this request to the snd_una before the
+      // ACK, so the ACK's credit must still count from the request's seq.
+      send_seg(30, 8'h10, m[30].peer_seq, una0 + 1000, 65535, NO_OPTS);
+      settle();
+      check(mirror[30].snd_una == una0 + 1000, "ACK written back under the held request");
+      check(int'(mirror[30].ring_credit) == RING - int'(m[30].max - una0), $sformatf(
+            "ring credit %0d with a held request, expected %0d", mirror[30].ring_credit,
+            RING - int'(m[30].max - una0)));
+      retx_hold = 1'b0;
+      settle(40);
+      check(retxs.size() == 2 && retxs[0].r.seq == una0 && retxs[1].r.seq == una0 + 1000,
+            "fast and partial-ACK retransmit requests after the hold");
+      check(int'(mirror[30].ring_credit) == RING - int'(m[30].max - (una0 + 1000)), $sformatf(
+            "ring credit %0d after the requests left, expected %0d", mirror[30].ring_credit,
+            RING - int'(m[30].max - (una0 + 1000))));
+      send_cmd(30, CMD_RESET);
       settle(40);
       frames.delete();
     end
