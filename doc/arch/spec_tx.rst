@@ -40,8 +40,8 @@ The sub-modules are listed below.
      - Template RAM (tmb_ram_sp 1024 x 256), descriptor RAM and field-sum
        RAM (tmb_ram_sp 256 x 128 each), valid bits, host access and publish
    * - tmb_spec_sess
-     - Per-session reservations, credit table, ring room above the
-       retransmit pin, outstanding commits, next sequence number
+     - Per-session reservations, credit table, outstanding commits, next
+       sequence number
    * - tmb_spec_adm
      - Admission pipeline, refusal checks, change of template injection
    * - tmb_spec_ctx
@@ -99,9 +99,6 @@ of the same cycle, so its data in the next cycle equals the entry.
    * - mirror
      - Session of the request or change of template in cycle 0
      - ESTABLISHED check, ts_ok, epoch
-   * - mirror
-     - Session of retx_pin
-     - snd_max for the room above the pin
 
 The credit table, the CLOSED check of queued contexts, the tag mode of queued
 contexts and the builder's header fields still select from the copies by a
@@ -153,28 +150,12 @@ an admission decided in cycle t is seen by the table two cycles later. The two
 admissions that the table does not yet reflect are taken off the limit in
 cycle 1, so back-to-back requests on one session never over-admit. Releases reach the table late, which only refuses early.
 
-The ring entry of the session named by a valid ``retx_pin`` takes the smaller
-of the mirrored ring credit and the room above the pin. The room is
-RING - (snd_max - start) in serial arithmetic with a floor of 0, where RING
-is CFG.ring_bytes and snd_max is the session's mirror. The pin is registered
-at the port, and its session addresses a registered read of the mirror copy,
-so the room is formed in the next cycle from two registers and registered
-again. The table uses a room that is two cycles old for the pin and one
-cycle old for snd_max. The snd_max part is exact, because a commit that
-raises snd_max in a cycle leaves the reservations at the next edge. In the
-cycle in which a pin is set or moved, and in the cycle after, the room does
-not belong to the pin, and the pinned session's ring entry is loaded with 0.
-In the first of the two cycles the zero is gated onto the table input after
-the credit arithmetic, so the pin port meets only a compare and a gate. The
-reason for the zero is that tmb_tcp_state may write an ACK at the same edge as
-the pin, and that mirror counts ring space from the new snd_una while the pin
-holds the bytes from the old one. The table therefore never counts pinned
-space from the cycle after the pin is set. A request in the cycle of the pin
-itself meets a table formed from the mirror of the cycle before, which counts
-from a snd_una no higher than the pin start because tmb_retx_buf clips the pin
-to it. The session is refused with RING for the two cycles of a zero entry,
-which only refuses early. A pin that is dropped leaves the room of the old pin
-in the table for one cycle, which also only refuses early. CFG.ring_bytes must be
+The ring entry is the mirrored ring credit less the same reservations.
+tmb_tcp_state forms that credit from the retransmit pin and from every
+retransmit request that can still set a pin before the session's next
+write-back (interface section 10.4.2). A mirror entry therefore never counts
+bytes that a pin holds or is about to hold, and the table has no pin term of
+its own. A pin that is set or moved changes no entry. CFG.ring_bytes must be
 2^(RING_W-1) bytes, which an elaboration check enforces.
 
 The checks and their order are listed below. The first check that fails
@@ -431,17 +412,16 @@ spec_abort one cycle later, before the decision deadline. The case fails when
 the OR that forms the abort candidates from the decision, late-field and
 pending terms is changed to an AND of the first two.
 
-The pin case sets a pin 1,000 bytes below snd_una in the cycle in which the
-mirror's snd_una and ring credit move up, as an ACK written back with the
-pin would, leaving 96 bytes of room above the pin against 1,096 bytes of
-mirrored credit. Requests for 128 bytes in that cycle and the five cycles after
-it are refused with RING. Two 40-byte orders under the pin are accepted and a
-third is refused. Once the pin drops, the 128-byte order is accepted. The
-case fails without the pin in the credit update (the request in the cycle
-after the pin is accepted) and without the zero entry for a new pin. The
-assertion a_pin_room in tmb_spec_sess checks every admission of a session
-whose pin has been unchanged for four cycles: the pinned span plus the
-session's reservations and the new order stay within RING.
+The pin case sets a pin 1,000 bytes below snd_una together with a mirror
+whose snd_una has moved up and whose ring credit is the 96 bytes left above
+the pin, as tmb_tcp_state writes it. Requests for 128 bytes in that cycle and
+the five cycles after it are refused with RING. Two 40-byte orders under the
+pin are accepted and a third is refused. Once the pin drops and the credit is
+written again, the 128-byte order is accepted. Pins are then set or moved at
+snd_una with the credit unchanged, and a 128-byte request 0 to 5 cycles after
+each one is accepted. The assertion a_pin_room in tmb_spec_sess checks every
+admission of a session with a live pin: the pinned span plus the session's
+reservations and the new order stay within RING.
 
 The tagged deadline case sets tag_mode to C-tag and then to S-tag and C-tag on
 one session. The MAC stand-in adds 4 or 8 bytes to the descriptor length when

@@ -11,10 +11,10 @@ module tmb_spec_sess
     input  logic                           clk,
     input  logic                           rst_n,
     input  tmb_spec_mir_t  [ SESSIONS-1:0] mirror,
+    // The pin is read by the assertions only.
     // verilator lint_off UNUSEDSIGNAL
-    input  tmb_spec_mir_t                  pin_mir,
-    // verilator lint_on UNUSEDSIGNAL
     input  tmb_retx_pin_t                  retx_pin,
+    // verilator lint_on UNUSEDSIGNAL
     // Admission query
     input  logic           [SESSION_W-1:0] q_session,
     output logic           [  AVAIL_W-1:0] q_avail_win,
@@ -41,6 +41,9 @@ module tmb_spec_sess
     output logic           [ SESSIONS-1:0] win_neg
 );
 
+  localparam int RING = CFG.ring_bytes;
+  localparam int RING_BITS = RING_W - 1;
+
   logic [SESSIONS-1:0][  RES_W-1:0] reserved_q;
   logic [SESSIONS-1:0][AVAIL_W-1:0] avail_win_q;
   logic [SESSIONS-1:0][AVAIL_W-1:0] avail_ring_q;
@@ -58,52 +61,6 @@ module tmb_spec_sess
 
   assign bind_seq = (ocnt_nz[bind_session] || bind_live) ? next_seq_q[bind_session] :
                     mirror[bind_session].snd_max;
-
-  // ===========================================================================
-  // Ring room above the retransmit pin
-  // ===========================================================================
-
-  localparam int RING = CFG.ring_bytes;
-  localparam int RING_BITS = RING_W - 1;
-
-  tmb_retx_pin_t              pin_q;
-  tmb_retx_pin_t              pin_d2_q;
-  logic          [RING_W-1:0] pin_room_q;
-  logic          [ SEQ_W-1:0] pin_gap;
-  logic          [RING_W-1:0] pin_room;
-  logic                       pin_fresh;
-  logic                       pin_moved;
-
-  // The room is formed from the registered pin and the registered read of
-  // its session's snd_max, which is the entry of this cycle. The gap is the
-  // pinned span negated, so the room is RING plus the gap when the span lies
-  // in 0 .. RING. This keeps the 32-bit subtract as the only carry chain.
-  always_comb begin
-    pin_gap = pin_q.start - pin_mir.snd_max;
-    if (pin_gap == '0) pin_room = RING_W'(RING);
-    else if (&pin_gap[SEQ_W-1:RING_BITS]) pin_room = {1'b0, pin_gap[RING_BITS-1:0]};
-    else pin_room = '0;
-  end
-
-  // The room belongs to the pin of two cycles ago. A pin that is new in this
-  // cycle or the last has no room yet, so its session gets no ring credit for
-  // two updates. The mirror written at the same edge as the pin may count the
-  // bytes that the pin holds as free. The new-pin compare gates the table
-  // input last, so the port meets only a compare and a gate.
-  assign pin_fresh = (retx_pin != pin_q);
-  assign pin_moved = (pin_q != pin_d2_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pin_q      <= '0;
-      pin_d2_q   <= '0;
-      pin_room_q <= '0;
-    end else begin
-      pin_q      <= retx_pin;
-      pin_d2_q   <= pin_q;
-      pin_room_q <= pin_room;
-    end
-  end
 
   // ===========================================================================
   // Credit less reservations, saturated
@@ -134,19 +91,11 @@ module tmb_spec_sess
         // verilator lint_on UNUSEDSIGNAL
         win_clip = mirror[s].win_clip;
         ring_use = mirror[s].ring_credit;
-        if (pin_q.valid && (pin_q.session == SESSION_W'(s))) begin
-          if (pin_moved) ring_use = '0;
-          else if (pin_room_q < ring_use) ring_use = pin_room_q;
-        end
         ring_clip = ring_use[RING_W-1] ? {RES_W{1'b1}} : ring_use[RES_W-1:0];
         win_left  = credit_left(win_clip, reserved_q[s]);
         ring_left = credit_left(ring_clip, reserved_q[s]);
-        avail_win_q[s] <= win_left[AVAIL_W-1:0];
-        if (retx_pin.valid && (retx_pin.session == SESSION_W'(s)) && pin_fresh) begin
-          avail_ring_q[s] <= '0;
-        end else begin
-          avail_ring_q[s] <= ring_left[AVAIL_W-1:0];
-        end
+        avail_win_q[s]  <= win_left[AVAIL_W-1:0];
+        avail_ring_q[s] <= ring_left[AVAIL_W-1:0];
         win_neg_q[s] <= win_left[AVAIL_W];
       end
     end
@@ -210,27 +159,9 @@ module tmb_spec_sess
     end
   end
 
-  // Pin unchanged for the four cycles that an admission's credit spans
-  tmb_retx_pin_t pin_d3_q;
-  tmb_retx_pin_t pin_d4_q;
-  logic          pin_steady;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pin_d3_q <= '0;
-      pin_d4_q <= '0;
-    end else begin
-      pin_d3_q <= pin_d2_q;
-      pin_d4_q <= pin_d3_q;
-    end
-  end
-
-  assign pin_steady = retx_pin.valid && (retx_pin == pin_q) && (pin_q == pin_d2_q) &&
-      (pin_d2_q == pin_d3_q) && (pin_d3_q == pin_d4_q);
-
   a_pin_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   res_add_valid && (res_add_delta > 0) && pin_steady &&
+                   res_add_valid && (res_add_delta > 0) && retx_pin.valid &&
                    (retx_pin.session == res_add_session) |-> pin_need <= (SEQ_W + 2)'(RING))
   else $error("tmb_spec_sess: admission beyond the ring room above the pin");
 

@@ -157,11 +157,9 @@ module tmb_spec_tx
     end
   end
 
-  // Registered reads: the admission read is addressed by the cycle-0
-  // session and the pin read by the retransmit pin's session
+  // Registered read addressed by the cycle-0 session
   tmb_spec_scfg_t             adm_scfg;
   tmb_spec_mir_t              adm_mir;
-  tmb_spec_mir_t              pin_mir;
   // verilator lint_off UNUSEDSIGNAL
   logic           [SEQ_W-1:0] rcv_nxt_rd;
   // verilator lint_on UNUSEDSIGNAL
@@ -187,7 +185,7 @@ module tmb_spec_tx
       .T      (tmb_spec_mir_t),
       .ENTRIES(SESSIONS),
       .LANES  (1),
-      .READS  (2),
+      .READS  (1),
       .RESET  ('0)
   ) u_mirror_table (
       .clk       (clk),
@@ -196,8 +194,8 @@ module tmb_spec_tx
       .wr_session(mirror_wr.session),
       .wr_data   (spec_mir(mirror_wr.rec)),
       .entries   (mirror),
-      .rd_session({retx_pin.session, q_session}),
-      .rd_data   ({pin_mir, adm_mir})
+      .rd_session(q_session),
+      .rd_data   (adm_mir)
   );
 
   tmb_sess_table #(
@@ -252,7 +250,6 @@ module tmb_spec_tx
       .clk            (clk),
       .rst_n          (rst_n),
       .mirror         (mirror),
-      .pin_mir        (pin_mir),
       .retx_pin       (retx_pin),
       .q_session      (q_session),
       .q_avail_win    (q_avail_win),

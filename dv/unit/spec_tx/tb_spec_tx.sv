@@ -1006,9 +1006,10 @@ module tb_spec_tx;
     $display("refusals: done");
   endtask
 
-  // A pin below snd_una that the mirror ring credit does not count. The pin
-  // and the ACK that moves snd_una land at one edge, as when the first pass
-  // of a retransmit clips in the write-back cycle of an ACK.
+  // Admission takes the mirrored ring credit, which tmb_tcp_state forms from
+  // the pin. First a pin below snd_una with the 96 bytes of room that the
+  // mirror then carries, then pins at snd_una that must refuse nothing in the
+  // cycle they are set or in any cycle after.
   task automatic test_pin_credit();
     int tag, c0;
     int held[3];
@@ -1017,15 +1018,11 @@ module tb_spec_tx;
     una = mirror[0].snd_max - 32'd4000;
     mirror[0].snd_una = una;
     mirror[0].ring_credit = 13'd96;
-    // Start left over from an earlier pin, whose room is the full ring
     retx_pin.start = mirror[0].snd_max;
     repeat (4) @(negedge clk);
 
-    // Pin at the old snd_una, mirror from the new one: 96 bytes pinned room.
-    // The write-back is presented one cycle ahead of the registered pin, so
-    // the copy and the pin change at one edge.
+    // Pin at the old snd_una, mirror from the new one with the pinned room
     mirror[0].snd_una = una + 32'd1000;
-    mirror[0].ring_credit = 13'd1096;
     @(negedge clk);
     retx_pin.valid   = 1'b1;
     retx_pin.session = '0;
@@ -1059,8 +1056,9 @@ module tb_spec_tx;
     sched_hold = 1'b0;
     wait_idle();
 
-    // Pin released: the same order fits the mirror credit
+    // Pin released and the credit written again from snd_una
     retx_pin.valid = 1'b0;
+    mirror[0].ring_credit = 13'd1096;
     repeat (3) @(negedge clk);
     tag = new_tag();
     send_req(tag, 0, 2, 0, c0);
@@ -1069,6 +1067,28 @@ module tb_spec_tx;
     send_dec(tag, DEC_ABORT, 0, cyc + 1);
     expect_end(tag, END_ABORT, "order after the pin");
     wait_idle();
+
+    // A pin set or moved to snd_una, with a request 0 to 5 cycles later
+    for (int i = 0; i < 6; i++) begin
+      @(negedge clk);
+      retx_pin.valid   = 1'b1;
+      retx_pin.session = '0;
+      retx_pin.start   = mirror[0].snd_una;
+      if (i[0]) retx_pin.start = mirror[0].snd_una + 32'd8;
+      repeat (i) @(negedge clk);
+      tag = new_tag();
+      req_now(tag, 0, 2);
+      @(negedge clk);
+      ord_req_tvalid = 1'b0;
+      repeat (3) @(negedge clk);
+      expect_eq($sformatf("pin at snd_una, request %0d cycles after it", i), adm_code[tag],
+                ADM_ACCEPTED);
+      send_dec(tag, DEC_ABORT, 0, cyc + 1);
+      expect_end(tag, END_ABORT, "order under a pin at snd_una");
+      wait_idle();
+      if (!i[0]) retx_pin.valid = 1'b0;
+    end
+
     retx_pin = '0;
     mirror[0].snd_una = mirror[0].snd_max;
     mirror[0].ring_credit = 13'd4096;
