@@ -134,6 +134,12 @@ void OrderReference::accept(uint8_t tag, int session, int tpl, int urgency, uint
   order.request_cycle = cycle;
   order.admission = ADM_ACCEPTED;
   order.spec = s.spec_enable;
+  order.peer_mac = s.peer_mac;
+  order.peer_ip = s.peer_ip;
+  order.peer_port = s.peer_port;
+  order.tag_mode = s.tag_mode;
+  order.vid = s.vid;
+  order.svid = s.svid;
   order.descriptor = s.templates[size_t(tpl)];
   order.header = s.ts_agreed ? HEADER_TS_BYTES : HEADER_BYTES;
   s.templates[size_t(tpl)].in_use++;
