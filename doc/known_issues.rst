@@ -41,14 +41,6 @@ The tests below fail on the current design. Each is named in
      - Run outside ``make test`` at the length of ``make perf``. The frame
        of order tag 206, aborted in cycle 618,056, differs from the order
        model at byte 0 before its /E/. Not analysed yet.
-   * - tcp_soak 12 ``+known_issues=1``
-     - Session 4 (flight 321 bytes) is refused RING for a request in cycle
-       204,956, about 80 cycles before its timeout retransmission of 321
-       bytes from SND_UNA leaves. The pin starts at SND_UNA, so the ring
-       credit is 3,775 bytes and interface sections 3.2 and 10.4.2 give
-       ACCEPTED or WINDOW, never RING. This is the one-cycle refusal at a
-       pin move listed under weaknesses, met before the retransmission is
-       seen, where the soak's slack does not reach.
 
 2 Missed or unmeasured targets
 ==============================
@@ -176,12 +168,6 @@ below with their effect.
      - The soak does not check the timing of each ACK the engine owes,
        because pause frames hold ACKs for long times. The receive tests
        check it.
-   * - Refusal when a pin moves
-     - Admission refuses the pinned session with RING for two cycles each
-       time a retransmit pin is set or moved, and tmb_tcp_state counts ring
-       space conservatively for two cycles after it accepts a retransmit
-       request. This refuses early and never over-admits, and it fails
-       tcp_soak 12 (section 1).
    * - Duplicate-ACK count
      - The pending duplicate-ACK count of a session saturates at 15, so a
        16th queued duplicate ACK is not sent. The interface specification
