@@ -293,9 +293,10 @@ The constants of the pipeline model are listed below.
    * - CLIP_PIN
      - The pin's start is clipped to the mirror snd_una of the cycle in which
        the first pass starts (R-3)
-   * - PIN_CREDIT
-     - The ring credit flop of tmb_spec_tx takes the smaller of the mirrored
-       ring credit and the space above the live pin
+   * - REQ_CREDIT
+     - The W stage counts ring space from the start of a requested
+       retransmission of its session that is not yet pinned, and queues a
+       refresh event when that lowers the credit
    * - PIN_REFRESH
      - Setting or clearing a pin queues a refresh event, which rewrites the
        session's mirror
@@ -338,13 +339,13 @@ state. A clock with the retransmit builder allowed to proceed is written
        clock x3, clock go, order request, clock
      - Admitted beyond the ring space
      - tcp_fast_retransmit_loaded
-   * - PIN_CREDIT
-     - order request, clock, order request, clock x2, commit, clock x2,
-       commit, clock x2, retransmit timer expiry, clock x6, clock go, clock
-       x2, clock go, retransmit timer expiry, clock, ACK segment, clock x4,
-       clock go, clock, order request, clock
+   * - REQ_CREDIT
+     - order request, clock x3, commit, clock x4, retransmit timer expiry,
+       clock, ACK segment, clock x4, order request, clock go, clock, order
+       request, clock
      - Admitted beyond the ring space
-     - tcp_retx_pin_ack_race, tmb_spec_tx unit test test_pin_credit
+     - tcp_retx_pin_ack_race, tmb_tcp_state unit test (ring credit of an ACK
+       written back while a retransmit request waits)
    * - PIN_REFRESH
      - order request, clock, order request, clock x2, commit, clock x4,
        order request, retransmit timer expiry, clock, ACK segment, clock x3,
@@ -368,20 +369,24 @@ The CLIP_PIN trace takes its pin at the requested start, one unit below the
 mirror snd_una, in the cycle after an ACK was written back. The credit flop
 loaded in that cycle does not yet see the pin, so the next request is admitted
 into the pinned range. Clipping to the mirror snd_una keeps every pin above
-the snd_una from which any live credit was computed.
+the snd_una from which any live credit was computed. With REQ_CREDIT set, clearing
+CLIP_PIN finds no error at one session of three orders or at two sessions of
+two orders (2,628,787 states), because the W stage then counts from the
+requested start, which is the unclipped pin start. The trace above was found
+before REQ_CREDIT was added, and the design clips all the same.
 
-The PIN_CREDIT trace shows a case that the design documents did not cover.
-The first pass
-clips to the mirror snd_una in the same cycle in which the W stage writes an
-ACK for that session. The write computes the ring credit without the pin,
-which only becomes valid at the end of that cycle, so the mirror counts ring
-space from the new snd_una while the pin starts at the old one. Until the
-refresh event has passed the pipeline, admission counts space that the pin
-holds, and an order is admitted over the range between the two passes. The
-design must make every credit that admission uses from the second cycle after
-the pin is set count from the pin. The model does this in the credit flop of
-tmb_spec_tx. A stall of the first pass while the W stage holds its session,
-or a W stage that sees the pin being set, would do the same.
+The REQ_CREDIT trace shows a case that the design documents did not cover.
+The first pass clips to the mirror snd_una in the same cycle in which the W
+stage writes an ACK for that session. The write computes the ring credit
+without the pin, which only becomes valid at the end of that cycle, so the
+mirror counts ring space from the new snd_una while the pin starts at the old
+one. Until the refresh event has passed the pipeline, admission counts space
+that the pin holds, and an order is admitted over the range between the two
+passes. The W stage must therefore count from a retransmission that is
+requested and not yet pinned. An earlier version of the model and of the
+design did this instead in the credit flop of tmb_spec_tx, from the live pin.
+That needs the pin two cycles before it takes effect in the flop, so the
+design refused the pinned session for two cycles at every pin change.
 
 The PIN_REFRESH trace ends with the session idle and acknowledged but its
 ring credit one unit short. The ACK was written back while the pin was set,
@@ -392,10 +397,8 @@ stay short until the next event of the session.
 =========
 
 The runs of ``make model`` are listed below. They were measured on a shared
-8-core machine whose load average was about 30 during the runs, so the times
-are well above those of an idle machine. The whole target took 4 min 32 s. An
-earlier run of the same target took 89 s for commit and 127 s for
-pipeline_two.
+8-core machine under load from other builds, so the times are above those of
+an idle machine. The whole target took about 5 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -410,24 +413,24 @@ pipeline_two.
      - tmb_commit.m as written
      - 2,842,343
      - 21,776,049
-     - 120
+     - 163
      - No error
    * - commit_ring1
      - tmb_commit.m with RING 1 and WINDOW 1
      - 251,586
      - 1,557,087
-     - 6
+     - 10
      - No error
    * - pipeline
      - tmb_pipeline.m as written (one session, three orders)
-     - 25,442
-     - 63,495
+     - 19,397
+     - 47,984
      - under 1
      - No error
    * - pipeline_two
      - tmb_pipeline.m with two sessions of two orders each
-     - 3,046,093
-     - 8,623,688
+     - 2,627,735
+     - 7,474,076
      - 107
      - No error
 

@@ -26,7 +26,7 @@ const
   ADM_INFLIGHT  : true;   -- admission adds last cycle's reservation
   WAIT_FOR_WB   : true;   -- no TCB read in the cycle of its session's write
   CLIP_PIN      : true;   -- pin start clipped to mirror snd_una
-  PIN_CREDIT    : true;   -- credit flop counts ring space from the live pin
+  REQ_CREDIT    : true;   -- W counts ring space from a requested retransmission
   PIN_REFRESH   : true;   -- a pin change queues a mirror refresh
 
 type
@@ -243,13 +243,6 @@ function ring_next(s : session_t) : credit_t;
 var room : credit_t;
 begin
   room := sess[s].m_ring;
-  if PIN_CREDIT & pinned(s) then
-    if dist(retx_seq, sess[s].m_max) >= RING then
-      room := 0;
-    elsif RING - dist(retx_seq, sess[s].m_max) < room then
-      room := RING - dist(retx_seq, sess[s].m_max);
-    end;
-  end;
   return sat(room, sess[s].reserved);
 end;
 
@@ -405,6 +398,10 @@ ruleset go : boolean do
     pin_now    : boolean;
     pin_sess   : session_t;
     pin_start  : seq_t;
+    rtx_now    : boolean;
+    rtx_sess   : session_t;
+    rtx_seq    : seq_t;
+    base       : seq_t;
     wire_free  : boolean;
     was_free   : array [context_t] of boolean;
     pick       : boolean;
@@ -439,6 +436,11 @@ ruleset go : boolean do
     if pin_now then
       pin_sess := retx_sess;
       pin_start := retx_seq;
+    end;
+    rtx_now := retx = RETX_REQUESTED;
+    if rtx_now then
+      rtx_sess := retx_sess;
+      rtx_seq := retx_seq;
     end;
 
     -- -------------------------------------------------------------------------
@@ -667,10 +669,18 @@ ruleset go : boolean do
       sess[s].m_max := max;
       sess[s].m_win := WINDOW - dist(una, max);
       if pin_now then
-        sess[s].m_ring := RING - dist(base_of(pin_sess = s, pin_start, una, max), max);
+        base := base_of(pin_sess = s, pin_start, una, max);
       else
-        sess[s].m_ring := RING - dist(una, max);
+        base := una;
       end;
+      -- A request whose first pass clips in this cycle pins from the old una
+      if REQ_CREDIT & rtx_now then
+        if rtx_sess = s & dist(rtx_seq, max) > dist(base, max) then
+          base := rtx_seq;
+          refresh[s] := true;
+        end;
+      end;
+      sess[s].m_ring := RING - dist(base, max);
       if stage_w.kind = EV_COMMIT then
         wb_valid := true;
         wb_sess := s;
