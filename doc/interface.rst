@@ -1876,11 +1876,17 @@ closes, its requests are dropped when it is served, except an RST, which is
 built from the closed connection (its local port, and snd_max + fin as the
 sequence number). Frames built before the close are sent unchanged. An OPEN
 of the session takes effect only after every request of the session has
-been served and the last beat of every frame built for it has been
-transferred, so its samples are drawn as in section 10.2.4 but the mirror
-shows SYN_SENT only after that. No frame with the local port or sequence
+been served, the last beat of every frame built for it has been
+transferred, and no retransmission of the session is in progress. A
+retransmission is in progress while its request is presented on
+``retx_req`` or was transferred in the last two cycles, and while
+``retx_pin`` is valid for the session. The samples of the OPEN are drawn as
+in section 10.2.4 but the mirror shows SYN_SENT only after that. No frame with the local port or sequence
 numbers of a closed connection leaves after the session shows SYN_SENT, and
-the SYN is the first frame of the new connection.
+the SYN is the first frame of the new connection. This holds for
+retransmitted frames too, because tmb_retx_buf releases the pin only after a
+frame's last beat (section 11.1), and a request taken after the reopen finds
+no bytes in flight and produces no frame.
 
 10.3.3 ACK requests of segments
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

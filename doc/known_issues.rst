@@ -184,8 +184,8 @@ below with their effect.
        numbers, as the interface specification states, and the reopen waits
        until they have left. A scheduler that holds CTRL for long (a pause of
        its priority) therefore delays the reopen and, because one open runs
-       at a time, every later command. A retransmitted frame built before the
-       reset is not held back this way.
+       at a time, every later command. A retransmission of the session
+       holds the reopen the same way until its frame has left tmb_retx_buf.
    * - Retransmit length
      - A retransmission carries at most 1460 bytes (1448 with timestamps).
    * - Priority of ARP and ICMP replies
@@ -232,9 +232,6 @@ below with their effect.
      - ``spec_busy`` is registered in tmb_tcp_state before the FIN pick. The
        FIN is safe because its write-back comes at least 7 cycles after the
        CLOSE write-back that ends admission. No assertion checks this.
-   * - Retransmit frames across a session reset
-     - A retransmitted frame built before a RESET can leave after the reopen
-       with the old local port. Only control frames are held back.
    * - Paths between units
      - Some paths run combinationally from one unit's input to its output
        and fail the unit port budget by construction: the ready outputs of

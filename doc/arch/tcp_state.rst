@@ -24,8 +24,14 @@ The sub-modules are listed below.
    * - Module
      - Contents
    * - tmb_tcp_state
-     - Input registers, event arbitration, session interlock, TCB RAM,
-       write-back, pin refresh, statistics register
+     - Global configuration register, session interlock, TCB RAM,
+       write-back, statistics register
+   * - tmb_tcp_issue
+     - Command register, input skid buffers of segments, commits and
+       expiries, event arbitration
+   * - tmb_tcp_ring
+     - Ring credit of stage E, pin and guarded-credit refresh requests,
+       sessions with a retransmission in progress
    * - tmb_tcp_pkg
      - TCB row, event, stage A flag, congestion datapath, write-back action and
        control segment types, serial compares, carry-save sums, lowest set bit
@@ -333,7 +339,13 @@ The open event waits while the session still has control segment requests
 or frames in the control builder. tmb_tcp_ctrl_tx counts the frames of each
 session from their gather to their last beat (two bits a session, at most
 two frames), so the RST and any held frame of the previous connection have
-left before the new local port is written. tmb_tcp_lfsr holds the LFSR, a 7-bit counter that enforces the
+left before the new local port is written. It also waits while the session
+has a retransmission in progress: a request presented on ``retx_req`` or
+transferred in the last two cycles, or a valid ``retx_pin`` of the session.
+tmb_tcp_ring decodes the four sessions into a bitmap. The pin is released
+when the frame's last beat leaves tmb_retx_buf or the frame is dropped, so a
+retransmitted frame built for the closed connection has left before the new
+local port is written too. tmb_tcp_lfsr holds the LFSR, a 7-bit counter that enforces the
 64-cycle sample spacing, and the 1,562/1,563-cycle divider of the
 4-microsecond counter.
 
@@ -364,10 +376,22 @@ immediate and duplicate ACKs with a hole fill while the scheduler is stalled,
 RTO backoff to RST, the active close waiting for ``spec_busy``, the passive
 close, RST received, RESET, a sequence wrap at 2^32 with window scale 14, a
 persist probe, and a reset with a command in the first cycle after it. The
-LFSR output is compared bit for bit in every cycle. Keepalive and the
-interaction with a live ``retx_pin`` are not covered by this testbench. The
-ring credit assertions of section 4.1 check the pin terms wherever a
-top-level test sets a pin.
+LFSR output is compared bit for bit in every cycle. Keepalive is not covered
+by this testbench. The ring credit assertions of section 4.1 check the pin
+terms wherever a top-level test sets a pin.
+
+Two cases drive ``retx_req_ready`` and ``retx_pin``. In the first, a fast
+retransmit request is held on the channel while an ACK of 1,000 bytes is
+written back, and the mirrored ring credit must still count from the
+request's seq (1,096 bytes with 3,000 in flight rather than 2,096). After the
+channel frees, the fast and the partial-ACK requests leave and the credit
+returns to the snd_una value. The check fails when stage E ignores the
+presented request. In the second, a session with a fast retransmit request
+held on the channel is reset and reopened. The mirror must stay CLOSED for
+300 cycles while the request is presented and for 300 more while the testbench
+pins its range two cycles after the transfer, and must show SYN_SENT within
+400 cycles of the pin's release (7 cycles in the run). The checks fail when
+the open event does not wait for the retransmission.
 
 Four further cases target paths that the cases above leave unchecked. Two
 opens are timed so that the ISN sample falls in the cycle where the 4 us

@@ -6,7 +6,13 @@ module tmb_retx_buf
   import tmb_pkg::*;
   import tmb_retx_pkg::*;
 #(
-    parameter tmb_cfg_t CFG = TMB_CFG
+    parameter tmb_cfg_t CFG        = TMB_CFG,
+    parameter type      CAP_T      = tmb_cap_t,
+    parameter type      CAP_DONE_T = tmb_cap_done_t,
+    parameter type      RETX_REQ_T = tmb_retx_req_t,
+    parameter type      RETX_PIN_T = tmb_retx_pin_t,
+    parameter type      TXD_T      = tmb_txd_t,
+    parameter type      TXB_T      = tmb_txb_t
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
@@ -19,17 +25,17 @@ module tmb_retx_buf
     input  tmb_rx_mirror_wr_t [RXM_LANES-1:0] rxm_wr,
     input  logic              [         31:0] ts_now,
     input  logic                              cap_valid,
-    input  tmb_cap_t                          cap,
+    input  CAP_T                              cap,
     output logic                              cap_done_valid,
-    output tmb_cap_done_t                     cap_done,
+    output CAP_DONE_T                         cap_done,
     input  logic                              req_valid,
     output logic                              req_ready,
-    input  tmb_retx_req_t                     req,
-    output tmb_retx_pin_t                     pin,
+    input  RETX_REQ_T                         req,
+    output RETX_PIN_T                         pin,
     output logic                              retx_valid,
     input  logic                              retx_ready,
-    output tmb_txd_t                          retx_desc,
-    output tmb_txb_t                          retx_beat,
+    output TXD_T                              retx_desc,
+    output TXB_T                              retx_beat,
     output tmb_stat_t                         stat_out
 );
 
@@ -56,7 +62,7 @@ module tmb_retx_buf
   tmb_retx_mir_t                                mir_rec;
   logic          [RXM_LANES-1:0][SESSION_W-1:0] rxm_session;
   logic          [RXM_LANES-1:0][    SEQ_W-1:0] rxm_rcv_nxt;
-  tmb_retx_pin_t                                pin_q;
+  RETX_PIN_T                                    pin_q;
   tmb_retx_cfg_t                                req_cfg;
   tmb_retx_mir_t [          1:0]                mir_rd;
   logic          [          1:0][SESSION_W-1:0] mir_rd_session;
@@ -149,7 +155,10 @@ module tmb_retx_buf
   // Capture
   // ===========================================================================
 
-  tmb_retx_capture u_capture (
+  tmb_retx_capture #(
+      .CAP_T     (CAP_T),
+      .CAP_DONE_T(CAP_DONE_T)
+  ) u_capture (
       .clk           (clk),
       .rst_n         (rst_n),
       .cap_valid     (cap_valid),
@@ -200,7 +209,12 @@ module tmb_retx_buf
       .fifo_count (fifo_count)
   );
 
-  tmb_retx_builder u_builder (
+  tmb_retx_builder #(
+      .REQ_T(RETX_REQ_T),
+      .PIN_T(RETX_PIN_T),
+      .TXD_T(TXD_T),
+      .TXB_T(TXB_T)
+  ) u_builder (
       .clk        (clk),
       .rst_n      (rst_n),
       .glb_cfg    (glb_cfg),

@@ -5,7 +5,12 @@
 module tmb_retx_builder
   import tmb_pkg::*;
   import tmb_retx_pkg::*;
-(
+#(
+    parameter type REQ_T = tmb_retx_req_t,
+    parameter type PIN_T = tmb_retx_pin_t,
+    parameter type TXD_T = tmb_txd_t,
+    parameter type TXB_T = tmb_txb_t
+) (
     input  logic                                 clk,
     input  logic                                 rst_n,
     input  tmb_glb_cfg_t                         glb_cfg,
@@ -21,12 +26,12 @@ module tmb_retx_builder
     input  logic            [              31:0] ts_now,
     input  logic                                 req_valid,
     output logic                                 req_ready,
-    input  tmb_retx_req_t                        req,
-    output tmb_retx_pin_t                        pin,
+    input  REQ_T                                 req,
+    output PIN_T                                 pin,
     output logic                                 retx_valid,
     input  logic                                 retx_ready,
-    output tmb_txd_t                             retx_desc,
-    output tmb_txb_t                             retx_beat,
+    output TXD_T                                 retx_desc,
+    output TXB_T                                 retx_beat,
     output logic                                 range_start,
     output tmb_retx_range_t                      range,
     output logic                                 range_clear,
@@ -191,11 +196,12 @@ module tmb_retx_builder
   // Every value is formed from ring_diff and from the MTU limit in parallel,
   // then selected, to keep the subtract and the compare out of series.
   assign ring_diff = range_end[RING_BITS-1:0] - pin.start[RING_BITS-1:0];
-  assign max_pay   = snap.ts_ok ? RING_BITS'(MAX_PAY_TS) : RING_BITS'(MAX_PAY_PLAIN);
-  assign over_mtu  = ring_diff > max_pay;
+  assign max_pay   = snap.ts_ok ? RING_BITS'(unsigned'(MAX_PAY_TS)) :
+                     RING_BITS'(unsigned'(MAX_PAY_PLAIN));
+  assign over_mtu = ring_diff > max_pay;
   assign under_min = ring_diff < (snap.ts_ok ? 12'd0 : RING_BITS'(MIN_LEN - HLEN_PLAIN));
-  assign len_sel   = PLEN_W'(over_mtu ? max_pay : ring_diff);
-  assign last_pos  = pin.start[OFF_W-1:0] + len_sel[OFF_W-1:0] - 1'b1;
+  assign len_sel = PLEN_W'(over_mtu ? max_pay : ring_diff);
+  assign last_pos = pin.start[OFF_W-1:0] + len_sel[OFF_W-1:0] - 1'b1;
 
   always_ff @(posedge clk) begin
     if (state == ST_PREP) begin
@@ -204,7 +210,7 @@ module tmb_retx_builder
       words_diff = (RING_BITS'(pin.start[OFF_W-1:0]) + ring_diff + 12'd31) >> OFF_W;
       words_max  = (RING_BITS'(pin.start[OFF_W-1:0]) + max_pay + 12'd31) >> OFF_W;
       clen <= len_sel;
-      hlen <= snap.ts_ok ? 7'(HLEN_TS) : 7'(HLEN_PLAIN);
+      hlen <= snap.ts_ok ? 7'(unsigned'(HLEN_TS)) : 7'(unsigned'(HLEN_PLAIN));
       flen       <= over_mtu ? FLEN_W'(MAX_LEN) : under_min ? FLEN_W'(MIN_LEN) :
           FLEN_W'(ring_diff) + (snap.ts_ok ? FLEN_W'(HLEN_TS) : FLEN_W'(HLEN_PLAIN));
       ip_len     <= over_mtu ? 16'(MAX_LEN - 14) :
@@ -399,22 +405,22 @@ module tmb_retx_builder
   // ===========================================================================
 
   // Counters describe the beat to be built next
-  logic     [           7:0] beat_index;
-  logic     [     CNT_W-1:0] hdr_left;
-  logic     [     CNT_W-1:0] pay_left;
-  logic     [     CNT_W-1:0] len_left;
-  logic     [     PTR_W-1:0] win_ptr;
-  logic     [           7:0] lane_hdr;
-  logic     [           7:0] lane_pay;
-  logic     [           7:0] lane_keep;
-  logic     [          63:0] hdr_beat;
-  logic     [          63:0] pay_beat;
-  logic     [2*2*WORD_W-1:0] window_twice;
-  logic                      beat_last;
-  logic                      need_head;
-  logic                      need_next;
-  logic                      wrap_word;
-  tmb_txb_t                  beat_next;
+  logic [           7:0] beat_index;
+  logic [     CNT_W-1:0] hdr_left;
+  logic [     CNT_W-1:0] pay_left;
+  logic [     CNT_W-1:0] len_left;
+  logic [     PTR_W-1:0] win_ptr;
+  logic [           7:0] lane_hdr;
+  logic [           7:0] lane_pay;
+  logic [           7:0] lane_keep;
+  logic [          63:0] hdr_beat;
+  logic [          63:0] pay_beat;
+  logic [2*2*WORD_W-1:0] window_twice;
+  logic                  beat_last;
+  logic                  need_head;
+  logic                  need_next;
+  logic                  wrap_word;
+  TXB_T                  beat_next;
 
   always_comb begin
     for (int l = 0; l < 8; l++) begin
@@ -425,7 +431,7 @@ module tmb_retx_builder
   end
 
   assign beat_last    = $signed(len_left) <= 8;
-  assign hdr_beat     = (beat_index < 8'(HDR_BEATS)) ? hdr[8*beat_index[3:0]+:8] : '0;
+  assign hdr_beat     = (beat_index < 8'(unsigned'(HDR_BEATS))) ? hdr[8*beat_index[3:0]+:8] : '0;
   assign window_twice = {next_word, head_word, next_word, head_word};
   assign pay_beat     = 64'(window_twice >> {win_ptr[5:0], 3'b000});
   assign wrap_word    = (lane_pay != '0) && ($signed(win_ptr) >= 24);
@@ -531,7 +537,7 @@ module tmb_retx_builder
 
   a_checksum_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      load && (beat_index == 8'(CSUM_BEAT)) |-> sum_settled)
+      load && (beat_index == 8'(unsigned'(CSUM_BEAT))) |-> sum_settled)
   else $error("tmb_retx_builder: checksum beat built before the payload sum settled");
 
   // The copies are read with the request's session in its transfer cycle

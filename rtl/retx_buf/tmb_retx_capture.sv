@@ -5,18 +5,21 @@
 module tmb_retx_capture
   import tmb_pkg::*;
   import tmb_retx_pkg::*;
-(
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                                  cap_valid,
-    input  tmb_cap_t                              cap,
-    output logic                                  cap_done_valid,
-    output tmb_cap_done_t                         cap_done,
-    input  logic          [BANKS-1:0][WORD_W-1:0] bank_rdata,
-    output logic          [BANKS-1:0]             bank_en,
-    output logic          [BANKS-1:0]             bank_we,
-    output logic          [BANKS-1:0][ ROW_W-1:0] bank_addr,
-    output logic          [BANKS-1:0][WORD_W-1:0] bank_wdata
+#(
+    parameter type CAP_T      = tmb_cap_t,
+    parameter type CAP_DONE_T = tmb_cap_done_t
+) (
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              cap_valid,
+    input  CAP_T                              cap,
+    output logic                              cap_done_valid,
+    output CAP_DONE_T                         cap_done,
+    input  logic      [BANKS-1:0][WORD_W-1:0] bank_rdata,
+    output logic      [BANKS-1:0]             bank_en,
+    output logic      [BANKS-1:0]             bank_we,
+    output logic      [BANKS-1:0][ ROW_W-1:0] bank_addr,
+    output logic      [BANKS-1:0][WORD_W-1:0] bank_wdata
 );
 
   localparam int SPREAD_BYTES = 2 * WORD_BYTES;
@@ -37,8 +40,8 @@ module tmb_retx_capture
   // Input register
   // ===========================================================================
 
-  logic     in_valid;
-  tmb_cap_t in_beat;
+  logic in_valid;
+  CAP_T in_beat;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -87,7 +90,7 @@ module tmb_retx_capture
   assign high_data   = spread_data[2*WORD_W-1:WORD_W];
   assign low_mask    = spread_mask[WORD_BYTES-1:0];
   assign high_mask   = spread_mask[SPREAD_BYTES-1:WORD_BYTES];
-  assign reaches_end = (32'(in_offset) + BEAT_BYTES) >= WORD_BYTES;
+  assign reaches_end = (32'(in_offset) + 32'(unsigned'(BEAT_BYTES))) >= 32'(unsigned'(WORD_BYTES));
 
   assign base_data   = in_beat.first ? '0 : open_data;
   assign base_mask   = in_beat.first ? '0 : open_mask;
@@ -206,12 +209,12 @@ module tmb_retx_capture
       bank_we[b]    = 1'b0;
       bank_addr[b]  = c0_op.row;
       bank_wdata[b] = c0_op.data;
-      if (c2_valid && (c2_bank == BANK_W'(b))) begin
+      if (c2_valid && (c2_bank == BANK_W'(unsigned'(b)))) begin
         bank_en[b]    = 1'b1;
         bank_we[b]    = 1'b1;
         bank_addr[b]  = c2_row;
         bank_wdata[b] = c2_data;
-      end else if (c0_valid && (c0_op.bank == BANK_W'(b))) begin
+      end else if (c0_valid && (c0_op.bank == BANK_W'(unsigned'(b)))) begin
         bank_en[b] = 1'b1;
         bank_we[b] = c0_full;
       end
@@ -256,7 +259,7 @@ module tmb_retx_capture
   always_comb begin
     beat_lo = in_beat.seq[RING_BITS-1:0];
     for (int l = BEAT_BYTES - 1; l >= 0; l--) begin
-      if (in_beat.keep[l]) beat_lo = in_beat.seq[RING_BITS-1:0] + RING_BITS'(l);
+      if (in_beat.keep[l]) beat_lo = in_beat.seq[RING_BITS-1:0] + RING_BITS'(unsigned'(l));
     end
   end
 
@@ -266,7 +269,7 @@ module tmb_retx_capture
       range_hi <= '0;
     end else if (in_valid) begin
       if (in_beat.first) range_lo <= beat_lo;
-      range_hi <= beat_lo + RING_BITS'($countones(in_beat.keep));
+      range_hi <= beat_lo + RING_BITS'(unsigned'($countones(in_beat.keep)));
     end
   end
 

@@ -74,7 +74,7 @@ module tmb_retx_reader
   logic [PREFETCH_CNT_W-1:0] fill;
 
   assign p2_bank = p2_word[BANK_W-1:0];
-  assign p2_room = (32'(fill) + 32'(p2_pend)) < PREFETCH_WORDS;
+  assign p2_room = (32'(fill) + 32'(p2_pend)) < 32'(unsigned'(PREFETCH_WORDS));
   assign p2_go   = active && (p2_left != '0) && p2_room && !cap_busy[p2_bank];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -108,7 +108,7 @@ module tmb_retx_reader
   logic                                p1_done;
 
   always_comb begin
-    for (int b = 0; b < BANKS; b++) begin
+    for (int unsigned b = 0; b < unsigned'(BANKS); b++) begin
       p1_go[b] = active && (p1_left[b] != '0) && !cap_busy[b] &&
           !(p2_go && (p2_bank == BANK_W'(b)));
     end
@@ -124,7 +124,7 @@ module tmb_retx_reader
     end else begin
       for (int b = 0; b < BANKS; b++) begin
         logic [BANK_W-1:0] rel;
-        rel = BANK_W'(b) - range.first_word[BANK_W-1:0];
+        rel = BANK_W'(unsigned'(b)) - range.first_word[BANK_W-1:0];
         if (start) begin
           p1_left[b] <= (range.words > NWORDS_W'(rel)) ?
               PER_BANK_W'(((range.words - NWORDS_W'(rel) - 1'b1) >> BANK_W) + 1'b1) : '0;
@@ -138,7 +138,7 @@ module tmb_retx_reader
   always_ff @(posedge clk) begin
     for (int b = 0; b < BANKS; b++) begin
       logic [BANK_W-1:0] rel;
-      rel = BANK_W'(b) - range.first_word[BANK_W-1:0];
+      rel = BANK_W'(unsigned'(b)) - range.first_word[BANK_W-1:0];
       if (start) begin
         p1_row[b] <= ROW_IN_RING_W'((range.first_word + WIDX_W'(rel)) >> BANK_W);
         p1_idx[b] <= NWORDS_W'(rel);
@@ -152,8 +152,8 @@ module tmb_retx_reader
   // Bank requests
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      rd_en[b] = p1_go[b] || (p2_go && (p2_bank == BANK_W'(b)));
-      rd_addr[b] = (p2_go && (p2_bank == BANK_W'(b))) ?
+      rd_en[b] = p1_go[b] || (p2_go && (p2_bank == BANK_W'(unsigned'(b))));
+      rd_addr[b] = (p2_go && (p2_bank == BANK_W'(unsigned'(b)))) ?
           {rng_session, p2_word[WIDX_W-1:BANK_W]} : {rng_session, p1_row[b]};
     end
   end
@@ -317,7 +317,7 @@ module tmb_retx_reader
 `ifndef SYNTHESIS
   a_fifo_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      p2_pend && !clear |-> (32'(fill) < PREFETCH_WORDS) || pop)
+      p2_pend && !clear |-> (32'(fill) < 32'(unsigned'(PREFETCH_WORDS))) || pop)
   else $error("tmb_retx_reader: prefetch FIFO overflow");
 
   a_fifo_no_underflow :
@@ -330,7 +330,7 @@ module tmb_retx_reader
 
   a_range_size :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start |-> (range.words != '0) && (range.words <= NWORDS_W'(65)))
+      start |-> (range.words != '0) && (range.words <= NWORDS_W'(7'd65)))
   else $error("tmb_retx_reader: range word count out of bounds");
 
   a_one_read_per_bank :

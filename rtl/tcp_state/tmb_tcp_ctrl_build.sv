@@ -5,7 +5,10 @@
 module tmb_tcp_ctrl_build
   import tmb_pkg::*;
   import tmb_tcp_pkg::*;
-(
+#(
+    parameter type TXD_T = tmb_txd_t,
+    parameter type TXB_T = tmb_txb_t
+) (
     input  logic             clk,
     input  logic             rst_n,
     // Gathered fields of the selected session
@@ -16,8 +19,8 @@ module tmb_tcp_ctrl_build
     // Frame source
     output logic             ctrl_valid,
     input  logic             ctrl_ready,
-    output tmb_txd_t         ctrl_desc,
-    output tmb_txb_t         ctrl_beat,
+    output TXD_T             ctrl_desc,
+    output TXB_T             ctrl_beat,
     output logic             st_ack,
     output logic             st_dup,
     output logic             st_rst
@@ -324,8 +327,8 @@ module tmb_tcp_ctrl_build
   always_comb begin
     ctrl_beat = '0;
     for (int i = 0; i < 8; i++) begin
-      ctrl_beat.data[8*i+:8] = bytes[8*32'(beat_q)+i];
-      ctrl_beat.keep[i]      = (7'({beat_q, 3'b000}) + 7'(i)) < 7'(out_q.frame_len);
+      ctrl_beat.data[8*i+:8] = bytes[8*int'(beat_q)+i];
+      ctrl_beat.keep[i]      = (7'({beat_q, 3'b000}) + 7'(unsigned'(i))) < 7'(out_q.frame_len);
     end
     ctrl_beat.first = (beat_q == '0);
     ctrl_beat.last  = out_last;
@@ -386,7 +389,8 @@ module tmb_tcp_ctrl_build
 
   a_frame_len :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_valid |->
-      ctrl_desc.len >= FLEN_W'(MIN_LEN) && ctrl_desc.len <= FLEN_W'(FRAME_BYTES))
+      ctrl_desc.len >= FLEN_W'(unsigned'(MIN_LEN)) &&
+      ctrl_desc.len <= FLEN_W'(unsigned'(FRAME_BYTES)))
   else $error("tmb_tcp_ctrl_build: frame length out of range");
 `endif
 

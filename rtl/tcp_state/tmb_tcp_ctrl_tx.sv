@@ -5,7 +5,10 @@
 module tmb_tcp_ctrl_tx
   import tmb_pkg::*;
   import tmb_tcp_pkg::*;
-(
+#(
+    parameter type TXD_T = tmb_txd_t,
+    parameter type TXB_T = tmb_txb_t
+) (
     input  logic                           clk,
     input  logic                           rst_n,
     // verilator lint_off UNUSEDSIGNAL
@@ -43,8 +46,8 @@ module tmb_tcp_ctrl_tx
     // Frame source
     output logic                           ctrl_valid,
     input  logic                           ctrl_ready,
-    output tmb_txd_t                       ctrl_desc,
-    output tmb_txb_t                       ctrl_beat,
+    output TXD_T                           ctrl_desc,
+    output TXB_T                           ctrl_beat,
     output logic                           st_ack,
     output logic                           st_dup,
     output logic                           st_rst
@@ -97,7 +100,7 @@ module tmb_tcp_ctrl_tx
     logic [SESSIONS-1:0] at_or_above;
     logic [ SESSION_W:0] first_hi;
     logic [ SESSION_W:0] first_any;
-    for (int s = 0; s < SESSIONS; s++) at_or_above[s] = (SESSION_W'(s) >= rr_q);
+    for (int s = 0; s < SESSIONS; s++) at_or_above[s] = (SESSION_W'(unsigned'(s)) >= rr_q);
     first_hi     = first_set(pending & at_or_above);
     first_any    = first_set(pending);
     pick_valid   = first_any[SESSION_W];
@@ -313,7 +316,7 @@ module tmb_tcp_ctrl_tx
   // reset never leaves after the session is opened again.
   localparam int HELD_W = 2;
 
-  logic [HELD_W-1:0] held_q [SESSIONS];
+  logic [HELD_W-1:0] held_q   [SESSIONS];
   logic              held_in;
   logic              held_out;
 
@@ -326,8 +329,8 @@ module tmb_tcp_ctrl_tx
     end else begin
       for (int s = 0; s < SESSIONS; s++) begin
         case ({
-          held_in && (sel_session_q == SESSION_W'(s)),
-          held_out && (ctrl_desc.session == SESSION_W'(s))
+          held_in && (sel_session_q == SESSION_W'(unsigned'(s))),
+          held_out && (ctrl_desc.session == SESSION_W'(unsigned'(s)))
         })
           2'b10:   held_q[s] <= held_q[s] + 1'b1;
           2'b01:   held_q[s] <= held_q[s] - 1'b1;
@@ -345,7 +348,10 @@ module tmb_tcp_ctrl_tx
   // Frame builder
   // ===========================================================================
 
-  tmb_tcp_ctrl_build u_build (
+  tmb_tcp_ctrl_build #(
+      .TXD_T(TXD_T),
+      .TXB_T(TXB_T)
+  ) u_build (
       .clk       (clk),
       .rst_n     (rst_n),
       .in_valid  (gather_valid),
@@ -369,7 +375,7 @@ module tmb_tcp_ctrl_tx
   // The builder holds at most one frame in its stages and one offered
   for (genvar s = 0; s < SESSIONS; s++) begin : g_held_asserts
     a_held_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) held_q[s] <= HELD_W'(2))
+    assert property (@(posedge clk) disable iff (!rst_n) held_q[s] <= HELD_W'(2'd2))
     else $error("tmb_tcp_ctrl_tx: more than two frames held for session %0d", s);
   end
 

@@ -29,7 +29,7 @@ module tmb_tcp_lfsr #(
 
   assign lfsr_state   = state_q;
   assign sample       = state_q[31:0];
-  assign sample_grant = sample_req && (since_q == GAP_W'(GAP));
+  assign sample_grant = sample_req && (since_q == GAP_W'(unsigned'(GAP)));
   assign usec4        = usec4_q;
 
   // Fibonacci shift, taps 64 45 31 14
@@ -47,13 +47,14 @@ module tmb_tcp_lfsr #(
       since_q <= GAP_W'(GAP);
     end else if (sample_grant) begin
       since_q <= GAP_W'(1);
-    end else if (since_q != GAP_W'(GAP)) begin
+    end else if (since_q != GAP_W'(unsigned'(GAP))) begin
       since_q <= since_q + 1'b1;
     end
   end
 
   // 4 us counter: 1562 and 1563 cycles alternate
-  assign div_end = long_q ? (div_q == DIV_W'(HALF_LONG - 1)) : (div_q == DIV_W'(HALF_SHORT - 1));
+  assign div_end = long_q ? (div_q == DIV_W'(unsigned'(HALF_LONG - 1))) :
+                                  (div_q == DIV_W'(unsigned'(HALF_SHORT - 1)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

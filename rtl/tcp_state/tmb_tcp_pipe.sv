@@ -6,24 +6,24 @@ module tmb_tcp_pipe
   import tmb_pkg::*;
   import tmb_tcp_pkg::*;
 (
-    input  logic          clk,
-    input  logic          rst_n,
+    input  logic                          clk,
+    input  logic                          rst_n,
     // verilator lint_off UNUSEDSIGNAL
-    input  tmb_glb_cfg_t  glb_cfg,
+    input  tmb_glb_cfg_t                  glb_cfg,
     // verilator lint_on UNUSEDSIGNAL
     // Stage A: event context and TCB read data
-    input  logic          a_valid,
-    input  tmb_tcp_ctx_t  a_ctx,
-    input  tmb_tcb_t      a_tcb,
+    input  logic                          a_valid,
+    input  tmb_tcp_ctx_t                  a_ctx,
+    input  tmb_tcb_t                      a_tcb,
     // Fast retransmit from stage A
-    output logic          fast_valid,
-    output tmb_retx_req_t fast_req,
+    output logic                          fast_valid,
+    output tmb_retx_req_t                 fast_req,
     // Write-back stage
-    output tmb_mirror_t   e_mir,
-    output logic [SESSION_W-1:0] e_session,
-    output logic          w_valid,
-    output tmb_tcp_ctx_t  w_ctx,
-    output tmb_cc_out_t   w_cc
+    output tmb_mirror_t                   e_mir,
+    output logic          [SESSION_W-1:0] e_session,
+    output logic                          w_valid,
+    output tmb_tcp_ctx_t                  w_ctx,
+    output tmb_cc_out_t                   w_cc
 );
 
   localparam logic [31:0] PROBE_WINDOW = 32'd128;
@@ -125,39 +125,40 @@ module tmb_tcp_pipe
       // -----------------------------------------------------------------------
       EV_OPEN: begin
         if (st == TCP_CLOSED) begin
-          x.mir.state           = TCP_SYN_SENT;
-          x.mir.epoch           = x.mir.epoch + 16'd1;
-          x.mir.local_port      = x.ev.open.local_port;
-          x.mir.snd_una         = x.ev.open.iss + 32'd1;
-          x.mir.snd_max         = x.ev.open.iss + 32'd1;
-          x.mir.peer_mss        = (glb_cfg.mss < 16'(DEFAULT_MSS)) ? glb_cfg.mss : 16'(DEFAULT_MSS);
-          x.mir.ts_ok           = 1'b0;
-          x.mir.ts_recent       = '0;
-          x.mir.ts_offset       = x.ev.open.ts_offset;
-          flight_new            = '0;
-          x.tcb                 = '0;
-          x.tcb.ssthresh        = SSTHRESH_INIT;
-          x.tcb.rto_armed       = 1'b1;
-          x.tcb.rto_deadline    = x.ts + 32'(glb_cfg.rto_init);
-          x.tcb.rto_timer       = x.ts + 32'(glb_cfg.rto_init);
-          x.tcb.rtt_active      = 1'b1;
-          x.tcb.rtt_start       = x.ts;
-          x.tcb.recover         = x.ev.open.iss + 32'd1;
-          x.tcb.last_rx         = x.ts;
-          cc_in.srtt8           = '0;
-          cc_in.rttvar4         = '0;
-          cc_in.cwnd            = '0;
-          cc_in.ssthresh        = SSTHRESH_INIT;
-          cc_in.ca_acked        = '0;
-          cc_in.rtt_valid       = 1'b0;
-          cc_in.rto_op          = RTO_INIT;
-          act.cam_set           = 1'b1;
-          act.req_syn           = 1'b1;
-          act.tmr_valid         = 1'b1;
-          act.tmr_kind          = TMR_RETX;
-          act.tmr_delay         = glb_cfg.rto_init;
-          act.write_tcb         = 1'b1;
-          act.write_mirror      = 1'b1;
+          x.mir.state = TCP_SYN_SENT;
+          x.mir.epoch = x.mir.epoch + 16'd1;
+          x.mir.local_port = x.ev.open.local_port;
+          x.mir.snd_una = x.ev.open.iss + 32'd1;
+          x.mir.snd_max = x.ev.open.iss + 32'd1;
+          x.mir.peer_mss        = (glb_cfg.mss < 16'(unsigned'(DEFAULT_MSS))) ? glb_cfg.mss :
+                                  16'(unsigned'(DEFAULT_MSS));
+          x.mir.ts_ok = 1'b0;
+          x.mir.ts_recent = '0;
+          x.mir.ts_offset = x.ev.open.ts_offset;
+          flight_new = '0;
+          x.tcb = '0;
+          x.tcb.ssthresh = SSTHRESH_INIT;
+          x.tcb.rto_armed = 1'b1;
+          x.tcb.rto_deadline = x.ts + 32'(glb_cfg.rto_init);
+          x.tcb.rto_timer = x.ts + 32'(glb_cfg.rto_init);
+          x.tcb.rtt_active = 1'b1;
+          x.tcb.rtt_start = x.ts;
+          x.tcb.recover = x.ev.open.iss + 32'd1;
+          x.tcb.last_rx = x.ts;
+          cc_in.srtt8 = '0;
+          cc_in.rttvar4 = '0;
+          cc_in.cwnd = '0;
+          cc_in.ssthresh = SSTHRESH_INIT;
+          cc_in.ca_acked = '0;
+          cc_in.rtt_valid = 1'b0;
+          cc_in.rto_op = RTO_INIT;
+          act.cam_set = 1'b1;
+          act.req_syn = 1'b1;
+          act.tmr_valid = 1'b1;
+          act.tmr_kind = TMR_RETX;
+          act.tmr_delay = glb_cfg.rto_init;
+          act.write_tcb = 1'b1;
+          act.write_mirror = 1'b1;
           act.clr_close_pending = 1'b1;
         end
       end
@@ -492,8 +493,8 @@ module tmb_tcp_pipe
 
   assign e_mir     = e_q.mir;
   assign e_session = e_q.ev.session;
-  assign w_valid = w_valid_q;
-  assign w_ctx   = w_q;
+  assign w_valid   = w_valid_q;
+  assign w_ctx     = w_q;
 
   // ===========================================================================
   // Assertions

@@ -332,12 +332,12 @@ package tmb_tcp_pkg;
       group_any[g]   = |vec[g*PICK_GROUP+:PICK_GROUP];
       group_index[g] = '0;
       for (int i = PICK_GROUP - 1; i >= 0; i--) begin
-        if (vec[g*PICK_GROUP+i]) group_index[g] = PICK_GROUP_W'(i);
+        if (vec[g*PICK_GROUP+i]) group_index[g] = PICK_GROUP_W'(unsigned'(i));
       end
     end
     group = '0;
     for (int g = PICK_GROUPS - 1; g >= 0; g--) begin
-      if (group_any[g]) group = (SESSION_W - PICK_GROUP_W)'(g);
+      if (group_any[g]) group = (SESSION_W - PICK_GROUP_W)'(unsigned'(g));
     end
     return {|group_any, group, group_index[group]};
   endfunction

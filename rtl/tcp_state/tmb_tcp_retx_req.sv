@@ -5,22 +5,24 @@
 module tmb_tcp_retx_req
   import tmb_pkg::*;
   import tmb_tcp_pkg::*;
-(
-    input  logic                          clk,
-    input  logic                          rst_n,
+#(
+    parameter type REQ_T = tmb_retx_req_t
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
     // verilator lint_off UNUSEDSIGNAL
-    input  tmb_mirror_t   [ SESSIONS-1:0] mirror,
+    input  tmb_mirror_t [ SESSIONS-1:0] mirror,
     // verilator lint_on UNUSEDSIGNAL
     // Fast retransmit from stage A
-    input  logic                          fast_valid,
-    input  tmb_retx_req_t                 fast_req,
+    input  logic                        fast_valid,
+    input  REQ_T                        fast_req,
     // Partial ACK and timeout requests from write-back
-    input  logic                          wb_retx,
-    input  logic          [SESSION_W-1:0] wb_session,
+    input  logic                        wb_retx,
+    input  logic        [SESSION_W-1:0] wb_session,
     // Request channel
-    output logic                          retx_req_valid,
-    input  logic                          retx_req_ready,
-    output tmb_retx_req_t                 retx_req
+    output logic                        retx_req_valid,
+    input  logic                        retx_req_ready,
+    output REQ_T                        retx_req
 );
 
   // ===========================================================================
@@ -30,21 +32,21 @@ module tmb_tcp_retx_req
   // The fast request loads the register straight from stage A. Any other
   // request, or a fast one that finds the register full, sets a pending bit
   // and is formed again from the mirror two cycles after its pick.
-  logic          [ SESSIONS-1:0] retx_pend_q;
-  logic                          rq_valid_q;
-  tmb_retx_req_t                 rq_q;
-  logic                          rq_free;
-  logic                          fast_load;
-  logic          [  SESSION_W:0] retx_pick;
-  logic                          r1_valid_q;
-  logic          [SESSION_W-1:0] r1_session_q;
-  logic          [         31:0] r1_una_q;
-  logic          [         31:0] r1_max_q;
-  logic          [         15:0] r1_mss_q;
-  logic                          r1_live_q;
-  logic          [         31:0] r1_flight;
-  logic                          r1_load;
-  logic                          r1_drop;
+  logic [ SESSIONS-1:0] retx_pend_q;
+  logic                 rq_valid_q;
+  REQ_T                 rq_q;
+  logic                 rq_free;
+  logic                 fast_load;
+  logic [  SESSION_W:0] retx_pick;
+  logic                 r1_valid_q;
+  logic [SESSION_W-1:0] r1_session_q;
+  logic [         31:0] r1_una_q;
+  logic [         31:0] r1_max_q;
+  logic [         15:0] r1_mss_q;
+  logic                 r1_live_q;
+  logic [         31:0] r1_flight;
+  logic                 r1_load;
+  logic                 r1_drop;
 
   assign retx_req_valid = rq_valid_q;
   assign retx_req       = rq_q;

@@ -6,7 +6,17 @@ module tmb_tcp_state
   import tmb_pkg::*;
   import tmb_tcp_pkg::*;
 #(
-    parameter tmb_cfg_t CFG = TMB_CFG
+    parameter tmb_cfg_t CFG         = TMB_CFG,
+    parameter type      CMD_T       = tmb_cmd_t,
+    parameter type      SEG_T       = tmb_seg_t,
+    parameter type      COMMIT_T    = tmb_commit_t,
+    parameter type      COMMIT_WB_T = tmb_commit_wb_t,
+    parameter type      TIMER_CMD_T = tmb_timer_cmd_t,
+    parameter type      TIMER_EXP_T = tmb_timer_exp_t,
+    parameter type      RETX_REQ_T  = tmb_retx_req_t,
+    parameter type      RETX_PIN_T  = tmb_retx_pin_t,
+    parameter type      TXD_T       = tmb_txd_t,
+    parameter type      TXB_T       = tmb_txb_t
 ) (
     input  logic                              clk,
     // rst_n also gates every ready, so no transfer is taken in reset.
@@ -18,12 +28,12 @@ module tmb_tcp_state
     input  tmb_sess_cfg_wr_t                  scfg_wr,
     input  logic                              cmd_valid,
     output logic                              cmd_ready,
-    input  tmb_cmd_t                          cmd,
+    input  CMD_T                              cmd,
     output logic                              sess_ev_valid,
     output tmb_sess_ev_t                      sess_ev,
     input  logic                              seg_valid,
     output logic                              seg_ready,
-    input  tmb_seg_t                          seg,
+    input  SEG_T                              seg,
     input  logic              [RXM_LANES-1:0] rxm_wr_valid,
     input  tmb_rx_mirror_wr_t [RXM_LANES-1:0] rxm_wr,
     output logic                              rx_ctl_valid,
@@ -32,24 +42,24 @@ module tmb_tcp_state
     output tmb_cam_wr_t                       cam_wr,
     input  logic                              commit_valid,
     output logic                              commit_ready,
-    input  tmb_commit_t                       commit,
+    input  COMMIT_T                           commit,
     output logic                              commit_wb_valid,
-    output tmb_commit_wb_t                    commit_wb,
+    output COMMIT_WB_T                        commit_wb,
     input  logic              [ SESSIONS-1:0] spec_busy,
     output logic                              timer_cmd_valid,
-    output tmb_timer_cmd_t                    timer_cmd,
+    output TIMER_CMD_T                        timer_cmd,
     input  logic                              timer_exp_valid,
     output logic                              timer_exp_ready,
-    input  tmb_timer_exp_t                    timer_exp,
+    input  TIMER_EXP_T                        timer_exp,
     input  logic              [         31:0] ts_now,
     output logic                              retx_req_valid,
     input  logic                              retx_req_ready,
-    output tmb_retx_req_t                     retx_req,
-    input  tmb_retx_pin_t                     retx_pin,
+    output RETX_REQ_T                         retx_req,
+    input  RETX_PIN_T                         retx_pin,
     output logic                              ctrl_valid,
     input  logic                              ctrl_ready,
-    output tmb_txd_t                          ctrl_desc,
-    output tmb_txb_t                          ctrl_beat,
+    output TXD_T                              ctrl_desc,
+    output TXB_T                              ctrl_beat,
     output logic                              mirror_wr_valid,
     output tmb_mirror_wr_t                    mirror_wr,
     output tmb_tcp_state_e    [ SESSIONS-1:0] sess_state,
@@ -62,13 +72,9 @@ module tmb_tcp_state
   localparam int RING = CFG.ring_bytes;
   localparam int PIPE_SLOTS = 7;  // issue, A to E, write-back
 
-  if (CFG.sessions != SESSIONS) begin : g_cfg_check
+  if (CFG.sessions != unsigned'(SESSIONS)) begin : g_cfg_check
     $error("tmb_tcp_state: CFG.sessions must equal SESSIONS");
   end
-
-  // Ports take no transfer while the synchronized reset is asserted.
-  logic run;
-  assign run = rst_n;
 
   // ===========================================================================
   // Per-session flops
@@ -80,11 +86,10 @@ module tmb_tcp_state
   logic           [ SESSIONS-1:0] busy_q;
   logic           [ SESSIONS-1:0] fin_sent_q;
   logic           [ SESSIONS-1:0] close_pending_q;
-  logic           [ SESSIONS-1:0] refresh_q;
+  logic           [ SESSIONS-1:0] refresh;
   logic           [ SESSIONS-1:0] ctrl_pending;
   logic           [ SESSIONS-1:0] ctrl_held;
-  tmb_retx_pin_t                  pin_q;
-
+  logic           [ SESSIONS-1:0] retx_busy;
 
   // ===========================================================================
   // Session tables
@@ -148,89 +153,6 @@ module tmb_tcp_state
     else spec_busy_q <= spec_busy;
   end
 
-  // A command waits in its register for the event pipeline or the open
-  // sequencer. The port takes one only while the register is empty and no
-  // open is drawing, so an OPEN starts in the cycle after its transfer.
-  logic     cmd_in_valid_q;
-  tmb_cmd_t cmd_in_q;
-  logic     cmd_in_closed_q;
-  logic     cmd_in_take;
-  logic     open_idle;
-
-  assign cmd_ready = run && !cmd_in_valid_q && open_idle;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cmd_in_valid_q  <= 1'b0;
-      cmd_in_q        <= '0;
-      cmd_in_closed_q <= 1'b0;
-    end else if (cmd_valid && cmd_ready) begin
-      cmd_in_valid_q  <= 1'b1;
-      cmd_in_q        <= cmd;
-      cmd_in_closed_q <= (mirror_q[cmd.session].state == TCP_CLOSED);
-    end else if (cmd_in_take) begin
-      cmd_in_valid_q <= 1'b0;
-    end
-  end
-
-  // Segments, commits and expiries are registered before arbitration, so no
-  // ready depends on a port's payload and the busy lookup starts from a flop.
-  logic           seg_in_valid;
-  logic           seg_in_ready;
-  logic           seg_skid_ready;
-  tmb_seg_t       seg_in;
-  logic           commit_in_valid;
-  logic           commit_in_ready;
-  logic           commit_skid_ready;
-  tmb_commit_t    commit_in;
-  logic           exp_in_valid;
-  logic           exp_in_ready;
-  logic           exp_skid_ready;
-  tmb_timer_exp_t exp_in;
-
-  assign seg_ready       = run && seg_skid_ready;
-  assign commit_ready    = run && commit_skid_ready;
-  assign timer_exp_ready = run && exp_skid_ready;
-
-  tmb_skid #(
-      .T(tmb_seg_t)
-  ) u_seg_in (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(seg_valid && run),
-      .s_ready(seg_skid_ready),
-      .s_data (seg),
-      .m_valid(seg_in_valid),
-      .m_ready(seg_in_ready),
-      .m_data (seg_in)
-  );
-
-  tmb_skid #(
-      .T(tmb_commit_t)
-  ) u_commit_in (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(commit_valid && run),
-      .s_ready(commit_skid_ready),
-      .s_data (commit),
-      .m_valid(commit_in_valid),
-      .m_ready(commit_in_ready),
-      .m_data (commit_in)
-  );
-
-  tmb_skid #(
-      .T(tmb_timer_exp_t)
-  ) u_exp_in (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(timer_exp_valid && run),
-      .s_ready(exp_skid_ready),
-      .s_data (timer_exp),
-      .m_valid(exp_in_valid),
-      .m_ready(exp_in_ready),
-      .m_data (exp_in)
-  );
-
   // ===========================================================================
   // LFSR and open sequencer
   // ===========================================================================
@@ -240,6 +162,8 @@ module tmb_tcp_state
   logic          [         31:0] sample;
   logic          [         31:0] usec4;
   logic                          open_start;
+  logic          [SESSION_W-1:0] open_start_session;
+  logic                          open_idle;
   logic                          open_valid;
   logic                          open_ready;
   logic          [SESSION_W-1:0] open_session;
@@ -262,7 +186,7 @@ module tmb_tcp_state
       .sess_cfg     (sess_cfg),
       .mirror       (mirror_q),
       .start        (open_start),
-      .start_session(cmd_in_q.session),
+      .start_session(open_start_session),
       .idle         (open_idle),
       .sample_req   (sample_req),
       .sample_grant (sample_grant),
@@ -275,79 +199,61 @@ module tmb_tcp_state
   );
 
   // ===========================================================================
-  // Event arbitration
+  // Event issue
   // ===========================================================================
 
-  logic                      tmr_delack;
-  logic                      cand_seg;
-  logic                      cand_commit;
-  logic                      cand_timer;
-  logic                      cand_cmd;
-  logic                      cand_open;
-  logic                      cand_fin;
-  logic                      cand_refresh;
-  logic        [SESSION_W:0] fin_pick;
-  logic        [SESSION_W:0] refresh_pick;
-  logic                      issue;
-  tmb_tcp_ev_t               issue_ev;
+  logic                         issue;
+  tmb_tcp_ev_t                  issue_ev;
+  logic                         seg_fire;
+  logic         [SESSION_W-1:0] seg_session;
+  tmb_ack_req_e                 seg_ack_req;
+  logic                         delack_fire;
+  logic         [SESSION_W-1:0] delack_session;
 
-  assign tmr_delack = (exp_in.kind == TMR_DELACK);
-  assign fin_pick = first_set(close_pending_q & ~fin_sent_q & ~spec_busy_q & ~busy_q);
-  assign refresh_pick = first_set(refresh_q & ~busy_q);
-
-  assign cand_seg = seg_in_valid && !busy_q[seg_in.session];
-  assign cand_commit = commit_in_valid && !busy_q[commit_in.session];
-  assign cand_timer = exp_in_valid && !tmr_delack && !busy_q[exp_in.session];
-  assign cand_cmd = cmd_in_valid_q && (cmd_in_q.op != CMD_OPEN) && !busy_q[cmd_in_q.session];
-  assign cand_open = open_valid && !busy_q[open_session] && !ctrl_pending[open_session] &&
-                     !ctrl_held[open_session];
-  assign cand_fin = fin_pick[SESSION_W];
-  assign cand_refresh = refresh_pick[SESSION_W];
-
-  always_comb begin
-    issue_ev        = '0;
-    issue_ev.seg    = seg_in;
-    issue_ev.commit = commit_in;
-    issue_ev.tmr    = exp_in.kind;
-    issue_ev.open   = open_data;
-    issue           = run;
-    seg_in_ready    = 1'b0;
-    commit_in_ready = 1'b0;
-    exp_in_ready    = run && exp_in_valid && tmr_delack;
-    cmd_in_take     = run && cmd_in_valid_q && (cmd_in_q.op == CMD_OPEN);
-    open_ready      = 1'b0;
-    if (cand_seg) begin
-      issue_ev.kind    = EV_SEG;
-      issue_ev.session = seg_in.session;
-      seg_in_ready     = run;
-    end else if (cand_commit) begin
-      issue_ev.kind    = EV_COMMIT;
-      issue_ev.session = commit_in.session;
-      commit_in_ready  = run;
-    end else if (cand_timer) begin
-      issue_ev.kind    = EV_TIMER;
-      issue_ev.session = exp_in.session;
-      exp_in_ready     = run;
-    end else if (cand_cmd) begin
-      issue_ev.kind    = (cmd_in_q.op == CMD_CLOSE) ? EV_CLOSE : EV_RESET;
-      issue_ev.session = cmd_in_q.session;
-      cmd_in_take      = run;
-    end else if (cand_open) begin
-      issue_ev.kind    = EV_OPEN;
-      issue_ev.session = open_session;
-      open_ready       = run;
-    end else if (cand_fin) begin
-      issue_ev.kind    = EV_FIN;
-      issue_ev.session = fin_pick[SESSION_W-1:0];
-    end else if (cand_refresh) begin
-      issue_ev.kind    = EV_REFRESH;
-      issue_ev.session = refresh_pick[SESSION_W-1:0];
-    end else begin
-      issue = 1'b0;
-    end
-  end
-
-  assign open_start = run && cmd_in_valid_q && (cmd_in_q.op == CMD_OPEN) && cmd_in_closed_q;
+  tmb_tcp_issue #(
+      .CMD_T      (CMD_T),
+      .SEG_T      (SEG_T),
+      .COMMIT_T   (COMMIT_T),
+      .TIMER_EXP_T(TIMER_EXP_T)
+  ) u_issue (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cmd_valid         (cmd_valid),
+      .cmd_ready         (cmd_ready),
+      .cmd               (cmd),
+      .seg_valid         (seg_valid),
+      .seg_ready         (seg_ready),
+      .seg               (seg),
+      .commit_valid      (commit_valid),
+      .commit_ready      (commit_ready),
+      .commit            (commit),
+      .timer_exp_valid   (timer_exp_valid),
+      .timer_exp_ready   (timer_exp_ready),
+      .timer_exp         (timer_exp),
+      .sess_state        (sess_state),
+      .busy              (busy_q),
+      .fin_sent          (fin_sent_q),
+      .close_pending     (close_pending_q),
+      .spec_busy         (spec_busy_q),
+      .refresh           (refresh),
+      .ctrl_pending      (ctrl_pending),
+      .ctrl_held         (ctrl_held),
+      .retx_busy         (retx_busy),
+      .open_idle         (open_idle),
+      .open_start        (open_start),
+      .open_start_session(open_start_session),
+      .open_valid        (open_valid),
+      .open_ready        (open_ready),
+      .open_session      (open_session),
+      .open_data         (open_data),
+      .issue             (issue),
+      .issue_ev          (issue_ev),
+      .seg_fire          (seg_fire),
+      .seg_session       (seg_session),
+      .seg_ack_req       (seg_ack_req),
+      .delack_fire       (delack_fire),
+      .delack_session    (delack_session)
+  );
 
   // ===========================================================================
   // Issue stage and TCB RAM
@@ -421,13 +327,13 @@ module tmb_tcp_state
   // Pipeline
   // ===========================================================================
 
-  logic                           fast_valid;
-  tmb_retx_req_t                  fast_req;
+  logic                          fast_valid;
+  tmb_retx_req_t                 fast_req;
   // Stage E carries the final mirror, read only for the ring credit terms.
   // verilator lint_off UNUSEDSIGNAL
-  tmb_mirror_t                    e_mir;
+  tmb_mirror_t                   e_mir;
   // verilator lint_on UNUSEDSIGNAL
-  logic           [SESSION_W-1:0] e_session;
+  logic          [SESSION_W-1:0] e_session;
 
   tmb_tcp_pipe u_pipe (
       .clk       (clk),
@@ -472,81 +378,37 @@ module tmb_tcp_state
   end
 
   // Ring credit, formed in stage E from registers only
-  //
-  // The pin is taken from pin_q, so in stage E it is the pin of two cycles
-  // before the write-back. A later pin comes from a request presented in
-  // stage E or accepted one or two cycles before it, and starts at or above
-  // that request's seq, so the seq stands in for it. The builder clips the
-  // pin to the snd_una of the cycle after the acceptance, which is older
-  // than this write-back when the request is accepted in stage E, so that
-  // request must count too. A credit lowered by a request asks for a
-  // refresh, because the request may never pin.
-  tmb_retx_acc_t     acc_q;
-  tmb_retx_acc_t     acc_d_q;
-  logic [RING_W-1:0] e_room_una;
-  logic [RING_W-1:0] e_room_pin;
-  logic [RING_W-1:0] e_room_req;
-  logic [RING_W-1:0] e_room_acc;
-  logic [RING_W-1:0] e_room_acc_d;
-  logic [RING_W-1:0] e_room_low;
-  logic [RING_W-1:0] e_room_live;
-  logic [RING_W-1:0] e_room;
-  logic [RING_W-1:0] w_room_q;
-  logic              w_guarded_q;
+  logic [RING_W-1:0] w_room;
 
-  function automatic logic [RING_W-1:0] ring_room(logic [31:0] snd_max, logic [31:0] base);
-    logic [31:0] span;
-    span = snd_max - base;
-    return (span >= 32'(RING)) ? '0 : RING_W'(32'(RING) - span);
-  endfunction
-
-  function automatic logic [RING_W-1:0] room_min(logic [RING_W-1:0] a, logic [RING_W-1:0] b);
-    return (a < b) ? a : b;
-  endfunction
-
-  always_comb begin
-    e_room_una   = ring_room(e_mir.snd_max, e_mir.snd_una);
-    e_room_pin   = RING_W'(RING);
-    e_room_req   = RING_W'(RING);
-    e_room_acc   = RING_W'(RING);
-    e_room_acc_d = RING_W'(RING);
-    if (pin_q.valid && pin_q.session == e_session) begin
-      e_room_pin = ring_room(e_mir.snd_max, pin_q.start);
-    end
-    if (retx_req_valid && retx_req.session == e_session) begin
-      e_room_req = ring_room(e_mir.snd_max, retx_req.seq);
-    end
-    if (acc_q.valid && acc_q.session == e_session) begin
-      e_room_acc = ring_room(e_mir.snd_max, acc_q.seq);
-    end
-    if (acc_d_q.valid && acc_d_q.session == e_session) begin
-      e_room_acc_d = ring_room(e_mir.snd_max, acc_d_q.seq);
-    end
-    e_room_low  = room_min(e_room_req, room_min(e_room_acc, e_room_acc_d));
-    e_room_live = room_min(e_room_una, e_room_pin);
-    e_room      = room_min(e_room_live, e_room_low);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      acc_q       <= '0;
-      acc_d_q     <= '0;
-      w_room_q    <= '0;
-      w_guarded_q <= 1'b0;
-    end else begin
-      acc_q.valid   <= retx_req_valid && retx_req_ready;
-      acc_q.session <= retx_req.session;
-      acc_q.seq     <= retx_req.seq;
-      acc_d_q       <= acc_q;
-      w_room_q      <= e_room;
-      w_guarded_q   <= e_room_low < e_room_live;
-    end
-  end
+  tmb_tcp_ring #(
+      .CFG       (CFG),
+      .RETX_REQ_T(RETX_REQ_T),
+      .RETX_PIN_T(RETX_PIN_T)
+  ) u_ring (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .retx_req_valid (retx_req_valid),
+      .retx_req_ready (retx_req_ready),
+      .retx_req       (retx_req),
+      .retx_pin       (retx_pin),
+      .e_mir          (e_mir),
+      .e_session      (e_session),
+      .w_valid        (w_valid),
+      .w_session      (w_session),
+      .w_write_mirror (w_act.write_mirror),
+      .w_room         (w_room),
+      .refresh_issue  (issue && issue_ev.kind == EV_REFRESH),
+      .refresh_session(issue_ev.session),
+      .refresh        (refresh),
+      .retx_busy      (retx_busy),
+      .w_mir          (w_ctx.mir),
+      .mirror         (mirror_q)
+  );
 
   always_comb begin
     w_mir             = w_ctx.mir;
     w_mir.win_credit  = w_cc.win_credit;
-    w_mir.ring_credit = w_room_q;
+    w_mir.ring_credit = w_room;
   end
 
   // Mirror write, broadcast to every copy on the edge that takes it
@@ -617,7 +479,9 @@ module tmb_tcp_state
   logic                 delack_arm;
   logic [SESSION_W-1:0] delack_arm_session;
 
-  tmb_tcp_timer_arm u_timer_arm (
+  tmb_tcp_timer_arm #(
+      .CMD_T(TIMER_CMD_T)
+  ) u_timer_arm (
       .clk               (clk),
       .rst_n             (rst_n),
       .glb_cfg           (glb_q),
@@ -634,7 +498,9 @@ module tmb_tcp_state
       .timer_cmd         (timer_cmd)
   );
 
-  tmb_tcp_retx_req u_retx_req (
+  tmb_tcp_retx_req #(
+      .REQ_T(RETX_REQ_T)
+  ) u_retx_req (
       .clk           (clk),
       .rst_n         (rst_n),
       .mirror        (mirror_q),
@@ -648,27 +514,6 @@ module tmb_tcp_state
   );
 
   // ===========================================================================
-  // Pin changes and guarded credits refresh the ring credit
-  // ===========================================================================
-
-  logic pin_changed;
-
-  assign pin_changed = (pin_q != retx_pin);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pin_q     <= '0;
-      refresh_q <= '0;
-    end else begin
-      pin_q <= retx_pin;
-      if (issue && issue_ev.kind == EV_REFRESH) refresh_q[issue_ev.session] <= 1'b0;
-      if (pin_changed && pin_q.valid) refresh_q[pin_q.session] <= 1'b1;
-      if (pin_changed && retx_pin.valid) refresh_q[retx_pin.session] <= 1'b1;
-      if (w_act.write_mirror && w_guarded_q) refresh_q[w_session] <= 1'b1;
-    end
-  end
-
-  // ===========================================================================
   // Control segments
   // ===========================================================================
 
@@ -676,7 +521,10 @@ module tmb_tcp_state
   logic st_dup;
   logic st_rst;
 
-  tmb_tcp_ctrl_tx u_ctrl (
+  tmb_tcp_ctrl_tx #(
+      .TXD_T(TXD_T),
+      .TXB_T(TXB_T)
+  ) u_ctrl (
       .clk               (clk),
       .rst_n             (rst_n),
       .glb_cfg           (glb_q),
@@ -687,11 +535,11 @@ module tmb_tcp_state
       .sel_rxm           (ctrl_rxm),
       .fin_sent          (fin_sent_q),
       .ts_now            (ts_now),
-      .seg_fire          (seg_in_valid && seg_in_ready),
-      .seg_session       (seg_in.session),
-      .seg_ack_req       (seg_in.ack_req),
-      .delack_fire       (exp_in_valid && exp_in_ready && tmr_delack),
-      .delack_session    (exp_in.session),
+      .seg_fire          (seg_fire),
+      .seg_session       (seg_session),
+      .seg_ack_req       (seg_ack_req),
+      .delack_fire       (delack_fire),
+      .delack_session    (delack_session),
       .delack_arm        (delack_arm),
       .delack_arm_session(delack_arm_session),
       .wb_valid          (w_live),
@@ -736,10 +584,6 @@ module tmb_tcp_state
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_issue_not_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) issue |-> !busy_q[issue_ev.session])
-  else $error("tmb_tcp_state: event issued for a session in the pipeline");
-
   a_one_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) w_valid |-> busy_q[w_session])
   else $error("tmb_tcp_state: write-back for a session not marked busy");
@@ -747,54 +591,6 @@ module tmb_tcp_state
   a_busy_bound :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(busy_q) <= PIPE_SLOTS)
   else $error("tmb_tcp_state: more sessions busy than pipeline stages");
-
-  a_seg_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) seg_valid && !seg_ready |=> seg_valid)
-  else $error("tmb_tcp_state: segment withdrawn");
-
-  a_commit_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_valid && !commit_ready |=> commit_valid)
-  else $error("tmb_tcp_state: commit withdrawn");
-
-  // The credit written never counts ring space that the live pin holds
-  logic [RING_W-1:0] live_room;
-
-  always_comb begin
-    live_room = ring_room(w_ctx.mir.snd_max, w_ctx.mir.snd_una);
-    if (retx_pin.valid && retx_pin.session == w_session) begin
-      live_room = room_min(live_room, ring_room(w_ctx.mir.snd_max, retx_pin.start));
-    end
-  end
-
-  a_ring_credit_pin :
-  assert property (@(posedge clk) disable iff (!rst_n) w_valid |-> w_room_q <= live_room)
-  else $error("tmb_tcp_state: ring credit counts space that the live pin holds");
-
-  // A new pin never finds a mirror that counts its bytes as free
-  a_pin_after_credit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   retx_pin.valid && retx_pin != pin_q |->
-                   mirror_q[retx_pin.session].ring_credit <=
-                   ring_room(mirror_q[retx_pin.session].snd_max, retx_pin.start))
-  else $error("tmb_tcp_state: mirrored ring credit counts the bytes of a new pin");
-
-  // The stand-in above holds only if a new pin comes from the request
-  // accepted two cycles before it and starts at or above its seq.
-  a_pin_from_request :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   retx_pin.valid && retx_pin != pin_q |->
-                   acc_d_q.valid && retx_pin.session == acc_d_q.session &&
-                   !seq_lt(retx_pin.start, acc_d_q.seq))
-  else $error("tmb_tcp_state: pin without a request accepted two cycles before");
-
-  a_ring_credit_exact :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   w_valid && !($past(pin_q.valid) && $past(pin_q.session) == w_session) &&
-                   !($past(retx_req_valid) && $past(retx_req.session) == w_session) &&
-                   !($past(acc_q.valid) && $past(acc_q.session) == w_session) &&
-                   !($past(acc_d_q.valid) && $past(acc_d_q.session) == w_session) |->
-                   w_room_q == ring_room(w_ctx.mir.snd_max, w_ctx.mir.snd_una))
-  else $error("tmb_tcp_state: ring credit differs from its definition");
 
   for (genvar s = 0; s < SESSIONS; s++) begin : g_session_asserts
     a_una_le_max :
@@ -804,7 +600,7 @@ module tmb_tcp_state
     else $error("tmb_tcp_state: snd_una beyond snd_max on session %0d", s);
 
     a_ring_credit_range :
-    assert property (@(posedge clk) disable iff (!rst_n) 32'(mirror_q[s].ring_credit) <= 32'(RING))
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(mirror_q[s].ring_credit) <= 32'(unsigned'(RING)))
     else $error("tmb_tcp_state: ring credit above the ring size on session %0d", s);
 
     a_win_credit_sign :
@@ -813,7 +609,7 @@ module tmb_tcp_state
 
     a_flight_in_ring :
     assert property (@(posedge clk) disable iff (!rst_n) mirror_q[s].state != TCP_CLOSED |->
-        (mirror_q[s].snd_max - mirror_q[s].snd_una) <= 32'(RING))
+        (mirror_q[s].snd_max - mirror_q[s].snd_una) <= 32'(unsigned'(RING)))
     else $error("tmb_tcp_state: bytes in flight exceed the ring on session %0d", s);
   end
 `endif

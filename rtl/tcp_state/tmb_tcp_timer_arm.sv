@@ -5,7 +5,9 @@
 module tmb_tcp_timer_arm
   import tmb_pkg::*;
   import tmb_tcp_pkg::*;
-(
+#(
+    parameter type CMD_T = tmb_timer_cmd_t
+) (
     input  logic                            clk,
     input  logic                            rst_n,
     // verilator lint_off UNUSEDSIGNAL
@@ -24,7 +26,7 @@ module tmb_tcp_timer_arm
     input  logic            [SESSION_W-1:0] delack_arm_session,
     // Timer wheel
     output logic                            timer_cmd_valid,
-    output tmb_timer_cmd_t                  timer_cmd
+    output CMD_T                            timer_cmd
 );
 
   // ===========================================================================
@@ -33,20 +35,20 @@ module tmb_tcp_timer_arm
 
   // A computed command of the write-back goes first. Fixed-delay arms wait in
   // per-session bitmaps and leave lowest session first.
-  logic           [SESSIONS-1:0] arm_tw_q;
-  logic           [SESSIONS-1:0] arm_delack_q;
-  logic           [SESSIONS-1:0] arm_persist_q;
-  logic           [SESSIONS-1:0] arm_ka_q;
-  logic           [ SESSION_W:0] pick_tw;
-  logic           [ SESSION_W:0] pick_delack;
-  logic           [ SESSION_W:0] pick_persist;
-  logic           [ SESSION_W:0] pick_ka;
-  tmb_timer_cmd_t                tcmd_next;
-  logic                          tcmd_next_valid;
-  logic                          take_tw;
-  logic                          take_delack;
-  logic                          take_persist;
-  logic                          take_ka;
+  logic [SESSIONS-1:0] arm_tw_q;
+  logic [SESSIONS-1:0] arm_delack_q;
+  logic [SESSIONS-1:0] arm_persist_q;
+  logic [SESSIONS-1:0] arm_ka_q;
+  logic [ SESSION_W:0] pick_tw;
+  logic [ SESSION_W:0] pick_delack;
+  logic [ SESSION_W:0] pick_persist;
+  logic [ SESSION_W:0] pick_ka;
+  CMD_T                tcmd_next;
+  logic                tcmd_next_valid;
+  logic                take_tw;
+  logic                take_delack;
+  logic                take_persist;
+  logic                take_ka;
 
   assign pick_tw      = first_set(arm_tw_q);
   assign pick_delack  = first_set(arm_delack_q);

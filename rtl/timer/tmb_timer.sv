@@ -8,25 +8,27 @@ module tmb_timer
     parameter tmb_cfg_t CFG           = TMB_CFG,
     parameter int       SLOTS         = 64,
     parameter int       MIN_TICK      = 128,
-    parameter int       SESSION_COUNT = SESSIONS
+    parameter int       SESSION_COUNT = SESSIONS,
+    parameter type      CMD_T         = tmb_timer_cmd_t,
+    parameter type      EXP_T         = tmb_timer_exp_t
 ) (
-    input  logic                  clk,
+    input  logic                clk,
     // Assertions use rst_n in disable iff.
     // verilator lint_off SYNCASYNCNET
-    input  logic                  rst_n,
+    input  logic                rst_n,
     // verilator lint_on SYNCASYNCNET
     // verilator lint_off UNUSEDSIGNAL
-    input  tmb_glb_cfg_t          glb_cfg,
+    input  tmb_glb_cfg_t        glb_cfg,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                  cmd_valid,
-    input  tmb_timer_cmd_t        cmd,
-    output logic                  exp_valid,
-    input  logic                  exp_ready,
-    output tmb_timer_exp_t        exp,
-    output logic           [31:0] ts_now
+    input  logic                cmd_valid,
+    input  CMD_T                cmd,
+    output logic                exp_valid,
+    input  logic                exp_ready,
+    output EXP_T                exp,
+    output logic         [31:0] ts_now
 );
 
-  if (CFG.sessions != SESSIONS) begin : g_cfg_check
+  if (CFG.sessions != unsigned'(SESSIONS)) begin : g_cfg_check
     $error("tmb_timer: CFG.sessions must equal SESSIONS");
   end
 
@@ -51,7 +53,8 @@ module tmb_timer
   logic        tick;
   logic [31:0] ts_q;
 
-  assign tick_len = (glb_cfg.tick_cycles < 16'(MIN_TICK)) ? 16'(MIN_TICK) : glb_cfg.tick_cycles;
+  assign tick_len = (glb_cfg.tick_cycles < 16'(unsigned'(MIN_TICK))) ? 16'(unsigned'(MIN_TICK)) :
+                    glb_cfg.tick_cycles;
 
   // Configuration copy. The reset value is the shortest tick, which the
   // divider can't reach before the copy has loaded the configured length.
@@ -177,7 +180,7 @@ module tmb_timer
     for (int s = SESSION_COUNT - 1; s >= 0; s--) begin
       if (scan_q[s]) begin
         scan_hit   = 1'b1;
-        scan_first = SESSION_W'(s);
+        scan_first = SESSION_W'(unsigned'(s));
       end
     end
   end
@@ -186,7 +189,7 @@ module tmb_timer
   // to keep the read and the write of one address apart.
   assign cmd_blocks = cq_valid && cq_arm && (cq_session == scan_first);
   assign in_flight = 2'(h1_valid_q) + 2'(h2_valid_q);
-  assign queue_room = (32'(queue_count) + 32'(in_flight)) < QUEUE_DEPTH;
+  assign queue_room = (32'(queue_count) + 32'(in_flight)) < 32'(unsigned'(QUEUE_DEPTH));
   assign hand_re = scan_hit && !cmd_blocks && queue_room;
   assign hand_session = scan_first;
 

@@ -1446,6 +1446,10 @@ module tb_tcp_state;
     // -------------------------------------------------------------------------
     begin
       int unsigned una0;
+      // Session 5 probes its zero window for ever, so it is closed first.
+      send_cmd(5, CMD_RESET);
+      settle(40);
+      frames.delete();
       open_session(30, 1, 0, 0, 32'h3030_0000);
       for (int i = 0; i < 3; i++) begin
         send_commit(30, 1000);
@@ -1478,6 +1482,63 @@ module tb_tcp_state;
             "ring credit %0d after the requests left, expected %0d", mirror[30].ring_credit,
             RING - int'(m[30].max - (una0 + 1000))));
       send_cmd(30, CMD_RESET);
+      settle(40);
+      frames.delete();
+    end
+
+    // -------------------------------------------------------------------------
+    // Reopen after a RESET waits for the session's retransmission
+    // -------------------------------------------------------------------------
+    begin
+      int unsigned una0;
+      longint      g;
+      longint      pin_off_at;
+      longint      syn_at;
+      open_session(31, 1, 0, 0, 32'h3131_3100);
+      for (int i = 0; i < 2; i++) begin
+        send_commit(31, 1000);
+        m[31].max = m[31].max + 1000;
+      end
+      settle();
+      una0 = m[31].una;
+      retx_hold = 1'b1;
+      for (int d = 1; d <= 3; d++) begin
+        send_seg(31, 8'h10, m[31].peer_seq, una0, 65535, NO_OPTS);
+        settle(4);
+      end
+      check(retx_req_valid && retx_req.session == 6'd31, "request of session 31 held");
+      send_cmd(31, CMD_RESET);
+      settle();
+      check(mirror[31].state == TCP_CLOSED, "RESET with a retransmit request presented");
+      send_cmd(31, CMD_OPEN);
+      g = (open_cyc[31] + 1 > last_sample + 64) ? open_cyc[31] + 1 : last_sample + 64;
+      last_sample = g + 128;
+      settle(300);
+      check(mirror[31].state == TCP_CLOSED, "reopen waits while the retransmit request is presented");
+
+      // The request is taken, and its range pinned two cycles later as the
+      // retransmit buffer does
+      @(negedge clk);
+      retx_hold = 1'b0;
+      @(posedge clk);
+      @(posedge clk);
+      @(negedge clk);
+      retx_pin.valid   = 1'b1;
+      retx_pin.session = 6'd31;
+      retx_pin.start   = una0;
+      settle(300);
+      check(mirror[31].state == TCP_CLOSED, "reopen waits while the retransmission is pinned");
+      @(negedge clk);
+      retx_pin.valid = 1'b0;
+      pin_off_at = cyc;
+      syn_at = 0;
+      for (int i = 0; i < 400 && syn_at == 0; i++) begin
+        @(negedge clk);
+        if (mirror[31].state == TCP_SYN_SENT) syn_at = cyc;
+      end
+      check(syn_at != 0, "reopen after the pin is released");
+      $display("Reopen %0d cycles after the pin release", syn_at - pin_off_at);
+      send_cmd(31, CMD_RESET);
       settle(40);
       frames.delete();
     end
