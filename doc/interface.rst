@@ -824,7 +824,8 @@ the listed registers of a region is unmapped.
 
 The global registers are listed below. Reset values are for the whole
 register. Times in ticks count periods of TICK.CYCLES clock cycles, which is
-10 microseconds (3,906 cycles) after reset.
+10 microseconds (3,906 cycles) after reset. A TICK.CYCLES value below 128 is
+taken as 128, so a tick is never shorter than 128 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -1030,7 +1031,7 @@ RO is RW.
      - 15:0
      - CYCLES
      - 3906
-     - Clock cycles per timer tick
+     - Clock cycles per timer tick, at least 128
    * - RTO_INIT
      - 23:0
      - TICKS
@@ -2119,8 +2120,36 @@ Timer commands carry a delay in ticks of ``ts_now``. A delay of 0 is sent as
      - Probe when idle for keepalive_ticks, re-armed with keepalive_ticks;
        otherwise re-armed with the rest of the idle interval
    * - TIME_WAIT
-     - Entering TIME_WAIT (time_wait_ticks)
-     - CLOSED
+     - Entering TIME_WAIT, FIN received in TIME_WAIT (time_wait_ticks)
+     - CLOSED when ts_now has reached the deadline of the last arm
+
+tmb_tcp_state never cancels a timer, but an expiry can still reach it after
+its timer has been armed again, for example a TIME_WAIT expiry queued in
+tmb_timer when a FIN restarts TIME_WAIT. Every expiry is checked against the
+session's present state and deadlines, so an expiry that no longer matches
+an armed timer has the effect listed below and no other.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Effect of an expiry that no longer matches an armed timer
+   * - RETX
+     - None when RETX is not armed. Before the deadline, RETX is armed again
+       with the remaining ticks (section 10.5.3)
+   * - DELACK
+     - ACK when delayed requests are pending, as for any DELACK expiry
+   * - PERSIST
+     - As for any PERSIST expiry. Within one connection PERSIST is armed
+       again only after its own expiry, so no earlier expiry can follow it.
+       An expiry left from before a close can add one probe after the
+       session is reopened
+   * - KEEPALIVE
+     - Re-armed with the rest of the idle interval, or a probe when the
+       session has been idle for keepalive_ticks
+   * - TIME_WAIT
+     - None when ts_now is before the deadline of the last arm, which is the
+       tick of the event that armed it plus time_wait_ticks
 
 10.5.2 RTT and RTO
 ~~~~~~~~~~~~~~~~~~

@@ -211,12 +211,6 @@ below with their effect.
      - tmb_tcp_state.sv and tmb_spec_ctx.sv hold about 650 and 630
        non-blank lines before their assertions, ports included, a little
        past the split limit of about 600 lines of logic.
-   * - Timer expiry after a cancel
-     - An expiry can be delivered after its timer was cancelled or armed
-       again, when the command arrives after the hand's visit (arm with
-       delay 1, re-arm once the deadline is reached, cancel once the new
-       deadline is reached gives two RETX expiries). The interface
-       specification does not say how tmb_tcp_state treats such an expiry.
    * - Timer hand held by arms
      - An arm of the session the hand is about to read holds the hand for
        one cycle, so arms of that session on every cycle would stop the

@@ -97,6 +97,7 @@ module tmb_tcp_compare
     flags.ka_due = flags.idle >= ka_ticks;
     // ka_ticks - idle, formed as one three-operand sum
     flags.ka_left = TICK_W'(sum_ab_less_c(ka_ticks, tcb.last_rx, a_ctx.ts));
+    flags.tw_due = !seq_lt(a_ctx.ts, tcb.rto_timer);
 
     // Commits
     flags.commit_match = (a_ctx.ev.commit.epoch == mir.epoch) &&

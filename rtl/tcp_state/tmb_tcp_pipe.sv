@@ -269,6 +269,14 @@ module tmb_tcp_pipe
               default: ;
             endcase
             if (x.mir.state == TCP_TIME_WAIT && st != TCP_TIME_WAIT) act.arm_time_wait = 1'b1;
+
+            // The TIME_WAIT deadline is kept in rto_timer, which RETX no
+            // longer needs once the FIN is acknowledged, so an expiry of an
+            // earlier arm can be told apart.
+            if (act.arm_time_wait) begin
+              x.tcb.rto_timer = x.ts + 32'(glb_cfg.time_wait_ticks);
+              act.write_tcb   = 1'b1;
+            end
           end
         end
       end
@@ -359,7 +367,7 @@ module tmb_tcp_pipe
             end
           end
           TMR_TIME_WAIT: begin
-            if (st == TCP_TIME_WAIT) to_closed = 1'b1;
+            if (st == TCP_TIME_WAIT && f.tw_due) to_closed = 1'b1;
           end
           default: ;
         endcase

@@ -61,7 +61,7 @@ package tmb_tcp_pkg;
     logic [31:0]       srtt8;            // ticks, 3 fraction bits
     logic [31:0]       rttvar4;          // ticks, 2 fraction bits
     logic [31:0]       rto_deadline;     // wanted expiry tick
-    logic [31:0]       rto_timer;        // expiry tick of the armed timer
+    logic [31:0]       rto_timer;        // expiry tick of the armed RETX or TIME_WAIT
     logic [31:0]       last_rx;
     logic [TICK_W-1:0] rto;
     logic [3:0]        snd_wscale;
@@ -196,6 +196,7 @@ package tmb_tcp_pkg;
     logic [TICK_W-1:0] persist_delay;
     logic              ka_due;
     logic [TICK_W-1:0] ka_left;
+    logic              tw_due;
     logic              commit_match;
     logic [31:0]       commit_max;
     logic [31:0]       deadline_new;

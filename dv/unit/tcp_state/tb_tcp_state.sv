@@ -1544,6 +1544,41 @@ module tb_tcp_state;
     end
 
     // -------------------------------------------------------------------------
+    // TIME_WAIT expiry of an earlier arm is ignored (session 32)
+    // -------------------------------------------------------------------------
+    begin
+      int unsigned tw_deadline;
+      longint      closed_at;
+      open_session(32, 1, 0, 0, 32'h3232_0000);
+      send_cmd(32, CMD_CLOSE);
+      next_frame(si);
+      check(si.flags == 8'h11, "FIN of session 32");
+      send_seg(32, 8'h10, m[32].peer_seq, m[32].max + 1, 65535, NO_OPTS);
+      send_seg(32, 8'h11, m[32].peer_seq, m[32].max + 1, 65535, NO_OPTS);
+      settle();
+      check(mirror[32].state == TCP_TIME_WAIT, "session 32 in TIME_WAIT");
+      for (int i = 0; i < 200 && !tm_armed[32][TMR_TIME_WAIT]; i++) @(negedge clk);
+      check(tm_armed[32][TMR_TIME_WAIT], "TIME_WAIT armed");
+      tw_deadline = tm_deadline[32][TMR_TIME_WAIT];
+      // An expiry delivered now stands for one left over from an earlier arm
+      @(negedge clk);
+      tm_deadline[32][TMR_TIME_WAIT] = ts_now;
+      settle(40);
+      check(mirror[32].state == TCP_TIME_WAIT, "expiry before the TIME_WAIT deadline ignored");
+      @(negedge clk);
+      tm_armed[32][TMR_TIME_WAIT]    = 1'b1;
+      tm_deadline[32][TMR_TIME_WAIT] = tw_deadline;
+      closed_at = 0;
+      for (int i = 0; i < 1000 && closed_at == 0; i++) begin
+        @(negedge clk);
+        if (mirror[32].state == TCP_CLOSED) closed_at = cyc;
+      end
+      check(closed_at != 0 && ts_now >= tw_deadline, $sformatf(
+            "TIME_WAIT closes at its deadline (tick %0d, deadline %0d)", ts_now, tw_deadline));
+      frames.delete();
+    end
+
+    // -------------------------------------------------------------------------
     // Reset in mid-traffic, then a command in the first cycle
     // -------------------------------------------------------------------------
     begin
