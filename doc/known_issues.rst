@@ -37,10 +37,6 @@ The tests below fail on the current design. Each is named in
    * - tcp_soak 1, 2, 3
      - The late-field failures above, met within the first orders of each
        seed. Seeds 11 to 13 step around them.
-   * - tcp_soak 11 ``+known_issues=1 +cycles=600000``
-     - Run outside ``make test`` at the length of ``make perf``. The frame
-       of order tag 206, aborted in cycle 618,056, differs from the order
-       model at byte 0 before its /E/. Not analysed yet.
 
 2 Missed or unmeasured targets
 ==============================

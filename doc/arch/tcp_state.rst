@@ -277,7 +277,13 @@ keepalive re-arm), taken in its write-back cycle. Arms with a fixed delay
 and are sent in cycles without a computed command, lowest session first. The
 RETX timer is lazy: the TCB keeps the wanted deadline and the armed deadline,
 and a restart to a later deadline leaves the armed timer running. Its expiry
-then re-arms it for the remaining ticks.
+then re-arms it for the remaining ticks. The fixed-delay TIME_WAIT arm is sent some
+cycles after its write-back, so its deadline is recorded in the write-back
+as the event's tick plus time_wait_ticks, in the armed-deadline field of
+RETX, which is free once the FIN is acknowledged. A TIME_WAIT expiry closes
+the session only when its tick has reached that deadline, and stage A forms
+the compare. The timer's own deadline is never earlier, because it counts
+from the tick of the arm command.
 
 4.3 Retransmit requests
 -----------------------
@@ -391,7 +397,11 @@ held on the channel is reset and reopened. The mirror must stay CLOSED for
 300 cycles while the request is presented and for 300 more while the testbench
 pins its range two cycles after the transfer, and must show SYN_SENT within
 400 cycles of the pin's release (7 cycles in the run). The checks fail when
-the open event does not wait for the retransmission.
+the open event does not wait for the retransmission. A last case brings a
+session to TIME_WAIT and has the testbench's timer model deliver a TIME_WAIT
+expiry at once, standing for one left from an earlier arm. The session must
+stay in TIME_WAIT, and close only when the armed expiry is delivered at its
+deadline.
 
 Four further cases target paths that the cases above leave unchecked. Two
 opens are timed so that the ISN sample falls in the cycle where the 4 us

@@ -239,13 +239,8 @@ was last run with two jobs and gave 66 passing runs and 7 known failures.
        first orders of each seed
      - about 150,000
      - about 10 s each
-   * - tcp_soak 11, 13 with ``+known_issues=1`` (``make test``)
+   * - tcp_soak 11, 12, 13 with ``+known_issues=1`` (``make test``)
      - Pass
-     - 370,000 to 420,000
-     - about 18 s each
-   * - tcp_soak 12 with ``+known_issues=1`` (``make test``)
-     - Known failure: RING answered as a retransmit pin is set (cycle
-       204,958)
      - 370,000 to 420,000
      - about 18 s each
    * - tcp_soak 101, 102 with ``+known_issues=1 +cycles=60000``
@@ -253,16 +248,10 @@ was last run with two jobs and gave 66 passing runs and 7 known failures.
      - Pass
      - about 170,000
      - about 10 s each
-   * - tcp_soak 12 with ``+known_issues=1 +cycles=600000``
-     - Passed on an earlier design, not run again since seed 12 fails in
-       ``make test``
-     - about 690,000
-     - about 40 s
-   * - tcp_soak 11 with ``+known_issues=1 +cycles=600000``
-     - Fail, listed in ``doc/known_issues.rst``: the frame of an aborted
-       order differs from the model before its /E/ (cycle 618,056)
-     - 627,000
-     - about 40 s
+   * - tcp_soak 11 and 12 with ``+known_issues=1 +cycles=600000``
+     - Pass
+     - 720,577 and 721,003
+     - about 40 s each
 
 2 Busy target
 =============
