@@ -166,9 +166,13 @@ testbenches under ``dv/unit``, and model runs are those of ``make model``.
        cycle an ACK of its session was written back. The mirror counted ring
        space from the new snd_una until a refresh passed the pipeline, and an
        order was admitted over the pinned range.
-     - The ring credit used by admission counts from the live pin from the
-       second cycle after the pin is set.
-     - tcp_retx_pin_ack_race, tb_spec_tx (test_pin_credit), pipeline model (PIN_CREDIT)
+     - The write-back also counts ring space from the seq of a retransmit
+       request presented in its stage E, so the mirrored credit never counts
+       bytes that a pin holds or is about to hold. Admission uses that credit
+       as it is, and no pin change refuses an order.
+     - tcp_retx_pin_ack_race, tcp_soak 12, tb_tcp_state (held request over
+       an ACK write-back), tb_spec_tx (test_pin_credit), pipeline model
+       (REQ_CREDIT)
 
 3 Review of the per-session table sharing
 =========================================
