@@ -926,7 +926,8 @@ the listed registers of a region is unmapped.
 
 The global registers are listed below. Reset values are for the whole
 register. Times in ticks count periods of TICK.CYCLES clock cycles, which is
-10 microseconds (3,906 cycles) after reset.
+10 microseconds (3,906 cycles) after reset. A TICK.CYCLES value below 128 is
+taken as 128, so a tick is never shorter than 128 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -1132,7 +1133,7 @@ RO is RW.
      - 15:0
      - CYCLES
      - 3906
-     - Clock cycles per timer tick
+     - Clock cycles per timer tick, at least 128
    * - RTO_INIT
      - 23:0
      - TICKS
@@ -2003,11 +2004,17 @@ closes, its requests are dropped when it is served, except an RST, which is
 built from the closed connection (its local port, and snd_max + fin as the
 sequence number). Frames built before the close are sent unchanged. An OPEN
 of the session takes effect only after every request of the session has
-been served and the last beat of every frame built for it has been
-transferred, so its samples are drawn as in section 10.2.4 but the mirror
-shows SYN_SENT only after that. No frame with the local port or sequence
+been served, the last beat of every frame built for it has been
+transferred, and no retransmission of the session is in progress. A
+retransmission is in progress while its request is presented on
+``retx_req`` or was transferred in the last two cycles, and while
+``retx_pin`` is valid for the session. The samples of the OPEN are drawn as
+in section 10.2.4 but the mirror shows SYN_SENT only after that. No frame with the local port or sequence
 numbers of a closed connection leaves after the session shows SYN_SENT, and
-the SYN is the first frame of the new connection.
+the SYN is the first frame of the new connection. This holds for
+retransmitted frames too, because tmb_retx_buf releases the pin only after a
+frame's last beat (section 11.1), and a request taken after the reopen finds
+no bytes in flight and produces no frame.
 
 10.3.3 ACK requests of segments
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2084,16 +2091,19 @@ presented on ``mirror_wr`` in cycle t, ring_credit is the smallest value of
 * snd_una.
 * The start of ``retx_pin`` in cycle t - 2, when that pin is valid for the
   session.
-* The seq of a ``retx_req`` of the session transferred in cycle t - 3 or
-  t - 2.
+* The seq of a ``retx_req`` of the session presented in cycle t - 1, or
+  transferred in cycle t - 3 or t - 2.
 
-The pin of a request transferred in cycle t - 3 or t - 2 appears on
-``retx_pin`` two cycles later, in cycle t - 1 or t, and starts at or above
-the request's seq, so ring_credit never counts space held by the pin of
-cycle t. When the seq of such a request lowers the credit,
-the session's mirror is written again, so the credit does not stay low when
-the request pins nothing. A pin that changes also makes the mirror of its
-old and new sessions be written again.
+The pin of a request transferred in cycle t - 3 to t - 1 appears on
+``retx_pin`` two cycles later, in cycle t - 1 to t + 1, and starts at or above
+the request's seq. The mirror written in cycle t therefore never counts space
+held by a pin, neither in cycle t nor later. When the seq of such a request
+lowers the credit, the session's mirror is written again, so the credit does
+not stay low when the request pins nothing or pins above its seq. A pin that
+changes also makes the mirror of its old and new sessions be written again.
+
+Admission (section 3.2) uses ring_credit as mirrored, so a pin that is set,
+moved or released changes no admission answer by itself.
 
 10.4.3 Congestion control
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2237,8 +2247,36 @@ Timer commands carry a delay in ticks of ``ts_now``. A delay of 0 is sent as
      - Probe when idle for keepalive_ticks, re-armed with keepalive_ticks;
        otherwise re-armed with the rest of the idle interval
    * - TIME_WAIT
-     - Entering TIME_WAIT (time_wait_ticks)
-     - CLOSED
+     - Entering TIME_WAIT, FIN received in TIME_WAIT (time_wait_ticks)
+     - CLOSED when ts_now has reached the deadline of the last arm
+
+tmb_tcp_state never cancels a timer, but an expiry can still reach it after
+its timer has been armed again, for example a TIME_WAIT expiry queued in
+tmb_timer when a FIN restarts TIME_WAIT. Every expiry is checked against the
+session's present state and deadlines, so an expiry that no longer matches
+an armed timer has the effect listed below and no other.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Effect of an expiry that no longer matches an armed timer
+   * - RETX
+     - None when RETX is not armed. Before the deadline, RETX is armed again
+       with the remaining ticks (section 10.5.3)
+   * - DELACK
+     - ACK when delayed requests are pending, as for any DELACK expiry
+   * - PERSIST
+     - As for any PERSIST expiry. Within one connection PERSIST is armed
+       again only after its own expiry, so no earlier expiry can follow it.
+       An expiry left from before a close can add one probe after the
+       session is reopened
+   * - KEEPALIVE
+     - Re-armed with the rest of the idle interval, or a probe when the
+       session has been idle for keepalive_ticks
+   * - TIME_WAIT
+     - None when ts_now is before the deadline of the last arm, which is the
+       tick of the event that armed it plus time_wait_ticks
 
 10.5.2 RTT and RTO
 ~~~~~~~~~~~~~~~~~~

@@ -27,6 +27,28 @@ The tests below fail on the current design. Each is named in
        which it queued them on its link. A change of the link delay
        between the two frames let the second one arrive first, so the
        soak's expectation is wrong.
+   * - test_tx_template_layouts 1
+     - Publishing checks the layout against the rules of interface section
+       6.6 wrongly once five or more fields are enabled. Good layouts are
+       refused with PSLVERR (for example LEN 94, in-time, fields 0:0+6,
+       1:17+1, 3:22+1, 5:30+2, 6:38+8, 7:50+3) and layouts whose fields
+       overlap are published (LEN 103, fields 5:42+7 and 6:44+3 share bytes
+       44 to 46). With at most four fields all 200 layouts of the run are
+       answered correctly.
+   * - test_tx_field_map 1
+     - A late field with index 4 to 7 is merged at another field's offset.
+       Template LEN 51, in-time, fields 0:1+5, 1:6+4, 2:11+2, 3:23+1,
+       4:26+5: field 4 alone, sent with the request, does not land at
+       payload bytes 26 to 30. Field indexes 0 to 3 land correctly on every
+       layout of the run.
+   * - test_tx_late_field_with_commit 1
+     - A field accepted one cycle after its deadline in the same cycle as
+       the commit is ignored and the frame commits. Interface section 3.4
+       ends such a frame (LATE_FIELD). A late field alone, or after other
+       fields in time, aborts correctly.
+   * - tcp_soak 1, 2, 3
+     - The late-field failures above, met within the first orders of each
+       seed. Seeds 11 to 13 step around them.
 
 2 Missed or unmeasured targets
 ==============================
@@ -182,8 +204,8 @@ below with their effect.
        numbers, as the interface specification states, and the reopen waits
        until they have left. A scheduler that holds CTRL for long (a pause of
        its priority) therefore delays the reopen and, because one open runs
-       at a time, every later command. A retransmitted frame built before the
-       reset is not held back this way.
+       at a time, every later command. A retransmission of the session
+       holds the reopen the same way until its frame has left tmb_retx_buf.
    * - Retransmit length
      - A retransmission carries at most 1460 bytes (1448 with timestamps).
    * - Priority of ARP and ICMP replies
@@ -209,12 +231,6 @@ below with their effect.
      - tmb_tcp_state.sv and tmb_spec_ctx.sv hold about 650 and 630
        non-blank lines before their assertions, ports included, a little
        past the split limit of about 600 lines of logic.
-   * - Timer expiry after a cancel
-     - An expiry can be delivered after its timer was cancelled or armed
-       again, when the command arrives after the hand's visit (arm with
-       delay 1, re-arm once the deadline is reached, cancel once the new
-       deadline is reached gives two RETX expiries). The interface
-       specification does not say how tmb_tcp_state treats such an expiry.
    * - Timer hand held by arms
      - An arm of the session the hand is about to read holds the hand for
        one cycle, so arms of that session on every cycle would stop the
@@ -230,9 +246,6 @@ below with their effect.
      - ``spec_busy`` is registered in tmb_tcp_state before the FIN pick. The
        FIN is safe because its write-back comes at least 7 cycles after the
        CLOSE write-back that ends admission. No assertion checks this.
-   * - Retransmit frames across a session reset
-     - A retransmitted frame built before a RESET can leave after the reopen
-       with the old local port. Only control frames are held back.
    * - Paths between units
      - Some paths run combinationally from one unit's input to its output
        and fail the unit port budget by construction: the ready outputs of

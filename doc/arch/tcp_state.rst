@@ -24,8 +24,14 @@ The sub-modules are listed below.
    * - Module
      - Contents
    * - tmb_tcp_state
-     - Input registers, event arbitration, session interlock, TCB RAM,
-       write-back, pin refresh, statistics register
+     - Global configuration register, session interlock, TCB RAM,
+       write-back, statistics register
+   * - tmb_tcp_issue
+     - Command register, input skid buffers of segments, commits and
+       expiries, event arbitration
+   * - tmb_tcp_ring
+     - Ring credit of stage E, pin and guarded-credit refresh requests,
+       sessions with a retransmission in progress
    * - tmb_tcp_pkg
      - TCB row, event, stage A flag, congestion datapath, write-back action and
        control segment types, serial compares, carry-save sums, lowest set bit
@@ -173,7 +179,7 @@ commit or expiry on its port.
      - C, D, E
      - tmb_tcp_cc: candidate windows and SRTT/RTTVAR (C), new cwnd and raw
        RTO (D), caps, clamps and min(snd_wnd, cwnd) (E). Ring credit from
-       snd_una, the registered pin and the accepted requests (E)
+       snd_una, the registered pin and the presented and accepted requests (E)
    * - 7
      - W (write-back)
      - Window credit, TCB and mirror write with ``mirror_wr``, outputs
@@ -229,32 +235,38 @@ credit comes from tmb_tcp_cc. The ring credit is formed in stage E and
 registered, so ``mirror_wr`` is driven from flops and no path runs from an
 input of the unit to an output.
 
-The ring credit must never count space that the pin of the write-back cycle
-holds (design review P-1 and R-3). Stage E sees ``retx_pin`` through one
-register, which is the pin of two cycles before the write-back. A pin that
-appears in the last two cycles comes from a request that tmb_retx_buf
-accepted two cycles before it, and its start is the request's seq clipped up
-to snd_una, so it is never below the seq. The unit registers every accepted
-request for two cycles and uses its seq as a stand-in base. Stage E forms the
-credit from four bases in parallel (snd_una, the registered pin, the two
-accepted requests), each a 32-bit subtraction and a range test, and takes the
-smallest result in two levels of 13-bit compares. When a stand-in lowered the
-credit, the write-back sets the refresh request of its session, so the credit
-recovers when the request pins nothing. A change of ``retx_pin`` sets a
-refresh request for the old and new sessions, and the refresh event rewrites
-the mirror.
+The ring credit must never count space that a pin holds, neither the pin of
+the write-back cycle nor one set before the session's next write-back,
+because tmb_spec_tx admits from the mirrored credit alone (design review
+P-1 and R-3). Stage E sees ``retx_pin`` through one register, which is the
+pin of two cycles before the write-back. A later pin comes from a request
+that is presented in stage E or was accepted one or two cycles before it.
+tmb_retx_buf clips the pin start up to the snd_una of the cycle after the
+acceptance, so the start is never below the request's seq. For a request
+accepted in stage E that snd_una is older than the write-back, so an ACK
+written back then can move snd_una past the pin start. Stage E therefore
+uses the seq of the presented request and of the requests accepted in the
+two cycles before as stand-in bases, from registers. It forms the credit
+from five bases in parallel (snd_una, the registered pin and the three
+requests), each a 32-bit subtraction and a range test, and takes the
+smallest result in three levels of 13-bit compares. When a stand-in lowered
+the credit, the write-back sets the refresh request of its session, so the
+credit recovers when the request pins nothing or pins above its seq. A
+change of ``retx_pin`` sets a refresh request for the old and new sessions,
+and the refresh event rewrites the mirror.
 
 Two ways of removing the feedthrough were weighed. tmb_retx_buf could export
 the next pin from a register, but the clip needs the snd_una of R1, so the
 pin itself would have to move one cycle later and leave one more cycle in
 which admission sees the range unpinned. The stand-in keeps the pin timing,
-adds no port, and costs about 80 flops and a refresh event only after a request
-whose credit term was the smallest. It is conservative only for the two
-cycles after a request is accepted. Assertions check that every new pin comes
+adds no port, and costs about 80 flops and a refresh event only after a
+request whose credit term was the smallest. It lowers the credit only for a
+write-back within three cycles of a request, and only when the request then
+pins above its seq or not at all. Assertions check that every new pin comes
 from the request accepted two cycles before it and starts at or above its
-seq, that the credit written never exceeds the credit counted from the live
-pin, and that it equals the snd_una credit when no pin or request names the
-session.
+seq, that a new pin never finds a mirror that counts its bytes as free, that
+the credit written never exceeds the credit counted from the live pin, and
+that it equals the snd_una credit when no pin or request names the session.
 
 4.2 Timer commands
 ------------------
@@ -265,7 +277,13 @@ keepalive re-arm), taken in its write-back cycle. Arms with a fixed delay
 and are sent in cycles without a computed command, lowest session first. The
 RETX timer is lazy: the TCB keeps the wanted deadline and the armed deadline,
 and a restart to a later deadline leaves the armed timer running. Its expiry
-then re-arms it for the remaining ticks.
+then re-arms it for the remaining ticks. The fixed-delay TIME_WAIT arm is sent some
+cycles after its write-back, so its deadline is recorded in the write-back
+as the event's tick plus time_wait_ticks, in the armed-deadline field of
+RETX, which is free once the FIN is acknowledged. A TIME_WAIT expiry closes
+the session only when its tick has reached that deadline, and stage A forms
+the compare. The timer's own deadline is never earlier, because it counts
+from the tick of the arm command.
 
 4.3 Retransmit requests
 -----------------------
@@ -327,7 +345,13 @@ The open event waits while the session still has control segment requests
 or frames in the control builder. tmb_tcp_ctrl_tx counts the frames of each
 session from their gather to their last beat (two bits a session, at most
 two frames), so the RST and any held frame of the previous connection have
-left before the new local port is written. tmb_tcp_lfsr holds the LFSR, a 7-bit counter that enforces the
+left before the new local port is written. It also waits while the session
+has a retransmission in progress: a request presented on ``retx_req`` or
+transferred in the last two cycles, or a valid ``retx_pin`` of the session.
+tmb_tcp_ring decodes the four sessions into a bitmap. The pin is released
+when the frame's last beat leaves tmb_retx_buf or the frame is dropped, so a
+retransmitted frame built for the closed connection has left before the new
+local port is written too. tmb_tcp_lfsr holds the LFSR, a 7-bit counter that enforces the
 64-cycle sample spacing, and the 1,562/1,563-cycle divider of the
 4-microsecond counter.
 
@@ -358,10 +382,26 @@ immediate and duplicate ACKs with a hole fill while the scheduler is stalled,
 RTO backoff to RST, the active close waiting for ``spec_busy``, the passive
 close, RST received, RESET, a sequence wrap at 2^32 with window scale 14, a
 persist probe, and a reset with a command in the first cycle after it. The
-LFSR output is compared bit for bit in every cycle. Keepalive and the
-interaction with a live ``retx_pin`` are not covered by this testbench. The
-ring credit assertions of section 4.1 check the pin terms wherever a
-top-level test sets a pin.
+LFSR output is compared bit for bit in every cycle. Keepalive is not covered
+by this testbench. The ring credit assertions of section 4.1 check the pin
+terms wherever a top-level test sets a pin.
+
+Two cases drive ``retx_req_ready`` and ``retx_pin``. In the first, a fast
+retransmit request is held on the channel while an ACK of 1,000 bytes is
+written back, and the mirrored ring credit must still count from the
+request's seq (1,096 bytes with 3,000 in flight rather than 2,096). After the
+channel frees, the fast and the partial-ACK requests leave and the credit
+returns to the snd_una value. The check fails when stage E ignores the
+presented request. In the second, a session with a fast retransmit request
+held on the channel is reset and reopened. The mirror must stay CLOSED for
+300 cycles while the request is presented and for 300 more while the testbench
+pins its range two cycles after the transfer, and must show SYN_SENT within
+400 cycles of the pin's release (7 cycles in the run). The checks fail when
+the open event does not wait for the retransmission. A last case brings a
+session to TIME_WAIT and has the testbench's timer model deliver a TIME_WAIT
+expiry at once, standing for one left from an earlier arm. The session must
+stay in TIME_WAIT, and close only when the armed expiry is delivered at its
+deadline.
 
 Four further cases target paths that the cases above leave unchecked. Two
 opens are timed so that the ISN sample falls in the cycle where the 4 us

@@ -231,38 +231,25 @@ and the rest of the top-level list was not run with them.
      - Result
      - Cycles
      - Wall time
-   * - tcp_soak 1, 2 (``make test``)
+   * - tcp_soak 1, 2, 3 (``make test``)
+     - Known failures: the first order with a late field of index 4 or
+       more, or with a late field in the cycle of its commit, within the
+       first orders of each seed
+     - about 150,000
+     - about 10 s each
+   * - tcp_soak 11, 12, 13 with ``+known_issues=1`` (``make test``)
      - Pass
-     - 380,000 to 393,000
-     - about 13 s each
-   * - tcp_soak 3 (``make test``)
-     - Known failure: RING answered as a retransmit pin is set (cycle
-       184,350)
-     - 212,000
-     - about 8 s
-   * - tcp_soak 11, 13 with ``+known_issues=1`` (``make test``)
-     - Pass
-     - 380,000 to 405,000
-     - about 15 s each
-   * - tcp_soak 12 with ``+known_issues=1`` (``make test``)
-     - Known failure: two raw host frames expected in the order the soak
-       queued them, not in their order on XGMII RX (cycle 314,968)
-     - 333,000
-     - about 14 s
+     - 370,000 to 420,000
+     - about 18 s each
    * - tcp_soak 101, 102 with ``+known_issues=1 +cycles=60000``
        (``scripts/run_soak.sh``)
      - Passed on an earlier design, not run again
      - about 170,000
      - about 10 s each
-   * - tcp_soak 12 with ``+known_issues=1 +cycles=600000``
-     - Passed on an earlier design, not run again since seed 12 fails in
-       ``make test``
-     - about 690,000
-     - about 40 s
-   * - tcp_soak 11 with ``+known_issues=1 +cycles=600000``
+   * - tcp_soak 11 and 12 with ``+known_issues=1 +cycles=600000``
      - Pass
-     - 726,000
-     - about 29 s
+     - 720,577 and 721,003
+     - about 40 s each
 
 2 Busy target
 =============

@@ -255,13 +255,14 @@ module tb_tcp_state;
   bit           tm_armed     [SESSIONS] [TIMER_KINDS];
   int unsigned  tm_deadline  [SESSIONS] [TIMER_KINDS];
   bit           tm_hold;
+  bit           retx_hold;
   int           lfsr_checked;
   int           stat_count   [  STAT_N];
 
   assign ts_now = 32'(cyc / TS_DIV);
   assign mir_rd_session = SESSION_W'(cyc);
   assign ctrl_ready = in_frame || !ctrl_hold;
-  assign retx_req_ready = 1'b1;
+  assign retx_req_ready = !retx_hold;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -867,6 +868,7 @@ module tb_tcp_state;
     retx_pin      = '0;
     ctrl_hold     = 1'b0;
     tm_hold       = 1'b0;
+    retx_hold     = 1'b0;
     last_sample   = -1000;
     lfsr_checked  = 0;
     repeat (5) @(negedge clk);
@@ -1436,6 +1438,143 @@ module tb_tcp_state;
       check(old_end <= syn_sent_at, "frame with the old port left after the reopen");
       send_cmd(20, CMD_RESET);
       settle(40);
+      frames.delete();
+    end
+
+    // -------------------------------------------------------------------------
+    // Ring credit of an ACK written back while a retransmit request waits
+    // -------------------------------------------------------------------------
+    begin
+      int unsigned una0;
+      // Session 5 probes its zero window for ever, so it is closed first.
+      send_cmd(5, CMD_RESET);
+      settle(40);
+      frames.delete();
+      open_session(30, 1, 0, 0, 32'h3030_0000);
+      for (int i = 0; i < 3; i++) begin
+        send_commit(30, 1000);
+        m[30].max = m[30].max + 1000;
+      end
+      settle();
+      check_mirror(30, "three commits before the held request");
+      una0 = m[30].una;
+      retxs.delete();
+      retx_hold = 1'b1;
+      for (int d = 1; d <= 3; d++) begin
+        send_seg(30, 8'h10, m[30].peer_seq, una0, 65535, NO_OPTS);
+        settle(4);
+      end
+      check(retx_req_valid && retx_req.session == 6'd30 && retx_req.seq == una0,
+            "fast retransmit request presented and held");
+      // The builder would clip a pin of this request to the snd_una before the
+      // ACK, so the ACK's credit must still count from the request's seq.
+      send_seg(30, 8'h10, m[30].peer_seq, una0 + 1000, 65535, NO_OPTS);
+      settle();
+      check(mirror[30].snd_una == una0 + 1000, "ACK written back under the held request");
+      check(int'(mirror[30].ring_credit) == RING - int'(m[30].max - una0), $sformatf(
+            "ring credit %0d with a held request, expected %0d", mirror[30].ring_credit,
+            RING - int'(m[30].max - una0)));
+      retx_hold = 1'b0;
+      settle(40);
+      check(retxs.size() == 2 && retxs[0].r.seq == una0 && retxs[1].r.seq == una0 + 1000,
+            "fast and partial-ACK retransmit requests after the hold");
+      check(int'(mirror[30].ring_credit) == RING - int'(m[30].max - (una0 + 1000)), $sformatf(
+            "ring credit %0d after the requests left, expected %0d", mirror[30].ring_credit,
+            RING - int'(m[30].max - (una0 + 1000))));
+      send_cmd(30, CMD_RESET);
+      settle(40);
+      frames.delete();
+    end
+
+    // -------------------------------------------------------------------------
+    // Reopen after a RESET waits for the session's retransmission
+    // -------------------------------------------------------------------------
+    begin
+      int unsigned una0;
+      longint      g;
+      longint      pin_off_at;
+      longint      syn_at;
+      open_session(31, 1, 0, 0, 32'h3131_3100);
+      for (int i = 0; i < 2; i++) begin
+        send_commit(31, 1000);
+        m[31].max = m[31].max + 1000;
+      end
+      settle();
+      una0 = m[31].una;
+      retx_hold = 1'b1;
+      for (int d = 1; d <= 3; d++) begin
+        send_seg(31, 8'h10, m[31].peer_seq, una0, 65535, NO_OPTS);
+        settle(4);
+      end
+      check(retx_req_valid && retx_req.session == 6'd31, "request of session 31 held");
+      send_cmd(31, CMD_RESET);
+      settle();
+      check(mirror[31].state == TCP_CLOSED, "RESET with a retransmit request presented");
+      send_cmd(31, CMD_OPEN);
+      g = (open_cyc[31] + 1 > last_sample + 64) ? open_cyc[31] + 1 : last_sample + 64;
+      last_sample = g + 128;
+      settle(300);
+      check(mirror[31].state == TCP_CLOSED, "reopen waits while the retransmit request is presented");
+
+      // The request is taken, and its range pinned two cycles later as the
+      // retransmit buffer does
+      @(negedge clk);
+      retx_hold = 1'b0;
+      @(posedge clk);
+      @(posedge clk);
+      @(negedge clk);
+      retx_pin.valid   = 1'b1;
+      retx_pin.session = 6'd31;
+      retx_pin.start   = una0;
+      settle(300);
+      check(mirror[31].state == TCP_CLOSED, "reopen waits while the retransmission is pinned");
+      @(negedge clk);
+      retx_pin.valid = 1'b0;
+      pin_off_at = cyc;
+      syn_at = 0;
+      for (int i = 0; i < 400 && syn_at == 0; i++) begin
+        @(negedge clk);
+        if (mirror[31].state == TCP_SYN_SENT) syn_at = cyc;
+      end
+      check(syn_at != 0, "reopen after the pin is released");
+      $display("Reopen %0d cycles after the pin release", syn_at - pin_off_at);
+      send_cmd(31, CMD_RESET);
+      settle(40);
+      frames.delete();
+    end
+
+    // -------------------------------------------------------------------------
+    // TIME_WAIT expiry of an earlier arm is ignored (session 32)
+    // -------------------------------------------------------------------------
+    begin
+      int unsigned tw_deadline;
+      longint      closed_at;
+      open_session(32, 1, 0, 0, 32'h3232_0000);
+      send_cmd(32, CMD_CLOSE);
+      next_frame(si);
+      check(si.flags == 8'h11, "FIN of session 32");
+      send_seg(32, 8'h10, m[32].peer_seq, m[32].max + 1, 65535, NO_OPTS);
+      send_seg(32, 8'h11, m[32].peer_seq, m[32].max + 1, 65535, NO_OPTS);
+      settle();
+      check(mirror[32].state == TCP_TIME_WAIT, "session 32 in TIME_WAIT");
+      for (int i = 0; i < 200 && !tm_armed[32][TMR_TIME_WAIT]; i++) @(negedge clk);
+      check(tm_armed[32][TMR_TIME_WAIT], "TIME_WAIT armed");
+      tw_deadline = tm_deadline[32][TMR_TIME_WAIT];
+      // An expiry delivered now stands for one left over from an earlier arm
+      @(negedge clk);
+      tm_deadline[32][TMR_TIME_WAIT] = ts_now;
+      settle(40);
+      check(mirror[32].state == TCP_TIME_WAIT, "expiry before the TIME_WAIT deadline ignored");
+      @(negedge clk);
+      tm_armed[32][TMR_TIME_WAIT]    = 1'b1;
+      tm_deadline[32][TMR_TIME_WAIT] = tw_deadline;
+      closed_at = 0;
+      for (int i = 0; i < 1000 && closed_at == 0; i++) begin
+        @(negedge clk);
+        if (mirror[32].state == TCP_CLOSED) closed_at = cyc;
+      end
+      check(closed_at != 0 && ts_now >= tw_deadline, $sformatf(
+            "TIME_WAIT closes at its deadline (tick %0d, deadline %0d)", ts_now, tw_deadline));
       frames.delete();
     end
 
