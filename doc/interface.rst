@@ -969,6 +969,31 @@ register. Times in ticks count periods of TICK.CYCLES clock cycles, which is
      - RO
      - 0x00000000
      - LFSR state bits 63:32 latched by the last LFSR_LO read
+   * - 0x00B0
+     - SUBNET_MASK
+     - RW
+     - 0x00000000
+     - Mask of the local subnet (section 11.3.2)
+   * - 0x00B4
+     - GATEWAY
+     - RW
+     - 0x00000000
+     - IPv4 address of the gateway (section 11.3.2)
+   * - 0x00B8
+     - ARP_RETRY
+     - RW
+     - 0x00030064
+     - Interval and count of ARP request retries
+   * - 0x00BC
+     - ARP_LIFETIME
+     - RW
+     - 0x005B8D80
+     - Lifetime of an ARP cache entry
+   * - 0x00C0
+     - ARP_REFRESH
+     - RW
+     - 0x004C4B40
+     - Age at which an ARP cache entry in use is refreshed
 
 The fields of the global registers are listed below. Every field not named
 RO is RW.
@@ -1133,6 +1158,56 @@ RO is RW.
      - STATE (RO)
      - 0
      - Latched LFSR state bits 63:32
+   * - SESS_EVENT
+     - 5:0
+     - SESSION (RO)
+     - 0
+     - Session of the event
+   * - SESS_EVENT
+     - 8, 9, 10, 11, 12
+     - ESTABLISHED, CLOSED, RESET_RCVD, TIMEOUT, ARP_FAILED (RO)
+     - 0
+     - Kind of the event, one bit each, as the IRQ_STATUS bits of section 7
+   * - SESS_EVENT
+     - 31
+     - EMPTY (RO)
+     - 1
+     - The queue was empty and the other bits are 0
+   * - SUBNET_MASK
+     - 31:0
+     - MASK
+     - 0
+     - Bits set here must match between LOCAL_IP and PEER_IP for a peer to
+       be its own next hop
+   * - GATEWAY
+     - 31:0
+     - IP
+     - 0
+     - Next hop of every peer off the local subnet
+   * - ARP_RETRY
+     - 15:0
+     - INTERVAL
+     - 100
+     - Ticks between requests for one entry, and from the last request to
+       the failure (1 ms). 0 acts as 1
+   * - ARP_RETRY
+     - 19:16
+     - COUNT
+     - 3
+     - Requests sent after the first before a resolution fails or a refresh
+       gives up
+   * - ARP_LIFETIME
+     - 23:0
+     - TICKS
+     - 6000000
+     - Ticks from its last confirmation after which a resolved entry
+       expires (60 s)
+   * - ARP_REFRESH
+     - 23:0
+     - TICKS
+     - 5000000
+     - Ticks from its last confirmation after which a resolved entry in use
+       starts a refresh (50 s)
 
 A read of LFSR_LO returns bits 31:0 of the LFSR state as it is in the first
 cycle of the transfer, which is the setup cycle (``psel`` high, ``penable``
@@ -1277,7 +1352,8 @@ The counters are listed below.
 
 Session s has a block of registers at 0x1000 + 64*s. Offsets 0x30 to 0x3C of
 each block are unmapped. A session is idle when its mirrored state is CLOSED
-and no OPEN command for it is waiting to reach the mirror. The registers are
+and no OPEN command for it is waiting to reach the mirror, which includes an
+OPEN that waits for its next hop (section 11.3.4). The registers are
 listed below with their offsets inside the block.
 
 .. list-table::
@@ -1292,12 +1368,12 @@ listed below with their offsets inside the block.
      - PEER_MAC_LO
      - RW
      - 0x00000000
-     - Peer (or next hop) MAC address bits 31:0
+     - Next-hop MAC address bits 31:0
    * - 0x04
      - PEER_MAC_HI
      - RW
      - 0x00000000
-     - Peer MAC address bits 47:32
+     - Next-hop MAC address bits 47:32
    * - 0x08
      - PEER_IP
      - RW when idle
@@ -1317,7 +1393,7 @@ listed below with their offsets inside the block.
      - MODE
      - RW
      - 0x00000007
-     - Speculation, options and urgency class
+     - Speculation, options, ARP mode and urgency class
    * - 0x18
      - CMD
      - WO
@@ -1367,7 +1443,8 @@ listed below.
      - MAC
      - RW
      - 0
-     - Destination MAC of the session's frames
+     - Destination MAC of the session's frames. Written by the block when
+       the session is in ARP mode (section 11.3.4)
    * - PEER_IP
      - 31:0
      - IP
@@ -1423,6 +1500,13 @@ listed below.
      - RW
      - 1
      - Offer the window scale option in the SYN
+   * - MODE
+     - 4
+     - ARP_EN
+     - RW
+     - 0
+     - 0 uses PEER_MAC as written, 1 resolves the next hop by ARP at each
+       open (section 11.3)
    * - MODE
      - 10:8
      - URGENCY
@@ -1481,7 +1565,9 @@ taken by an order at its admission. TS_EN and WS_EN are used when the SYN is bui
 a change applies at the next open.
 
 A write to CMD sends its command to tmb_tcp_state and completes when the
-command has been taken. The write returns PSLVERR, and no command is sent,
+command has been taken. An OPEN to a session with MODE.ARP_EN set is the
+exception. It completes when the next-hop lookup has been taken, and the
+command reaches tmb_tcp_state after the resolution (section 11.3.4). The write returns PSLVERR, and no command is sent,
 when OP is 3, when OP is OPEN and the session is not idle, or when OP is
 CLOSE or RESET and the session is idle. OPEN starts an active open to the
 configured peer, CLOSE starts an orderly close after every committed order,
@@ -1605,8 +1691,10 @@ any time. A write follows the rule of section 6.6.
 ===========
 
 ``irq`` is high in every cycle in which a bit is set in both IRQ_STATUS and
-IRQ_ENABLE. tmb_tcp_state reports connection events for a session, and each
-event sets the matching status bits one cycle after it arrives. The status
+IRQ_ENABLE. tmb_tcp_state reports connection events for a session, the ARP
+resolver reports failed opens, and each event sets the matching status bits
+one cycle after it arrives. An ARP_FAILED event and a connection event of one
+cycle are both queued, the connection event first. The status
 bits are listed below.
 
 .. list-table::
@@ -1630,6 +1718,10 @@ bits are listed below.
    * - 4
      - EVENT_OVERFLOW
      - An event arrived while the event queue was full
+   * - 5
+     - ARP_FAILED
+     - The open of a session failed because its next hop was not resolved
+       (section 11.3.4)
 
 Every event is also written to a queue of 64 entries, read through
 SESS_EVENT. A read returns the oldest event and removes it. When the queue is
@@ -1709,6 +1801,31 @@ their order is free.
    * - A raw received frame that meets a full host receive FIFO
      - The whole frame is dropped and counted, and no later frame is
        affected
+   * - An OPEN in ARP mode and an answer for its next hop
+     - Learning, lookups and the aging of the ARP cache change it one at a
+       time. A lookup after the answer is learned finds the entry resolved,
+       and an earlier lookup leaves the session waiting on the entry, which
+       the answer then resolves. The OPEN reaches tmb_tcp_state exactly
+       once either way (section 11.3.4)
+   * - Two OPENs in ARP mode with one next hop
+     - The first lookup takes the entry and the second waits on it. One
+       series of requests is sent, and both opens proceed or both fail
+       when it ends
+   * - A PEER_MAC write by APB and a write of a resolved or changed MAC
+       for one session
+     - Both are configuration writes, applied one per cycle in the order
+       taken. A write by APB in its access cycle goes first and the
+       resolver's write waits one cycle, so the resolver's MAC stands
+   * - A MAC change or refresh while frames of a bound session are in flight
+     - The rules of section 6.5 for configuration writes apply. No frame is
+       cut or changed after it was loaded
+   * - An answer for a pending entry in the cycle in which the entry fails
+     - The answer is learned first. The entry is resolved and no open
+       fails. An answer learned after the failure finds no entry and
+       changes nothing
+   * - A CLOSE or RESET and the ARP_FAILED event of one session
+     - An event already due is still queued. The session is idle after
+       either
 
 10 Connection Rules
 ===================
@@ -2281,12 +2398,205 @@ wire. A capture never changes a ring byte outside its own sequence range.
 11.3 ARP
 --------
 
+11.3.1 Replies
+~~~~~~~~~~~~~~
+
 An ARP request for the local IPv4 address is answered with an ARP reply of
 the same length and the same VLAN tags. The destination MAC is the source
 MAC of the request, the source MAC is the local MAC, the opcode is 2, the
 sender addresses are the local MAC and IP, and the target addresses are the
-request's sender addresses. The block sends no ARP request of its own, so
-the peer MAC of every session must be configured (section 6.5).
+request's sender addresses.
+
+11.3.2 Next hop of a session
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each session takes its destination MAC in one of two ways, chosen by
+MODE.ARP_EN (section 6.5). With ARP_EN at 0, the reset value, the session
+uses PEER_MAC as software wrote it, and the block sends no ARP frame for it.
+With ARP_EN at 1, the block resolves the session's next hop when the session
+is opened and writes the result into PEER_MAC. ARP_EN is read when the OPEN
+command is taken, so a change applies at the next open.
+
+The next hop is PEER_IP when ``(PEER_IP xor LOCAL_IP) and SUBNET_MASK`` is
+0, and GATEWAY otherwise. SUBNET_MASK resets to 0, which puts every peer on
+the local subnet. The registers in force in the cycle after the OPEN is
+taken are used.
+
+11.3.3 ARP cache
+~~~~~~~~~~~~~~~~
+
+The block keeps an ARP cache of 16 entries, each holding a next-hop IPv4
+address, a MAC address and one of three states: free, pending (a resolution
+is in progress) and resolved. Reset frees every entry. Times are counted in
+ticks of TICK.CYCLES clock cycles from reset, and each entry records the tick
+in which it was last confirmed and the tick of its last request. An entry is
+in use while a session waits on it or is bound to it (section 11.3.4).
+
+An ARP frame that reaches tmb_ctl_proto (section 12.3.2) is learned when it
+has no error, is at least 60 bytes long, has hardware type 1, protocol type
+0x0800, address lengths 6 and 4, and opcode 1 (request) or 2 (reply). When
+its sender IP equals the address of a pending or resolved entry, that entry
+takes the sender MAC, becomes resolved, is confirmed in the current tick and
+ends any refresh in progress. A frame whose sender IP matches no entry
+changes nothing in the cache, so no entry is created by a frame the block
+did not ask for. A request is still answered as in section 11.3.1, and a
+reply is never answered.
+
+A lookup that misses the cache takes the lowest free entry, or when there is
+none, the lowest resolved entry that is not in use. The entry becomes
+pending with its first request due at once. When every entry is pending or
+in use, the lookup fails at once and no request is sent.
+
+11.3.4 Open of a session in ARP mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An OPEN to a session with ARP_EN at 1 passes the checks of section 6.5 as
+any OPEN does, and the session is no longer idle from then on. The command
+is not passed to tmb_tcp_state at once. The next hop is looked up in the
+cache instead, and the APB write completes when the lookup has been taken,
+without waiting for the resolution. The outcome depends on the entry found.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry of the next hop
+     - Outcome
+   * - Resolved
+     - The session is bound to the entry. PEER_MAC is written with the
+       entry's MAC, and then the OPEN is passed to tmb_tcp_state
+   * - Pending
+     - The session waits on the entry
+   * - None, an entry is taken
+     - The entry becomes pending, its first request is sent, and the
+       session waits on it
+   * - None, no entry can be taken
+     - The open fails at once
+
+When a pending entry is resolved, every session waiting on it is bound to
+it, has PEER_MAC written and has its OPEN passed to tmb_tcp_state, one
+session per cycle from the lowest number. A session's PEER_MAC is always
+written in an earlier cycle than its OPEN is passed, so the SYN carries the
+resolved MAC.
+
+A pending entry sends a request when it is taken, and again each time
+ARP_RETRY.INTERVAL ticks have passed since its last request without an
+answer, until 1 + ARP_RETRY.COUNT requests have been sent. When INTERVAL
+ticks have passed after the last request without an answer, the entry is
+freed and the open of every session waiting on it fails. A failed open
+passes nothing to tmb_tcp_state, and the session stays CLOSED. The session
+gets an ARP_FAILED event (section 7) and becomes idle in the cycle the event
+is queued.
+
+A CLOSE or RESET taken while a session waits on an entry, or before its OPEN
+has been passed to tmb_tcp_state, ends the wait. No OPEN is passed, no
+ARP_FAILED event is raised, and the session is idle from the cycle after the
+command is taken. The command itself is passed to tmb_tcp_state, which
+ignores it in CLOSED. The entry keeps resolving for any other session.
+
+A session stays bound to its entry until it becomes idle again, whatever
+MODE.ARP_EN does meanwhile.
+
+11.3.5 Refresh, change and expiry
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A resolved entry that is in use starts a refresh when ARP_REFRESH ticks
+have passed since it was confirmed. It sends a request then, and again every
+ARP_RETRY.INTERVAL ticks without an answer, up to 1 + ARP_RETRY.COUNT
+requests. The entry stays resolved and usable during the refresh, and an
+answer confirms it. A resolved entry that is not in use is not refreshed.
+
+When a learned frame gives a resolved entry a MAC other than the one it
+holds, PEER_MAC is written with the new MAC in every session bound to the
+entry, one session per cycle from the lowest number. Frames of those
+sessions follow the rules of section 6.5 for configuration writes, so a
+frame already loaded keeps the old MAC and every later frame carries the new
+one. A learned frame with an unchanged MAC writes no register.
+
+A resolved entry expires when ARP_LIFETIME ticks have passed since it was
+confirmed, and becomes free. The sessions bound to it are released. They
+keep their PEER_MAC and carry on, but later answers for that next hop no
+longer reach them. ARP_REFRESH must be less than ARP_LIFETIME for a refresh
+to happen before the expiry.
+
+Changing LOCAL_IP, SUBNET_MASK, GATEWAY or any ARP register does not flush
+the cache or touch an open session. LOCAL_MAC and LOCAL_IP are read when
+each request frame is built.
+
+11.3.6 Request frames
+~~~~~~~~~~~~~~~~~~~~~
+
+A request is a 60-byte frame whose bytes are listed below. It is sent with
+the urgency class CTRL_URGENCY. It carries the VLAN tags of the session whose
+lookup took the entry, as set in that session's VLAN register when its OPEN
+was taken, with PCP and DEI from the urgency table of CTRL_URGENCY. Every
+request of the entry, refreshes included, carries these tags.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Value
+   * - 0-5
+     - Destination MAC
+     - FF:FF:FF:FF:FF:FF
+   * - 6-11
+     - Source MAC
+     - Local MAC
+   * - 12-13
+     - EtherType
+     - 0x0806
+   * - 14-21
+     - Hardware type, protocol type, lengths, opcode
+     - 0x0001, 0x0800, 6, 4, 0x0001
+   * - 22-27
+     - Sender MAC
+     - Local MAC
+   * - 28-31
+     - Sender IP
+     - Local IP
+   * - 32-37
+     - Target MAC
+     - 0
+   * - 38-41
+     - Target IP
+     - Next-hop address of the entry
+   * - 42-59
+     - Padding
+     - 0
+
+Requests and replies leave tmb_ctl_proto one frame at a time and take turns
+when both wait. A request due while another request is still waiting to
+leave is sent after it, and its tick is the tick in which it was queued.
+
+11.3.7 Timing
+~~~~~~~~~~~~~
+
+A tick count of N means that the action falls between N - 1 and N ticks of
+cycles after its reference, because ticks are counted whole. An action that
+falls due is taken within 32 cycles, and a request then leaves tmb_ctl_proto
+as soon as no reply is being sent. The bounds a verifier can rely on are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Action
+     - Bound
+   * - First request of a new entry
+     - Offered to the scheduler within 48 cycles of the CMD write's access
+       cycle, or of the end of a reply then being sent
+   * - OPEN passed on a hit
+     - Passed to tmb_tcp_state within 16 cycles of the CMD write's access
+       cycle
+   * - OPEN passed after a resolution
+     - Within 64 cycles of the answer's last beat on XGMII RX, plus two
+       cycles per session resolved before it
+   * - Failed open
+     - ARP_FAILED is queued within 48 cycles of the tick in which the entry
+       fails, plus one cycle per session failed before it
+
+ARP_RETRY.INTERVAL of 0 acts as 1.
 
 11.4 ICMP echo
 --------------
