@@ -194,6 +194,12 @@ package tmb_pkg;
     logic [TICK_W-1:0]  persist_ticks;
     logic [TICK_W-1:0]  time_wait_ticks;
     logic [15:0]        stale_cycles;
+    logic [31:0]        subnet_mask;
+    logic [31:0]        gateway;
+    logic [15:0]        arp_interval;     // ticks between ARP requests
+    logic [3:0]         arp_retries;      // requests after the first
+    logic [TICK_W-1:0]  arp_lifetime;
+    logic [TICK_W-1:0]  arp_refresh;
   } tmb_glb_cfg_t;
 
   // Reset values of the global configuration registers. Units that keep a
@@ -217,6 +223,10 @@ package tmb_pkg;
     cfg.pause_quanta    = 16'hFFFF;
     cfg.xoff_mark       = 13'd160;
     cfg.xon_mark        = 13'd96;
+    cfg.arp_interval    = 16'd100;            // 1 ms
+    cfg.arp_retries     = 4'd3;
+    cfg.arp_lifetime    = TICK_W'(6000000);   // 60 s
+    cfg.arp_refresh     = TICK_W'(5000000);   // 50 s
     for (int c = 0; c < 8; c++) cfg.urgency[c].pcp = 3'(unsigned'(c));
     return cfg;
   endfunction
@@ -660,6 +670,11 @@ package tmb_pkg;
   localparam logic [15:0] REG_SESS_EVENT = 16'h0058;
   localparam logic [15:0] REG_LFSR_LO       = 16'h00A0;
   localparam logic [15:0] REG_LFSR_HI       = 16'h00A4;
+  localparam logic [15:0] REG_SUBNET_MASK = 16'h00B0;
+  localparam logic [15:0] REG_GATEWAY = 16'h00B4;
+  localparam logic [15:0] REG_ARP_RETRY = 16'h00B8;
+  localparam logic [15:0] REG_ARP_LIFETIME = 16'h00BC;
+  localparam logic [15:0] REG_ARP_REFRESH = 16'h00C0;
   localparam logic [15:0] REG_URGENCY = 16'h0060;  // 8 words
   localparam logic [15:0] REG_BUCKET = 16'h0080;  // 3 x (rate, burst)
   localparam logic [15:0] REG_STATS = 16'h0200;  // STAT_N x (lo, hi)
@@ -797,5 +812,60 @@ package tmb_pkg;
   function automatic logic [15:0] swap16(input logic [15:0] a);
     return {a[7:0], a[15:8]};
   endfunction
+
+  // ===========================================================================
+  // ARP next-hop resolution between tmb_host and tmb_ctl_proto
+  // ===========================================================================
+
+  localparam int ARP_ENTRIES = 16;
+  localparam int ARP_INDEX_W = 4;
+
+  typedef logic [ARP_ENTRIES-1:0][47:0] tmb_arp_macs_t;
+  typedef logic [ARP_ENTRIES-1:0] tmb_arp_mask_t;
+
+  // VLAN tags of the requests of one entry
+  typedef struct packed {
+    tmb_tag_mode_e tag_mode;
+    logic [11:0]   vid;
+    logic [11:0]   svid;
+  } tmb_arp_tags_t;
+
+  // Next hop wanted by an OPEN
+  typedef struct packed {
+    logic [SESSION_W-1:0] session;
+    logic [31:0]          ip;
+    tmb_arp_tags_t        tags;
+  } tmb_arp_lookup_t;
+
+  // Request frame wanted by the cache
+  typedef struct packed {
+    logic [31:0]   ip;
+    tmb_arp_tags_t tags;
+  } tmb_arp_req_t;
+
+  typedef enum logic [1:0] {
+    ARP_HIT  = 2'd0,
+    ARP_WAIT = 2'd1,
+    ARP_FULL = 2'd2
+  } tmb_arp_result_e;
+
+  typedef struct packed {
+    logic [SESSION_W-1:0]   session;
+    tmb_arp_result_e        result;
+    logic [ARP_INDEX_W-1:0] entry;
+  } tmb_arp_result_t;
+
+  // Change of one cache entry that the sessions using it must follow.
+  typedef enum logic [1:0] {
+    ARP_EV_RESOLVED = 2'd0,
+    ARP_EV_CHANGED  = 2'd1,
+    ARP_EV_FAILED   = 2'd2,
+    ARP_EV_EXPIRED  = 2'd3
+  } tmb_arp_event_e;
+
+  typedef struct packed {
+    tmb_arp_event_e         kind;
+    logic [ARP_INDEX_W-1:0] entry;
+  } tmb_arp_event_t;
 
 endpackage

@@ -1,22 +1,38 @@
 // =============================================================================
-// tmb_ctl_proto.sv : ARP replies and ICMP echo replies
+// tmb_ctl_proto.sv : ARP resolution and replies, ICMP echo replies
 // =============================================================================
 
 module tmb_ctl_proto
   import tmb_pkg::*;
 #(
-    parameter tmb_cfg_t CFG = TMB_CFG
+    parameter tmb_cfg_t CFG      = TMB_CFG,
+    parameter type      RXB_T    = tmb_rxb_t,
+    parameter type      TXD_T    = tmb_txd_t,
+    parameter type      TXB_T    = tmb_txb_t,
+    parameter type      LOOKUP_T = tmb_arp_lookup_t,
+    parameter type      RESULT_T = tmb_arp_result_t,
+    parameter type      EVENT_T  = tmb_arp_event_t
 ) (
-    input  logic         clk,
-    input  logic         rst_n,
-    input  tmb_glb_cfg_t glb_cfg,
-    input  logic         ctl_rx_valid,
-    input  tmb_rxb_t     ctl_rx_beat,
-    output logic         arp_valid,
-    input  logic         arp_ready,
-    output tmb_txd_t     arp_desc,
-    output tmb_txb_t     arp_beat,
-    output tmb_stat_t    stat_out
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  tmb_glb_cfg_t                         glb_cfg,
+    input  logic         [           31:0]       ts_now,
+    input  logic                                 ctl_rx_valid,
+    input  RXB_T                                 ctl_rx_beat,
+    output logic                                 arp_valid,
+    input  logic                                 arp_ready,
+    output TXD_T                                 arp_desc,
+    output TXB_T                                 arp_beat,
+    input  logic                                 lookup_valid,
+    output logic                                 lookup_ready,
+    input  LOOKUP_T                              lookup,
+    output logic                                 result_valid,
+    output RESULT_T                              result,
+    output logic                                 event_valid,
+    output EVENT_T                               entry_event,
+    output logic         [ARP_ENTRIES-1:0][47:0] entry_mac,
+    input  logic         [ARP_ENTRIES-1:0]       entry_in_use,
+    output tmb_stat_t                            stat_out
 );
 
   localparam int BUF_WORDS = CFG.icmp_bytes / 8;
@@ -42,8 +58,8 @@ module tmb_ctl_proto
   // Input register
   // ===========================================================================
 
-  logic     rx_valid;
-  tmb_rxb_t rx_beat;
+  logic rx_valid;
+  RXB_T rx_beat;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -96,7 +112,7 @@ module tmb_ctl_proto
 
   assign rd_base  = (slots_used == '0) ? commit_ptr : slot_start[head];
   assign used     = wr_ptr - rd_base;
-  assign room     = (32'(used) < BUF_WORDS);
+  assign room     = (int'(used) < BUF_WORDS);
   assign rx_write = rx_valid && room && !(rx_lost && !rx_beat.first);
   assign rx_end   = rx_valid && rx_beat.last;
 
@@ -123,7 +139,7 @@ module tmb_ctl_proto
   // Header beats
   always_ff @(posedge clk) begin
     for (int k = 0; k < HDR_BEATS; k++) begin
-      if (rx_valid && (rx_beat.first ? (k == 0) : (32'(rx_index) == k))) begin
+      if (rx_valid && (rx_beat.first ? (k == 0) : (int'(rx_index) == k))) begin
         hdr[8*k+:8] <= rx_beat.data;
       end
     end
@@ -161,16 +177,16 @@ module tmb_ctl_proto
   // The offset is latched once beats 0 to 2 are held, and the type, code and
   // checksum are then taken from the stream as they pass
   always_ff @(posedge clk) begin
-    if (rx_valid && !rx_beat.first && (32'(rx_index) == POS_BEAT)) begin
+    if (rx_valid && !rx_beat.first && (int'(rx_index) == POS_BEAT)) begin
       icmp_pos      <= icmp_pos_next;
       icmp_pos_csum <= icmp_pos_next + POS_W'(2);
     end
-    if (rx_valid && !rx_beat.first && (32'(rx_index) > POS_BEAT) &&
+    if (rx_valid && !rx_beat.first && (int'(rx_index) > POS_BEAT) &&
         (rx_index == BEAT_W'(icmp_pos[POS_W-1:3]))) begin
       icmp_type <= rx_beat.data[icmp_lane+:8];
       icmp_code <= rx_beat.data[icmp_lane+8+:8];
     end
-    if (rx_valid && !rx_beat.first && (32'(rx_index) > POS_BEAT) &&
+    if (rx_valid && !rx_beat.first && (int'(rx_index) > POS_BEAT) &&
         (rx_index == BEAT_W'(icmp_pos_csum[POS_W-1:3]))) begin
       icmp_csum_rx <= {rx_beat.data[csum_lane+:8], rx_beat.data[csum_lane+8+:8]};
     end
@@ -183,7 +199,7 @@ module tmb_ctl_proto
     end else if (rx_valid) begin
       if (rx_beat.first || rx_end) begin
         icmp_seen <= 1'b0;
-      end else if ((32'(rx_index) > POS_BEAT) && (rx_index == BEAT_W'(icmp_pos[POS_W-1:3]))) begin
+      end else if ((int'(rx_index) > POS_BEAT) && (rx_index == BEAT_W'(icmp_pos[POS_W-1:3]))) begin
         icmp_seen <= 1'b1;
       end
     end
@@ -224,9 +240,16 @@ module tmb_ctl_proto
     end
   end
 
-  assign is_arp = (ether_type == ETH_ARP) && ({l3[0], l3[1]} == 16'h0001) &&
+  logic arp_header;
+  logic arp_opcode_request;
+  logic arp_opcode_reply;
+
+  assign arp_header = (ether_type == ETH_ARP) && ({l3[0], l3[1]} == 16'h0001) &&
       ({l3[2], l3[3]} == ETH_IPV4) && (l3[4] == 8'd6) && (l3[5] == 8'd4) &&
-      ({l3[6], l3[7]} == 16'h0001) && ({l3[24], l3[25], l3[26], l3[27]} == glb_cfg.local_ip);
+      ({l3[24], l3[25], l3[26], l3[27]} == glb_cfg.local_ip);
+  assign arp_opcode_request = ({l3[6], l3[7]} == 16'h0001);
+  assign arp_opcode_reply = ({l3[6], l3[7]} == 16'h0002);
+  assign is_arp = arp_header && arp_opcode_request;
 
   assign is_icmp = (ether_type == ETH_IPV4) && (l3[0][7:4] == 4'd4) && (l3[0][3:0] >= 4'd5) &&
       (({l3[6], l3[7]} & 16'h3FFF) == 16'h0000) && (l3[9] == 8'd1) &&
@@ -238,14 +261,36 @@ module tmb_ctl_proto
   // The last beat itself is written in this cycle and counted in the length
   assign rx_fits = !rx_lost && room && (slots_used != 2'd2);
   assign rx_good = rx_end && !rx_beat.error && !rx_beat.first && rx_fits &&
-      (32'(rx_index) >= MIN_BEATS - 1) && (rx_kind != KIND_NONE);
+      (int'(rx_index) >= MIN_BEATS - 1) && (rx_kind != KIND_NONE);
 
   // Only frames refused for lack of room are counted, other frames are not ours
   assign rx_drop = rx_end && !rx_beat.error && !rx_beat.first && !rx_fits &&
-      (32'(rx_index) >= MIN_BEATS - 1) && (rx_kind != KIND_NONE);
-  assign rx_len = FLEN_W'({rx_index, 3'b000}) + FLEN_W'($countones(rx_beat.keep));
+      (int'(rx_index) >= MIN_BEATS - 1) && (rx_kind != KIND_NONE);
+  assign rx_len = FLEN_W'({rx_index, 3'b000}) + FLEN_W'(unsigned'($countones(rx_beat.keep)));
 
   assign slot_push = rx_good;
+
+  // Requests and replies both teach the cache the sender's MAC, whatever
+  // room the echo buffer has
+  logic        learn_valid;
+  logic [31:0] learn_ip;
+  logic [47:0] learn_mac;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      learn_valid <= 1'b0;
+    end else begin
+      learn_valid <= rx_end && !rx_beat.error && !rx_beat.first &&
+          (int'(rx_index) >= MIN_BEATS - 1) && arp_header && (arp_opcode_request || arp_opcode_reply);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rx_end) begin
+      learn_ip  <= {l3[14], l3[15], l3[16], l3[17]};
+      learn_mac <= {l3[8], l3[9], l3[10], l3[11], l3[12], l3[13]};
+    end
+  end
 
   // ===========================================================================
   // Buffer
@@ -383,24 +428,24 @@ module tmb_ctl_proto
       if (slot_pop) head <= !head;
       slots_used <= slots_used + 2'(slot_push) - 2'(slot_pop);
       for (int i = 0; i < SLOTS; i++) begin
-        if (slot_pop && (head == 1'(i))) slot_ready[i] <= 1'b0;
-        if (build_stage[2] && (build_slot == 1'(i))) slot_ready[i] <= 1'b1;
+        if (slot_pop && (head == 1'(unsigned'(i)))) slot_ready[i] <= 1'b0;
+        if (build_stage[2] && (build_slot == 1'(unsigned'(i)))) slot_ready[i] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < SLOTS; i++) begin
-      if (slot_push && (tail == 1'(i))) begin
+      if (slot_push && (tail == 1'(unsigned'(i)))) begin
         slot_start[i] <= commit_ptr;
         slot_len[i]   <= rx_len;
         slot_kind[i]  <= rx_kind;
       end
-      if (slot_push && (tail == 1'(i))) begin
+      if (slot_push && (tail == 1'(unsigned'(i)))) begin
         slot_opt_pos[i]  <= POS_W'(34) + POS_W'({vlans, 2'b00});
         slot_icmp_pos[i] <= icmp_pos;
       end
-      if (build_stage[2] && (build_slot == 1'(i))) begin
+      if (build_stage[2] && (build_slot == 1'(unsigned'(i)))) begin
         slot_hdr[i]       <= reply;
         slot_icmp_csum[i] <= icmp_csum;
       end
@@ -411,30 +456,34 @@ module tmb_ctl_proto
   // Transmit
   // ===========================================================================
 
-  logic                  sending;
-  logic     [BEAT_W-1:0] next_index;
-  logic     [FLEN_W-1:0] next_left;
-  logic                  offer;
-  logic                  advance;
-  logic                  load;
-  tmb_txb_t              beat_next;
-  logic                  last_out;
-  logic                  tx_icmp;
-  logic     [ POS_W-1:0] tx_opt_pos;
-  logic     [ POS_W-1:0] tx_icmp_pos;
-  logic     [      15:0] tx_icmp_csum;
-  logic     [       7:0] mask_clear;
-  logic     [       7:0] mask_csum_hi;
-  logic     [       7:0] mask_csum_lo;
+  logic              reply_valid;
+  logic              reply_ready;
+  TXD_T              reply_desc;
+  TXB_T              reply_beat;
+  logic              sending;
+  logic [BEAT_W-1:0] next_index;
+  logic [FLEN_W-1:0] next_left;
+  logic              offer;
+  logic              advance;
+  logic              load;
+  TXB_T              beat_next;
+  logic              last_out;
+  logic              tx_icmp;
+  logic [ POS_W-1:0] tx_opt_pos;
+  logic [ POS_W-1:0] tx_icmp_pos;
+  logic [      15:0] tx_icmp_csum;
+  logic [       7:0] mask_clear;
+  logic [       7:0] mask_csum_hi;
+  logic [       7:0] mask_csum_lo;
 
   assign offer    = !sending && slot_ready[head] && (slots_used != '0);
-  assign last_out = arp_valid && arp_ready && arp_beat.last;
-  assign advance  = arp_valid && arp_ready && !arp_beat.last;
+  assign last_out = reply_valid && reply_ready && reply_beat.last;
+  assign advance  = reply_valid && reply_ready && !reply_beat.last;
   assign load     = offer || advance;
   assign slot_pop = last_out;
 
   // Buffer words from beat seven on, read one cycle ahead of their load
-  assign rd_en    = advance && (32'(next_index) + 1 >= HDR_BEATS) && (32'(next_left) > 8);
+  assign rd_en    = advance && (int'(next_index) + 1 >= HDR_BEATS) && (int'(next_left) > 8);
   assign rd_addr  = ADDR_W'(slot_start[head] + PTR_W'(next_index) + 1'b1);
 
   // Beat zero is formed from the head slot, later beats from the counters
@@ -444,7 +493,7 @@ module tmb_ctl_proto
     index          = offer ? '0 : next_index;
     left           = offer ? slot_len[head] : next_left;
     beat_next      = '0;
-    beat_next.data = (32'(index) < HDR_BEATS) ? slot_hdr[head][8*index[2:0]+:8] : rd_data;
+    beat_next.data = (int'(index) < HDR_BEATS) ? slot_hdr[head][8*index[2:0]+:8] : rd_data;
     // Options, ICMP type and ICMP checksum, by lane masks formed a beat ahead
     for (int l = 0; l < 8; l++) begin
       if (!offer && mask_clear[l]) beat_next.data[8*l+:8] = 8'h00;
@@ -452,21 +501,21 @@ module tmb_ctl_proto
       if (!offer && mask_csum_lo[l]) beat_next.data[8*l+:8] = tx_icmp_csum[7:0];
     end
     beat_next.first = (index == '0);
-    beat_next.last  = (32'(left) <= 8);
-    for (int l = 0; l < 8; l++) beat_next.keep[l] = (32'(left) > l);
+    beat_next.last  = (int'(left) <= 8);
+    for (int l = 0; l < 8; l++) beat_next.keep[l] = (int'(left) > l);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sending   <= 1'b0;
-      arp_valid <= 1'b0;
+      sending <= 1'b0;
+      reply_valid <= 1'b0;
     end else begin
       if (offer) begin
-        sending   <= 1'b1;
-        arp_valid <= 1'b1;
+        sending <= 1'b1;
+        reply_valid <= 1'b1;
       end else if (last_out) begin
-        sending   <= 1'b0;
-        arp_valid <= 1'b0;
+        sending <= 1'b0;
+        reply_valid <= 1'b0;
       end
     end
   end
@@ -480,12 +529,12 @@ module tmb_ctl_proto
       next_left  <= next_left - FLEN_W'(8);
     end
     if (offer) begin
-      arp_desc          <= '0;
-      arp_desc.urgency  <= glb_cfg.ctrl_urgency;
-      arp_desc.tag_mode <= TAG_NONE;
-      arp_desc.len      <= slot_len[head];
+      reply_desc          <= '0;
+      reply_desc.urgency  <= glb_cfg.ctrl_urgency;
+      reply_desc.tag_mode <= TAG_NONE;
+      reply_desc.len      <= slot_len[head];
     end
-    if (load) arp_beat <= beat_next;
+    if (load) reply_beat <= beat_next;
   end
 
   // Lane masks of the beat after the one loaded. Every masked byte lies at
@@ -508,6 +557,102 @@ module tmb_ctl_proto
         mask_csum_hi[l] <= tx_icmp && (position == (BEAT_W + 3)'(tx_icmp_pos) + 2);
         mask_csum_lo[l] <= tx_icmp && (position == (BEAT_W + 3)'(tx_icmp_pos) + 3);
       end
+    end
+  end
+
+  // ===========================================================================
+  // ARP cache and requests
+  // ===========================================================================
+
+  logic         req_valid;
+  logic         req_ready;
+  tmb_arp_req_t req;
+  logic         request_valid;
+  logic         request_ready;
+  TXD_T         request_desc;
+  TXB_T         request_beat;
+
+  tmb_arp_cache #(
+      .LOOKUP_T(LOOKUP_T),
+      .RESULT_T(RESULT_T),
+      .EVENT_T (EVENT_T)
+  ) u_cache (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .glb_cfg     (glb_cfg),
+      .ts_now      (ts_now),
+      .learn_valid (learn_valid),
+      .learn_ip    (learn_ip),
+      .learn_mac   (learn_mac),
+      .lookup_valid(lookup_valid),
+      .lookup_ready(lookup_ready),
+      .lookup      (lookup),
+      .result_valid(result_valid),
+      .result      (result),
+      .event_valid (event_valid),
+      .entry_event (entry_event),
+      .entry_mac   (entry_mac),
+      .entry_in_use(entry_in_use),
+      .req_valid   (req_valid),
+      .req_ready   (req_ready),
+      .req         (req)
+  );
+
+  tmb_arp_req_tx #(
+      .TXD_T(TXD_T),
+      .TXB_T(TXB_T)
+  ) u_req_tx (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .glb_cfg  (glb_cfg),
+      .req_valid(req_valid),
+      .req_ready(req_ready),
+      .req      (req),
+      .tx_valid (request_valid),
+      .tx_ready (request_ready),
+      .tx_desc  (request_desc),
+      .tx_beat  (request_beat)
+  );
+
+  // ===========================================================================
+  // Output: replies and requests take turns by frame
+  // ===========================================================================
+
+  // A source is locked from the cycle its first beat is shown until its last
+  // beat transfers, because a shown beat must stay until it is taken.
+  typedef enum logic [1:0] {
+    OWNER_NONE    = 2'd0,
+    OWNER_REPLY   = 2'd1,
+    OWNER_REQUEST = 2'd2
+  } owner_e;
+
+  owner_e owner_q;
+  owner_e owner;
+  logic   request_turn_q;
+
+  always_comb begin
+    owner = owner_q;
+    if (owner_q == OWNER_NONE) begin
+      if (request_valid && (request_turn_q || !reply_valid)) owner = OWNER_REQUEST;
+      else if (reply_valid) owner = OWNER_REPLY;
+    end
+  end
+
+  assign arp_valid     = (owner == OWNER_REPLY) ? reply_valid :
+      (owner == OWNER_REQUEST) ? request_valid : 1'b0;
+  assign arp_desc = (owner == OWNER_REQUEST) ? request_desc : reply_desc;
+  assign arp_beat = (owner == OWNER_REQUEST) ? request_beat : reply_beat;
+  assign reply_ready = arp_ready && (owner == OWNER_REPLY);
+  assign request_ready = arp_ready && (owner == OWNER_REQUEST);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owner_q        <= OWNER_NONE;
+      request_turn_q <= 1'b0;
+    end else begin
+      if (arp_valid && arp_ready && arp_beat.last) owner_q <= OWNER_NONE;
+      else owner_q <= owner;
+      if (arp_valid && arp_ready && arp_beat.last) request_turn_q <= (owner == OWNER_REPLY);
     end
   end
 
@@ -537,20 +682,20 @@ module tmb_ctl_proto
 `ifndef SYNTHESIS
   a_hold_until_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      arp_valid && !arp_ready |=> arp_valid && $stable(
-      arp_beat
+      reply_valid && !reply_ready |=> reply_valid && $stable(
+      reply_beat
   ) && $stable(
-      arp_desc
+      reply_desc
   ))
   else $error("tmb_ctl_proto: offer withdrawn or changed before ready");
 
   a_ready_through_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
-      arp_valid && arp_ready && !arp_beat.last |=> arp_valid && arp_ready)
+      reply_valid && reply_ready && !reply_beat.last |=> reply_valid && reply_ready)
   else $error("tmb_ctl_proto: scheduler dropped ready inside a frame");
 
   a_ring_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(used) <= BUF_WORDS)
+  assert property (@(posedge clk) disable iff (!rst_n) int'(used) <= BUF_WORDS)
   else $error("tmb_ctl_proto: echo buffer overfilled");
 
   a_slot_bound :
@@ -565,6 +710,19 @@ module tmb_ctl_proto
   a_build_free :
   assert property (@(posedge clk) disable iff (!rst_n) slot_push |-> build_stage == '0)
   else $error("tmb_ctl_proto: frame committed while the previous reply is built");
+
+  a_out_hold_until_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arp_valid && !arp_ready |=> arp_valid && $stable(
+      arp_beat
+  ) && $stable(
+      arp_desc
+  ))
+  else $error("tmb_ctl_proto: output offer withdrawn or changed before ready");
+
+  a_owner_shown :
+  assert property (@(posedge clk) disable iff (!rst_n) (owner_q != OWNER_NONE) |-> arp_valid)
+  else $error("tmb_ctl_proto: locked source shows no beat");
 
   a_reply_min_length :
   assert property (@(posedge clk) disable iff (!rst_n) offer |-> 32'(slot_len[head]) >= 60)

@@ -6,65 +6,84 @@ module tmb_host
   import tmb_pkg::*;
   import tmb_host_pkg::*;
 #(
-    parameter tmb_cfg_t CFG = TMB_CFG
+    parameter tmb_cfg_t CFG       = TMB_CFG,
+    parameter type      TXD_T     = tmb_txd_t,
+    parameter type      TXB_T     = tmb_txb_t,
+    parameter type      RXB_T     = tmb_rxb_t,
+    parameter type      CMD_T     = tmb_cmd_t,
+    parameter type      TPL_REQ_T = tmb_tpl_req_t,
+    parameter type      TPL_RSP_T = tmb_tpl_rsp_t,
+    parameter type      SESS_EV_T = tmb_sess_ev_t,
+    parameter type      LOOKUP_T  = tmb_arp_lookup_t,
+    parameter type      RESULT_T  = tmb_arp_result_t,
+    parameter type      EVENT_T   = tmb_arp_event_t
 ) (
-    input  logic                              clk,
+    input  logic                                     clk,
     // rst_n also gates tready, so that no transfer is taken in reset and
     // the first cycle after reset takes one.
     // verilator lint_off SYNCASYNCNET
-    input  logic                              rst_n,
+    input  logic                                     rst_n,
     // verilator lint_on SYNCASYNCNET
-    input  logic                              psel,
-    input  logic                              penable,
-    input  logic                              pwrite,
-    input  logic             [APB_ADDR_W-1:0] paddr,
-    input  logic             [          31:0] pwdata,
-    output logic             [          31:0] prdata,
-    output logic                              pready,
-    output logic                              pslverr,
-    output logic                              irq,
-    input  logic                              htx_tvalid,
-    output logic                              htx_tready,
-    input  logic             [          63:0] htx_tdata,
-    input  logic             [           7:0] htx_tkeep,
-    input  logic                              htx_tlast,
-    input  tmb_htx_user_t                     htx_tuser,
-    output logic                              hrx_tvalid,
-    input  logic                              hrx_tready,
-    output logic             [          63:0] hrx_tdata,
-    output logic             [           7:0] hrx_tkeep,
-    output logic                              hrx_tlast,
-    output tmb_hrx_user_t                     hrx_tuser,
-    output logic                              host_valid,
-    input  logic                              host_ready,
-    output tmb_txd_t                          host_desc,
-    output tmb_txb_t                          host_beat,
-    input  logic                              raw_rx_valid,
-    input  tmb_rxb_t                          raw_rx_beat,
-    input  tmb_hrx_user_t                     raw_rx_user,
-    output tmb_glb_cfg_t                      glb_cfg,
-    output logic                              scfg_wr_valid,
-    output tmb_sess_cfg_wr_t                  scfg_wr,
-    input  tmb_tcp_state_e   [  SESSIONS-1:0] sess_state,
-    output logic             [ SESSION_W-1:0] mir_rd_session,
+    input  logic                                     psel,
+    input  logic                                     penable,
+    input  logic                                     pwrite,
+    input  logic             [ APB_ADDR_W-1:0]       paddr,
+    input  logic             [           31:0]       pwdata,
+    output logic             [           31:0]       prdata,
+    output logic                                     pready,
+    output logic                                     pslverr,
+    output logic                                     irq,
+    input  logic                                     htx_tvalid,
+    output logic                                     htx_tready,
+    input  logic             [           63:0]       htx_tdata,
+    input  logic             [            7:0]       htx_tkeep,
+    input  logic                                     htx_tlast,
+    input  tmb_htx_user_t                            htx_tuser,
+    output logic                                     hrx_tvalid,
+    input  logic                                     hrx_tready,
+    output logic             [           63:0]       hrx_tdata,
+    output logic             [            7:0]       hrx_tkeep,
+    output logic                                     hrx_tlast,
+    output tmb_hrx_user_t                            hrx_tuser,
+    output logic                                     host_valid,
+    input  logic                                     host_ready,
+    output TXD_T                                     host_desc,
+    output TXB_T                                     host_beat,
+    input  logic                                     raw_rx_valid,
+    input  RXB_T                                     raw_rx_beat,
+    input  tmb_hrx_user_t                            raw_rx_user,
+    output tmb_glb_cfg_t                             glb_cfg,
+    output logic                                     scfg_wr_valid,
+    output tmb_sess_cfg_wr_t                         scfg_wr,
+    input  tmb_tcp_state_e   [   SESSIONS-1:0]       sess_state,
+    output logic             [  SESSION_W-1:0]       mir_rd_session,
     // Only the fields shown in the session registers are read.
     // verilator lint_off UNUSEDSIGNAL
-    input  tmb_mirror_t                       mir_rd,
+    input  tmb_mirror_t                              mir_rd,
     // verilator lint_on UNUSEDSIGNAL
-    output logic             [ SESSION_W-1:0] rxm_rd_session,
-    input  tmb_rx_mirror_t                    rxm_rd,
-    input  logic             [          63:0] lfsr_state,
-    output logic                              tpl_req_valid,
-    output tmb_tpl_req_t                      tpl_req,
-    input  logic                              tpl_rsp_valid,
-    input  tmb_tpl_rsp_t                      tpl_rsp,
-    output logic                              cmd_valid,
-    input  logic                              cmd_ready,
-    output tmb_cmd_t                          cmd,
-    input  logic                              sess_ev_valid,
-    input  tmb_sess_ev_t                      sess_ev,
-    input  tmb_stat_t                         stat_ev,
-    output tmb_stat_t                         stat_out
+    output logic             [  SESSION_W-1:0]       rxm_rd_session,
+    input  tmb_rx_mirror_t                           rxm_rd,
+    input  logic             [           63:0]       lfsr_state,
+    output logic                                     tpl_req_valid,
+    output TPL_REQ_T                                 tpl_req,
+    input  logic                                     tpl_rsp_valid,
+    input  TPL_RSP_T                                 tpl_rsp,
+    output logic                                     cmd_valid,
+    input  logic                                     cmd_ready,
+    output CMD_T                                     cmd,
+    input  logic                                     sess_ev_valid,
+    input  SESS_EV_T                                 sess_ev,
+    output logic                                     arp_lookup_valid,
+    input  logic                                     arp_lookup_ready,
+    output LOOKUP_T                                  arp_lookup,
+    input  logic                                     arp_result_valid,
+    input  RESULT_T                                  arp_result,
+    input  logic                                     arp_event_valid,
+    input  EVENT_T                                   arp_event,
+    input  logic             [ARP_ENTRIES-1:0][47:0] arp_entry_mac,
+    output logic             [ARP_ENTRIES-1:0]       arp_entry_in_use,
+    input  tmb_stat_t                                stat_ev,
+    output tmb_stat_t                                stat_out
 );
 
   // ===========================================================================
@@ -79,11 +98,18 @@ module tmb_host
   tmb_host_rsp_t        stat_rsp;
   tmb_host_rsp_t        sess_rsp;
   logic                 sess_cmd_hold;
-  tmb_cmd_t             sess_cmd;
+  CMD_T                 sess_cmd;
   logic                 sess_rd_valid;
   logic          [31:0] sess_rd_data;
+  logic                 apb_cmd_valid;
+  logic                 apb_cmd_ready;
+  CMD_T                 apb_cmd;
 
-  tmb_host_apb u_apb (
+  tmb_host_apb #(
+      .TPL_REQ_T(TPL_REQ_T),
+      .TPL_RSP_T(TPL_RSP_T),
+      .CMD_T    (CMD_T)
+  ) u_apb (
       .clk          (clk),
       .rst_n        (rst_n),
       .psel         (psel),
@@ -109,29 +135,48 @@ module tmb_host
       .tpl_req      (tpl_req),
       .tpl_rsp_valid(tpl_rsp_valid),
       .tpl_rsp      (tpl_rsp),
-      .cmd_valid    (cmd_valid),
-      .cmd_ready    (cmd_ready),
-      .cmd          (cmd)
+      .cmd_valid    (apb_cmd_valid),
+      .cmd_ready    (apb_cmd_ready),
+      .cmd          (apb_cmd)
   );
 
   // ===========================================================================
   // Register blocks
   // ===========================================================================
 
-  tmb_host_regs u_regs (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .sel          (glb_sel),
-      .req          (reg_req),
-      .rsp          (glb_rsp),
-      .glb_cfg      (glb_cfg),
-      .lfsr_state   (lfsr_state),
-      .sess_ev_valid(sess_ev_valid),
-      .sess_ev      (sess_ev),
-      .irq          (irq)
+  logic                          fail_valid;
+  logic                          fail_ready;
+  logic          [SESSION_W-1:0] fail_session;
+  logic          [ SESSIONS-1:0] sess_idle;
+  logic          [ SESSIONS-1:0] sess_arp_en;
+  tmb_sess_cfg_t [ SESSIONS-1:0] cfg_entries;
+  logic                          mac_wr_valid;
+  logic                          mac_wr_ready;
+  logic          [SESSION_W-1:0] mac_wr_session;
+  logic          [         47:0] mac_wr_mac;
+  logic          [ SESSIONS-1:0] release_open;
+
+  tmb_host_regs #(
+      .SESS_EV_T(SESS_EV_T)
+  ) u_regs (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sel           (glb_sel),
+      .req           (reg_req),
+      .rsp           (glb_rsp),
+      .glb_cfg       (glb_cfg),
+      .lfsr_state    (lfsr_state),
+      .sess_ev_valid (sess_ev_valid),
+      .sess_ev       (sess_ev),
+      .arp_ev_valid  (fail_valid),
+      .arp_ev_ready  (fail_ready),
+      .arp_ev_session(fail_session),
+      .irq           (irq)
   );
 
-  tmb_host_sess u_sess (
+  tmb_host_sess #(
+      .CMD_T(CMD_T)
+  ) u_sess (
       .clk           (clk),
       .rst_n         (rst_n),
       .sel           (sess_sel),
@@ -147,8 +192,88 @@ module tmb_host
       .mir_rd_session(mir_rd_session),
       .mir_rd        (mir_rd),
       .rxm_rd_session(rxm_rd_session),
-      .rxm_rd        (rxm_rd)
+      .rxm_rd        (rxm_rd),
+      .idle          (sess_idle),
+      .arp_en        (sess_arp_en),
+      .cfg_entries   (cfg_entries),
+      .mac_wr_valid  (mac_wr_valid),
+      .mac_wr_ready  (mac_wr_ready),
+      .mac_wr_session(mac_wr_session),
+      .mac_wr_mac    (mac_wr_mac),
+      .release_open  (release_open)
   );
+
+  // ===========================================================================
+  // Next-hop resolution and the command port
+  // ===========================================================================
+
+  logic                 route_arp;
+  logic                 open_valid;
+  logic                 open_ready;
+  logic                 open_cmd_valid;
+  logic                 open_cmd_ready;
+  logic [SESSION_W-1:0] open_cmd_session;
+  logic                 apb_to_tcp;
+  logic                 arp_grant;
+  logic                 arp_lock_q;
+
+  assign route_arp  = (apb_cmd.op == CMD_OPEN) && sess_arp_en[apb_cmd.session];
+  assign open_valid = apb_cmd_valid && route_arp;
+  assign apb_to_tcp = apb_cmd_valid && !route_arp;
+
+  tmb_host_arp #(
+      .LOOKUP_T(LOOKUP_T),
+      .RESULT_T(RESULT_T),
+      .EVENT_T (EVENT_T),
+      .CMD_T   (CMD_T)
+  ) u_arp (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .glb_cfg         (glb_cfg),
+      .open_valid      (open_valid),
+      .open_ready      (open_ready),
+      .open_session    (apb_cmd.session),
+      .cmd_taken       (sess_sel && sess_cmd_hold),
+      .cmd_taken_cmd   (sess_cmd),
+      .idle            (sess_idle),
+      .cfg_entries     (cfg_entries),
+      .lookup_valid    (arp_lookup_valid),
+      .lookup_ready    (arp_lookup_ready),
+      .lookup          (arp_lookup),
+      .result_valid    (arp_result_valid),
+      .result          (arp_result),
+      .event_valid     (arp_event_valid),
+      .entry_event     (arp_event),
+      .entry_mac       (arp_entry_mac),
+      .entry_in_use    (arp_entry_in_use),
+      .mac_wr_valid    (mac_wr_valid),
+      .mac_wr_ready    (mac_wr_ready),
+      .mac_wr_session  (mac_wr_session),
+      .mac_wr_mac      (mac_wr_mac),
+      .open_cmd_valid  (open_cmd_valid),
+      .open_cmd_ready  (open_cmd_ready),
+      .open_cmd_session(open_cmd_session),
+      .fail_valid      (fail_valid),
+      .fail_ready      (fail_ready),
+      .fail_session    (fail_session),
+      .release_open    (release_open)
+  );
+
+  // A command of the APB slave goes first, unless the resolver's OPEN is
+  // already shown and not yet taken
+  assign arp_grant      = open_cmd_valid && (arp_lock_q || !apb_to_tcp);
+  assign cmd_valid      = arp_grant || apb_to_tcp;
+  assign cmd            = arp_grant ? CMD_T'{session: open_cmd_session, op: CMD_OPEN} : apb_cmd;
+  assign open_cmd_ready = arp_grant && cmd_ready;
+  assign apb_cmd_ready  = route_arp ? open_ready : (!arp_grant && cmd_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arp_lock_q <= 1'b0;
+    end else begin
+      arp_lock_q <= arp_grant && !cmd_ready;
+    end
+  end
 
   tmb_host_stats u_stats (
       .clk    (clk),
@@ -167,7 +292,9 @@ module tmb_host
   logic hrx_drop;
 
   tmb_host_txfifo #(
-      .CFG(CFG)
+      .CFG  (CFG),
+      .TXD_T(TXD_T),
+      .TXB_T(TXB_T)
   ) u_txfifo (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -185,7 +312,8 @@ module tmb_host
   );
 
   tmb_host_rxfifo #(
-      .CFG(CFG)
+      .CFG  (CFG),
+      .RXB_T(RXB_T)
   ) u_rxfifo (
       .clk         (clk),
       .rst_n       (rst_n),

@@ -5,7 +5,11 @@
 module tmb_host_apb
   import tmb_pkg::*;
   import tmb_host_pkg::*;
-(
+#(
+    parameter type TPL_REQ_T = tmb_tpl_req_t,
+    parameter type TPL_RSP_T = tmb_tpl_rsp_t,
+    parameter type CMD_T     = tmb_cmd_t
+) (
     input  logic                           clk,
     input  logic                           rst_n,
     input  logic                           psel,
@@ -24,16 +28,16 @@ module tmb_host_apb
     output logic                           sess_sel,
     input  tmb_host_rsp_t                  sess_rsp,
     input  logic                           sess_cmd_hold,
-    input  tmb_cmd_t                       sess_cmd,
+    input  CMD_T                           sess_cmd,
     input  logic                           sess_rd_valid,
     input  logic          [          31:0] sess_rd_data,
     output logic                           tpl_req_valid,
-    output tmb_tpl_req_t                   tpl_req,
+    output TPL_REQ_T                       tpl_req,
     input  logic                           tpl_rsp_valid,
-    input  tmb_tpl_rsp_t                   tpl_rsp,
+    input  TPL_RSP_T                       tpl_rsp,
     output logic                           cmd_valid,
     input  logic                           cmd_ready,
-    output tmb_cmd_t                       cmd
+    output CMD_T                           cmd
 );
 
   // ===========================================================================
@@ -95,9 +99,9 @@ module tmb_host_apb
 
   localparam int TPL_INDEX_W = SESSION_W + TPL_W;
 
-  logic                           tpl_start;
-  tmb_tpl_req_t                   tpl_next;
-  logic         [TPL_INDEX_W-1:0] tpl_index;
+  logic                       tpl_start;
+  TPL_REQ_T                   tpl_next;
+  logic     [TPL_INDEX_W-1:0] tpl_index;
 
   assign tpl_start = reg_start && ((region == REGION_TPL_DESC) || (region == REGION_TPL_DATA));
 

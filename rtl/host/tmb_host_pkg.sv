@@ -23,6 +23,16 @@ package tmb_host_pkg;
     logic [31:0] rdata;
   } tmb_host_rsp_t;
 
+  // Entry of the session event queue
+  typedef struct packed {
+    logic [SESSION_W-1:0] session;
+    logic                 established;
+    logic                 closed;
+    logic                 reset_rcvd;
+    logic                 timeout;
+    logic                 arp_failed;
+  } tmb_host_ev_t;
+
   // ===========================================================================
   // Host frame FIFOs
   // ===========================================================================
@@ -40,12 +50,6 @@ package tmb_host_pkg;
     logic [FLEN_W-1:0] len;
     tmb_htx_user_t     user;
   } tmb_htx_info_t;
-
-  // Prefetched transmit beat with the descriptor of its frame.
-  typedef struct packed {
-    tmb_txd_t desc;
-    tmb_txb_t beat;
-  } tmb_htx_entry_t;
 
   // Frame held in the receive FIFO.
   typedef struct packed {

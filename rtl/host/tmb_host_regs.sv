@@ -5,17 +5,22 @@
 module tmb_host_regs
   import tmb_pkg::*;
   import tmb_host_pkg::*;
-(
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  logic                 sel,
-    input  tmb_host_req_t        req,
-    output tmb_host_rsp_t        rsp,
-    output tmb_glb_cfg_t         glb_cfg,
-    input  logic          [63:0] lfsr_state,
-    input  logic                 sess_ev_valid,
-    input  tmb_sess_ev_t         sess_ev,
-    output logic                 irq
+#(
+    parameter type SESS_EV_T = tmb_sess_ev_t
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          sel,
+    input  tmb_host_req_t                 req,
+    output tmb_host_rsp_t                 rsp,
+    output tmb_glb_cfg_t                  glb_cfg,
+    input  logic          [         63:0] lfsr_state,
+    input  logic                          sess_ev_valid,
+    input  SESS_EV_T                      sess_ev,
+    input  logic                          arp_ev_valid,
+    output logic                          arp_ev_ready,
+    input  logic          [SESSION_W-1:0] arp_ev_session,
+    output logic                          irq
 );
 
   // ===========================================================================
@@ -23,14 +28,15 @@ module tmb_host_regs
   // ===========================================================================
 
   localparam int URGENCY_CLASSES = 8;
-  localparam int IRQ_W = 5;
+  localparam int IRQ_W = 6;
+  localparam int IRQ_OVERFLOW = 4;
   localparam int EVENT_DEPTH = 64;
 
   // ===========================================================================
   // Word decode
   // ===========================================================================
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     W_NONE,
     W_ID,
     W_CTRL,
@@ -58,7 +64,12 @@ module tmb_host_regs
     W_BUCKET_RATE,
     W_BUCKET_BURST,
     W_LFSR_LO,
-    W_LFSR_HI
+    W_LFSR_HI,
+    W_SUBNET_MASK,
+    W_GATEWAY,
+    W_ARP_RETRY,
+    W_ARP_LIFETIME,
+    W_ARP_REFRESH
   } word_e;
 
   word_e word;
@@ -96,6 +107,11 @@ module tmb_host_regs
       REG_SESS_EVENT[8:0]:   word = W_SESS_EVENT;
       REG_LFSR_LO[8:0]:      word = W_LFSR_LO;
       REG_LFSR_HI[8:0]:      word = W_LFSR_HI;
+      REG_SUBNET_MASK[8:0]:  word = W_SUBNET_MASK;
+      REG_GATEWAY[8:0]:      word = W_GATEWAY;
+      REG_ARP_RETRY[8:0]:    word = W_ARP_RETRY;
+      REG_ARP_LIFETIME[8:0]: word = W_ARP_LIFETIME;
+      REG_ARP_REFRESH[8:0]:  word = W_ARP_REFRESH;
       default: begin
         if (req.addr[8:5] == REG_URGENCY[8:5]) begin
           word = W_URGENCY;
@@ -196,6 +212,14 @@ module tmb_host_regs
             default: cfg_q.host_bucket.burst <= req.wdata[15:0];
           endcase
         end
+        W_SUBNET_MASK:  cfg_q.subnet_mask <= req.wdata;
+        W_GATEWAY:      cfg_q.gateway <= req.wdata;
+        W_ARP_RETRY: begin
+          cfg_q.arp_interval <= req.wdata[15:0];
+          cfg_q.arp_retries  <= req.wdata[19:16];
+        end
+        W_ARP_LIFETIME: cfg_q.arp_lifetime <= req.wdata[TICK_W-1:0];
+        W_ARP_REFRESH:  cfg_q.arp_refresh <= req.wdata[TICK_W-1:0];
         default:        ;
       endcase
     end
@@ -215,15 +239,38 @@ module tmb_host_regs
   logic                     event_pop;
   logic                     event_full;
   logic                     event_empty;
-  tmb_sess_ev_t             event_head;
+  tmb_host_ev_t             event_head;
+  tmb_host_ev_t             event_in;
+  logic                     arp_push;
   logic         [      6:0] event_count;
 
   assign event_any = sess_ev.established || sess_ev.closed || sess_ev.reset_rcvd || sess_ev.timeout;
-  assign event_push = sess_ev_valid && event_any && !event_full;
+  // A failed open waits for a cycle with no connection event
+  assign arp_ev_ready = !(sess_ev_valid && event_any);
+  assign arp_push = arp_ev_valid && arp_ev_ready;
+  assign event_push = ((sess_ev_valid && event_any) || arp_push) && !event_full;
+
+  always_comb begin
+    if (arp_push) begin
+      event_in            = '0;
+      event_in.session    = arp_ev_session;
+      event_in.arp_failed = 1'b1;
+    end else begin
+      event_in = '{
+          session: sess_ev.session,
+          established: sess_ev.established,
+          closed: sess_ev.closed,
+          reset_rcvd: sess_ev.reset_rcvd,
+          timeout: sess_ev.timeout,
+          arp_failed: 1'b0
+      };
+    end
+  end
   assign event_pop = read_ok && (word == W_SESS_EVENT) && !event_empty;
 
   assign irq_set = {
-    sess_ev_valid && event_any && event_full,
+    arp_push,
+    ((sess_ev_valid && event_any) || arp_push) && event_full,
     sess_ev_valid && sess_ev.timeout,
     sess_ev_valid && sess_ev.reset_rcvd,
     sess_ev_valid && sess_ev.closed,
@@ -231,13 +278,13 @@ module tmb_host_regs
   };
 
   tmb_fifo #(
-      .T    (tmb_sess_ev_t),
+      .T    (tmb_host_ev_t),
       .DEPTH(EVENT_DEPTH)
   ) u_event_fifo (
       .clk  (clk),
       .rst_n(rst_n),
       .push (event_push),
-      .din  (sess_ev),
+      .din  (event_in),
       .full (event_full),
       .pop  (event_pop),
       .dout (event_head),
@@ -333,6 +380,7 @@ module tmb_host_regs
           rsp.rdata[9]             = event_head.closed;
           rsp.rdata[10]            = event_head.reset_rcvd;
           rsp.rdata[11]            = event_head.timeout;
+          rsp.rdata[12]            = event_head.arp_failed;
         end
       end
       W_URGENCY: begin
@@ -344,6 +392,11 @@ module tmb_host_regs
       W_BUCKET_BURST: rsp.rdata[15:0] = bucket.burst;
       W_LFSR_LO:      rsp.rdata = lfsr_state[31:0];
       W_LFSR_HI:      rsp.rdata = lfsr_hi_q;
+      W_SUBNET_MASK:  rsp.rdata = cfg_q.subnet_mask;
+      W_GATEWAY:      rsp.rdata = cfg_q.gateway;
+      W_ARP_RETRY:    rsp.rdata[19:0] = {cfg_q.arp_retries, cfg_q.arp_interval};
+      W_ARP_LIFETIME: rsp.rdata[TICK_W-1:0] = cfg_q.arp_lifetime;
+      W_ARP_REFRESH:  rsp.rdata[TICK_W-1:0] = cfg_q.arp_refresh;
       default:        ;
     endcase
   end
@@ -363,7 +416,7 @@ module tmb_host_regs
 
   a_event_overflow_flagged :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sess_ev_valid && event_any && event_full |=> irq_status_q[IRQ_W-1])
+      ((sess_ev_valid && event_any) || arp_push) && event_full |=> irq_status_q[IRQ_OVERFLOW])
   else $error("tmb_host_regs: lost event not flagged");
 `endif
 

@@ -6,12 +6,13 @@ module tmb_host_rxfifo
   import tmb_pkg::*;
   import tmb_host_pkg::*;
 #(
-    parameter tmb_cfg_t CFG = TMB_CFG
+    parameter tmb_cfg_t CFG   = TMB_CFG,
+    parameter type      RXB_T = tmb_rxb_t
 ) (
     input  logic                 clk,
     input  logic                 rst_n,
     input  logic                 raw_rx_valid,
-    input  tmb_rxb_t             raw_rx_beat,
+    input  RXB_T                 raw_rx_beat,
     input  tmb_hrx_user_t        raw_rx_user,
     output logic                 hrx_tvalid,
     input  logic                 hrx_tready,

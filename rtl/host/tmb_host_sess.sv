@@ -5,14 +5,16 @@
 module tmb_host_sess
   import tmb_pkg::*;
   import tmb_host_pkg::*;
-(
+#(
+    parameter type CMD_T = tmb_cmd_t
+) (
     input  logic                             clk,
     input  logic                             rst_n,
     input  logic                             sel,
     input  tmb_host_req_t                    req,
     output tmb_host_rsp_t                    rsp,
     output logic                             cmd_hold,
-    output tmb_cmd_t                         cmd_next,
+    output CMD_T                             cmd_next,
     output logic                             rd_valid,
     output logic             [         31:0] rd_data,
     output logic                             scfg_wr_valid,
@@ -24,7 +26,15 @@ module tmb_host_sess
     input  tmb_mirror_t                      mir_rd,
     // verilator lint_on UNUSEDSIGNAL
     output logic             [SESSION_W-1:0] rxm_rd_session,
-    input  tmb_rx_mirror_t                   rxm_rd
+    input  tmb_rx_mirror_t                   rxm_rd,
+    output logic             [ SESSIONS-1:0] idle,
+    output logic             [ SESSIONS-1:0] arp_en,
+    output tmb_sess_cfg_t    [ SESSIONS-1:0] cfg_entries,
+    input  logic                             mac_wr_valid,
+    output logic                             mac_wr_ready,
+    input  logic             [SESSION_W-1:0] mac_wr_session,
+    input  logic             [         47:0] mac_wr_mac,
+    input  logic             [ SESSIONS-1:0] release_open
 );
 
   // ===========================================================================
@@ -75,7 +85,6 @@ module tmb_host_sess
   // ===========================================================================
 
   logic        [SESSIONS-1:0] open_pending_q;
-  logic        [SESSIONS-1:0] idle;
   tmb_cmd_op_e                op;
   logic                       op_known;
   logic                       cmd_legal;
@@ -102,6 +111,9 @@ module tmb_host_sess
     end else begin
       for (int s = 0; s < SESSIONS; s++) begin
         if (sess_state[s] != TCP_CLOSED) open_pending_q[s] <= 1'b0;
+      end
+      for (int s = 0; s < SESSIONS; s++) begin
+        if (release_open[s]) open_pending_q[s] <= 1'b0;
       end
       if (cmd_hold && (op == CMD_OPEN)) open_pending_q[session] <= 1'b1;
       if (cmd_hold && (op == CMD_RESET)) open_pending_q[session] <= 1'b0;
@@ -156,9 +168,19 @@ module tmb_host_sess
     end
   end
 
+  // A resolved MAC from the ARP resolver is written in a cycle with no
+  // register write to apply
+  logic                 mac_write;
+  logic [SESSION_W-1:0] table_session;
+
+  assign mac_wr_ready  = !wr_valid_q;
+  assign mac_write     = mac_wr_valid && !wr_valid_q;
+  assign table_session = wr_valid_q ? wr_session_q : mac_wr_session;
+
   always_comb begin
-    cfg_next = cfg_tab[wr_session_q];
-    case (wr_word_q)
+    cfg_next = cfg_tab[table_session];
+    if (mac_write) cfg_next.peer_mac = mac_wr_mac;
+    case (wr_valid_q ? wr_word_q : S_NONE)
       S_PEER_MAC_LO: cfg_next.peer_mac[31:0] = wr_data_q;
       S_PEER_MAC_HI: cfg_next.peer_mac[47:32] = wr_data_q[15:0];
       S_PEER_IP:     cfg_next.peer_ip = wr_data_q;
@@ -182,8 +204,9 @@ module tmb_host_sess
     endcase
   end
 
-  assign scfg_wr_valid = wr_valid_q;
-  assign scfg_wr       = '{session: wr_session_q, rec: cfg_next};
+  assign scfg_wr_valid = wr_valid_q || mac_write;
+  assign scfg_wr       = '{session: table_session, rec: cfg_next};
+  assign cfg_entries   = cfg_tab;
 
   tmb_sess_table #(
       .T    (tmb_sess_cfg_t),
@@ -192,7 +215,7 @@ module tmb_host_sess
       .clk       (clk),
       .rst_n     (rst_n),
       .wr_valid  (scfg_wr_valid),
-      .wr_session(wr_session_q),
+      .wr_session(table_session),
       .wr_data   (cfg_next),
       .entries   (cfg_tab),
       .rd_session(session),
@@ -207,6 +230,19 @@ module tmb_host_sess
     end
   end
 
+  // ARP mode is kept here, because no other unit reads it
+  logic [SESSIONS-1:0] arp_en_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arp_en_q <= '0;
+    end else if (wr_valid_q && (wr_word_q == S_MODE)) begin
+      arp_en_q[wr_session_q] <= wr_data_q[4];
+    end
+  end
+
+  assign arp_en = arp_en_q;
+
   // ===========================================================================
   // Read data and errors
   // ===========================================================================
@@ -217,6 +253,7 @@ module tmb_host_sess
   // each read returns the tables as they stood in the setup cycle.
   sword_e word_q;
   logic   tag_reserved_rd_q;
+  logic   arp_en_rd_q;
 
   assign mir_rd_session = session;
   assign rxm_rd_session = session;
@@ -232,11 +269,13 @@ module tmb_host_sess
       rd_valid          <= 1'b0;
       word_q            <= S_NONE;
       tag_reserved_rd_q <= 1'b0;
+      arp_en_rd_q       <= 1'b0;
     end else begin
       rd_valid <= sel && !req.write && !rsp.error;
       if (sel) begin
         word_q            <= word;
         tag_reserved_rd_q <= tag_reserved_q[session];
+        arp_en_rd_q       <= arp_en_q[session];
       end
     end
   end
@@ -257,6 +296,7 @@ module tmb_host_sess
         rd_data[0]    = cfg_rd.spec_en;
         rd_data[1]    = cfg_rd.ts_en;
         rd_data[2]    = cfg_rd.ws_en;
+        rd_data[4]    = arp_en_rd_q;
         rd_data[10:8] = cfg_rd.urgency;
       end
       S_STATE: begin
@@ -289,7 +329,7 @@ module tmb_host_sess
   else $error("tmb_host_sess: OPEN passed for a session that is not idle");
 
   a_write_back_is_write :
-  assert property (@(posedge clk) disable iff (!rst_n) scfg_wr_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) scfg_wr_valid && !mac_write |-> $past(
       sel && req.write && config_word && !rsp.error
   ))
   else $error("tmb_host_sess: configuration write-back without a taken write");
@@ -298,6 +338,10 @@ module tmb_host_sess
   a_no_read_behind_write :
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid_q |-> !sel)
   else $error("tmb_host_sess: session access in the cycle a write is applied");
+
+  a_mac_write_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) mac_write |-> !wr_valid_q)
+  else $error("tmb_host_sess: resolved MAC written with a register write");
 
   a_reserved_is_untagged :
   assert property (@(posedge clk) disable iff (!rst_n)

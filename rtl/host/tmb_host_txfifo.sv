@@ -6,7 +6,9 @@ module tmb_host_txfifo
   import tmb_pkg::*;
   import tmb_host_pkg::*;
 #(
-    parameter tmb_cfg_t CFG = TMB_CFG
+    parameter tmb_cfg_t CFG   = TMB_CFG,
+    parameter type      TXD_T = tmb_txd_t,
+    parameter type      TXB_T = tmb_txb_t
 ) (
     input  logic                 clk,
     input  logic                 rst_n,
@@ -18,8 +20,8 @@ module tmb_host_txfifo
     input  tmb_htx_user_t        htx_tuser,
     output logic                 host_valid,
     input  logic                 host_ready,
-    output tmb_txd_t             host_desc,
-    output tmb_txb_t             host_beat,
+    output TXD_T                 host_desc,
+    output TXB_T                 host_beat,
     output logic                 drop
 );
 
@@ -162,29 +164,35 @@ module tmb_host_txfifo
   // Read side
   // ===========================================================================
 
-  logic                            rd_active_q;
-  logic           [    BEAT_W-1:0] rd_beat_q;
-  logic           [    BEAT_W-1:0] rd_total_q;
-  logic           [    BEAT_W-1:0] rd_stored_q;
-  logic           [    FLEN_W-1:0] rd_len_q;
-  tmb_htx_user_t                   rd_user_q;
-  logic           [    FLEN_W-1:0] load_len;
-  logic                            issue;
-  logic                            issue_stored;
-  logic                            issue_last;
+  logic                       rd_active_q;
+  logic          [BEAT_W-1:0] rd_beat_q;
+  logic          [BEAT_W-1:0] rd_total_q;
+  logic          [BEAT_W-1:0] rd_stored_q;
+  logic          [FLEN_W-1:0] rd_len_q;
+  tmb_htx_user_t              rd_user_q;
+  logic          [FLEN_W-1:0] load_len;
+  logic                       issue;
+  logic                       issue_stored;
+  logic                       issue_last;
 
-  logic                            inflight_q;
-  logic                            iss_pad_q;
-  logic                            iss_first_q;
-  logic                            iss_last_q;
-  logic           [           7:0] iss_keep_q;
+  logic                       inflight_q;
+  logic                       iss_pad_q;
+  logic                       iss_first_q;
+  logic                       iss_last_q;
+  logic          [       7:0] iss_keep_q;
 
-  tmb_htx_entry_t                  pf_in;
-  tmb_htx_entry_t                  pf_out;
-  logic                            pf_full;
-  logic                            pf_empty;
-  logic                            pf_pop;
-  logic           [PF_COUNT_W-1:0] pf_count;
+  // Prefetched beat with the descriptor of its frame
+  typedef struct packed {
+    TXD_T desc;
+    TXB_T beat;
+  } entry_t;
+
+  entry_t                  pf_in;
+  entry_t                  pf_out;
+  logic                    pf_full;
+  logic                    pf_empty;
+  logic                    pf_pop;
+  logic   [PF_COUNT_W-1:0] pf_count;
 
   assign info_pop = !rd_active_q && !info_empty;
   assign load_len = (info_out.len < MIN_LEN) ? MIN_LEN : info_out.len;
@@ -255,7 +263,7 @@ module tmb_host_txfifo
   end
 
   tmb_fifo #(
-      .T    (tmb_htx_entry_t),
+      .T    (entry_t),
       .DEPTH(HOST_PREFETCH)
   ) u_prefetch (
       .clk  (clk),

@@ -206,6 +206,17 @@ module tmb_top
   logic                           rx_ctl_valid;
   tmb_rx_ctl_t                    rx_ctl;
 
+  // ARP next-hop resolution
+  logic                           arp_lookup_valid;
+  logic                           arp_lookup_ready;
+  tmb_arp_lookup_t                arp_lookup;
+  logic                           arp_result_valid;
+  tmb_arp_result_t                arp_result;
+  logic                           arp_event_valid;
+  tmb_arp_event_t                 arp_event;
+  tmb_arp_macs_t                  arp_entry_mac;
+  tmb_arp_mask_t                  arp_entry_in_use;
+
   // Timers
   logic                           timer_cmd_valid;
   tmb_timer_cmd_t                 timer_cmd;
@@ -220,56 +231,65 @@ module tmb_top
   tmb_host #(
       .CFG(CFG)
   ) u_host (
-      .clk           (clk),
-      .rst_n         (rst_sync_n),
-      .psel          (psel),
-      .penable       (penable),
-      .pwrite        (pwrite),
-      .paddr         (paddr),
-      .pwdata        (pwdata),
-      .prdata        (prdata),
-      .pready        (pready),
-      .pslverr       (pslverr),
-      .irq           (irq),
-      .htx_tvalid    (htx_tvalid),
-      .htx_tready    (htx_tready),
-      .htx_tdata     (htx_tdata),
-      .htx_tkeep     (htx_tkeep),
-      .htx_tlast     (htx_tlast),
-      .htx_tuser     (htx_tuser),
-      .hrx_tvalid    (hrx_tvalid),
-      .hrx_tready    (hrx_tready),
-      .hrx_tdata     (hrx_tdata),
-      .hrx_tkeep     (hrx_tkeep),
-      .hrx_tlast     (hrx_tlast),
-      .hrx_tuser     (hrx_tuser),
-      .host_valid    (host_valid),
-      .host_ready    (host_ready),
-      .host_desc     (host_desc),
-      .host_beat     (host_beat),
-      .raw_rx_valid  (raw_rx_valid),
-      .raw_rx_beat   (raw_rx_beat),
-      .raw_rx_user   (raw_rx_user),
-      .glb_cfg       (glb_cfg),
-      .scfg_wr_valid (scfg_wr_valid),
-      .scfg_wr       (scfg_wr),
-      .sess_state    (sess_state),
-      .mir_rd_session(mir_rd_session),
-      .mir_rd        (mir_rd),
-      .rxm_rd_session(rxm_rd_session),
-      .rxm_rd        (rxm_rd),
-      .lfsr_state    (lfsr_state),
-      .tpl_req_valid (tpl_req_valid),
-      .tpl_req       (tpl_req),
-      .tpl_rsp_valid (tpl_rsp_valid),
-      .tpl_rsp       (tpl_rsp),
-      .cmd_valid     (cmd_valid),
-      .cmd_ready     (cmd_ready),
-      .cmd           (cmd),
-      .sess_ev_valid (sess_ev_valid),
-      .sess_ev       (sess_ev),
-      .stat_ev       (stat_ev),
-      .stat_out      (stat_host)
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .psel            (psel),
+      .penable         (penable),
+      .pwrite          (pwrite),
+      .paddr           (paddr),
+      .pwdata          (pwdata),
+      .prdata          (prdata),
+      .pready          (pready),
+      .pslverr         (pslverr),
+      .irq             (irq),
+      .htx_tvalid      (htx_tvalid),
+      .htx_tready      (htx_tready),
+      .htx_tdata       (htx_tdata),
+      .htx_tkeep       (htx_tkeep),
+      .htx_tlast       (htx_tlast),
+      .htx_tuser       (htx_tuser),
+      .hrx_tvalid      (hrx_tvalid),
+      .hrx_tready      (hrx_tready),
+      .hrx_tdata       (hrx_tdata),
+      .hrx_tkeep       (hrx_tkeep),
+      .hrx_tlast       (hrx_tlast),
+      .hrx_tuser       (hrx_tuser),
+      .host_valid      (host_valid),
+      .host_ready      (host_ready),
+      .host_desc       (host_desc),
+      .host_beat       (host_beat),
+      .raw_rx_valid    (raw_rx_valid),
+      .raw_rx_beat     (raw_rx_beat),
+      .raw_rx_user     (raw_rx_user),
+      .glb_cfg         (glb_cfg),
+      .scfg_wr_valid   (scfg_wr_valid),
+      .scfg_wr         (scfg_wr),
+      .sess_state      (sess_state),
+      .mir_rd_session  (mir_rd_session),
+      .mir_rd          (mir_rd),
+      .rxm_rd_session  (rxm_rd_session),
+      .rxm_rd          (rxm_rd),
+      .lfsr_state      (lfsr_state),
+      .tpl_req_valid   (tpl_req_valid),
+      .tpl_req         (tpl_req),
+      .tpl_rsp_valid   (tpl_rsp_valid),
+      .tpl_rsp         (tpl_rsp),
+      .cmd_valid       (cmd_valid),
+      .cmd_ready       (cmd_ready),
+      .cmd             (cmd),
+      .sess_ev_valid   (sess_ev_valid),
+      .sess_ev         (sess_ev),
+      .arp_lookup_valid(arp_lookup_valid),
+      .arp_lookup_ready(arp_lookup_ready),
+      .arp_lookup      (arp_lookup),
+      .arp_result_valid(arp_result_valid),
+      .arp_result      (arp_result),
+      .arp_event_valid (arp_event_valid),
+      .arp_event       (arp_event),
+      .arp_entry_mac   (arp_entry_mac),
+      .arp_entry_in_use(arp_entry_in_use),
+      .stat_ev         (stat_ev),
+      .stat_out        (stat_host)
   );
 
   // ===========================================================================
@@ -595,12 +615,22 @@ module tmb_top
       .clk         (clk),
       .rst_n       (rst_sync_n),
       .glb_cfg     (glb_cfg),
+      .ts_now      (ts_now),
       .ctl_rx_valid(ctl_rx_valid),
       .ctl_rx_beat (ctl_rx_beat),
       .arp_valid   (arp_valid),
       .arp_ready   (arp_ready),
       .arp_desc    (arp_desc),
       .arp_beat    (arp_beat),
+      .lookup_valid(arp_lookup_valid),
+      .lookup_ready(arp_lookup_ready),
+      .lookup      (arp_lookup),
+      .result_valid(arp_result_valid),
+      .result      (arp_result),
+      .event_valid (arp_event_valid),
+      .entry_event (arp_event),
+      .entry_mac   (arp_entry_mac),
+      .entry_in_use(arp_entry_in_use),
       .stat_out    (stat_ctl)
   );
 

@@ -45,6 +45,11 @@
 #define TMB_REG_BUCKET_BURST(b)     (0x0084u + 8u * (unsigned)(b))
 #define TMB_REG_LFSR_LO             0x00A0u
 #define TMB_REG_LFSR_HI             0x00A4u
+#define TMB_REG_SUBNET_MASK         0x00B0u
+#define TMB_REG_GATEWAY             0x00B4u
+#define TMB_REG_ARP_RETRY           0x00B8u
+#define TMB_REG_ARP_LIFETIME        0x00BCu
+#define TMB_REG_ARP_REFRESH         0x00C0u
 
 #define TMB_URGENCY_CLASSES         8u
 
@@ -183,10 +188,12 @@
 #define TMB_IRQ_TIMEOUT_MASK        0x00000008u
 #define TMB_IRQ_EVENT_OVERFLOW_SHIFT 4u
 #define TMB_IRQ_EVENT_OVERFLOW_MASK 0x00000010u
+#define TMB_IRQ_ARP_FAILED_SHIFT    5u
+#define TMB_IRQ_ARP_FAILED_MASK     0x00000020u
 #define TMB_IRQ_STATUS_RESET        0x00000000u
-#define TMB_IRQ_STATUS_WMASK        0x0000001Fu
+#define TMB_IRQ_STATUS_WMASK        0x0000003Fu
 #define TMB_IRQ_ENABLE_RESET        0x00000000u
-#define TMB_IRQ_ENABLE_WMASK        0x0000001Fu
+#define TMB_IRQ_ENABLE_WMASK        0x0000003Fu
 
 /* SESS_EVENT (read-only, a read removes the oldest event) */
 #define TMB_SESS_EVENT_SESSION_SHIFT     0u
@@ -199,11 +206,34 @@
 #define TMB_SESS_EVENT_RESET_RCVD_MASK   0x00000400u
 #define TMB_SESS_EVENT_TIMEOUT_SHIFT     11u
 #define TMB_SESS_EVENT_TIMEOUT_MASK      0x00000800u
+#define TMB_SESS_EVENT_ARP_FAILED_SHIFT  12u
+#define TMB_SESS_EVENT_ARP_FAILED_MASK   0x00001000u
 #define TMB_SESS_EVENT_EMPTY_SHIFT       31u
 #define TMB_SESS_EVENT_EMPTY_MASK        0x80000000u
 #define TMB_SESS_EVENT_RESET             0x80000000u
 #define TMB_SESS_EVENT_WMASK             0x00000000u
 #define TMB_SESS_EVENT_DEPTH             64u
+
+/* SUBNET_MASK, GATEWAY */
+#define TMB_SUBNET_MASK_RESET       0x00000000u
+#define TMB_SUBNET_MASK_WMASK       0xFFFFFFFFu
+#define TMB_GATEWAY_RESET           0x00000000u
+#define TMB_GATEWAY_WMASK           0xFFFFFFFFu
+
+/* ARP_RETRY (interval in ticks, retries after the first request) */
+#define TMB_ARP_RETRY_INTERVAL_SHIFT 0u
+#define TMB_ARP_RETRY_INTERVAL_MASK 0x0000FFFFu
+#define TMB_ARP_RETRY_COUNT_SHIFT   16u
+#define TMB_ARP_RETRY_COUNT_MASK    0x000F0000u
+#define TMB_ARP_RETRY_RESET         0x00030064u
+#define TMB_ARP_RETRY_WMASK         0x000FFFFFu
+
+/* ARP_LIFETIME, ARP_REFRESH (ticks) */
+#define TMB_ARP_LIFETIME_RESET      0x005B8D80u
+#define TMB_ARP_LIFETIME_WMASK      0x00FFFFFFu
+#define TMB_ARP_REFRESH_RESET       0x004C4B40u
+#define TMB_ARP_REFRESH_WMASK       0x00FFFFFFu
+#define TMB_ARP_ENTRIES             16u
 
 /* URGENCY(c): reset PCP is the class index c */
 #define TMB_URGENCY_PCP_SHIFT       0u
@@ -346,10 +376,12 @@
 #define TMB_SESS_MODE_TS_EN_MASK    0x00000002u
 #define TMB_SESS_MODE_WS_EN_SHIFT   2u
 #define TMB_SESS_MODE_WS_EN_MASK    0x00000004u
+#define TMB_SESS_MODE_ARP_EN_SHIFT  4u
+#define TMB_SESS_MODE_ARP_EN_MASK   0x00000010u
 #define TMB_SESS_MODE_URGENCY_SHIFT 8u
 #define TMB_SESS_MODE_URGENCY_MASK  0x00000700u
 #define TMB_SESS_MODE_RESET         0x00000007u
-#define TMB_SESS_MODE_WMASK         0x00000707u
+#define TMB_SESS_MODE_WMASK         0x00000717u
 
 /* CMD (write-only, reads return 0) */
 #define TMB_SESS_CMD_OP_SHIFT       0u

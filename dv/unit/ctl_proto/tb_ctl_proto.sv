@@ -15,27 +15,48 @@ module tb_ctl_proto;
   // DUT
   // ===========================================================================
 
-  logic         clk;
-  logic         rst_n;
-  tmb_glb_cfg_t glb_cfg;
-  logic         ctl_rx_valid;
-  tmb_rxb_t     ctl_rx_beat;
-  logic         arp_valid;
-  logic         arp_ready;
-  tmb_txd_t     arp_desc;
-  tmb_txb_t     arp_beat;
-  tmb_stat_t    stat_out;
+  logic                                    clk;
+  logic                                    rst_n;
+  tmb_glb_cfg_t                            glb_cfg;
+  logic                                    ctl_rx_valid;
+  tmb_rxb_t                                ctl_rx_beat;
+  logic                                    arp_valid;
+  logic                                    arp_ready;
+  tmb_txd_t                                arp_desc;
+  tmb_txb_t                                arp_beat;
+  tmb_stat_t                               stat_out;
+  logic            [           31:0]       ts_now;
+
+  logic                                    lookup_valid;
+  logic                                    lookup_ready;
+  tmb_arp_lookup_t                         lookup;
+  logic                                    result_valid;
+  tmb_arp_result_t                         result;
+  logic                                    event_valid;
+  tmb_arp_event_t                          entry_event;
+  logic            [ARP_ENTRIES-1:0][47:0] entry_mac;
+  logic            [ARP_ENTRIES-1:0]       entry_in_use;
 
   tmb_ctl_proto dut (
       .clk         (clk),
       .rst_n       (rst_n),
       .glb_cfg     (glb_cfg),
+      .ts_now      (ts_now),
       .ctl_rx_valid(ctl_rx_valid),
       .ctl_rx_beat (ctl_rx_beat),
       .arp_valid   (arp_valid),
       .arp_ready   (arp_ready),
       .arp_desc    (arp_desc),
       .arp_beat    (arp_beat),
+      .lookup_valid(lookup_valid),
+      .lookup_ready(lookup_ready),
+      .lookup      (lookup),
+      .result_valid(result_valid),
+      .result      (result),
+      .event_valid (event_valid),
+      .entry_event (entry_event),
+      .entry_mac   (entry_mac),
+      .entry_in_use(entry_in_use),
       .stat_out    (stat_out)
   );
 
@@ -250,6 +271,32 @@ module tb_ctl_proto;
   // Scheduler model and reply checker
   // ===========================================================================
 
+  bytes_t   requests_q     [$];
+  tmb_txd_t request_desc_q [$];
+  longint   request_cycle_q[$];
+  longint   cycle;
+
+  always @(posedge clk) cycle <= rst_n ? cycle + 1 : 0;
+
+  // Timer ticks of 10 cycles
+  int tick_phase;
+
+  always @(posedge clk) begin
+    if (tick_phase == 9) begin
+      tick_phase <= 0;
+      ts_now     <= ts_now + 1;
+    end else begin
+      tick_phase <= tick_phase + 1;
+    end
+  end
+
+  // A frame sent by the block with opcode 1 from the local MAC is a request
+  function automatic logic is_own_request(input bytes_t b);
+    if (b.size() < 42) return 1'b0;
+    return ({b[12], b[13]} == ETH_ARP) && ({b[20], b[21]} == 16'h0001) &&
+        ({b[6], b[7], b[8], b[9], b[10], b[11]} == LOCAL_MAC);
+  endfunction
+
   bytes_t expect_q      [$];
   logic   expect_arp    [$];
   bytes_t got;
@@ -283,7 +330,12 @@ module tb_ctl_proto;
     if (rst_n && arp_valid && arp_ready) begin
       if (arp_beat.first != (got.size() == 0)) fail("first flag on the wrong beat");
       for (int l = 0; l < 8; l++) if (arp_beat.keep[l]) got.push_back(arp_beat.data[8*l+:8]);
-      if (arp_beat.last) begin
+      if (arp_beat.last && is_own_request(got)) begin
+        requests_q.push_back(got);
+        request_desc_q.push_back(arp_desc);
+        request_cycle_q.push_back(cycle);
+        got.delete();
+      end else if (arp_beat.last) begin
         bytes_t e;
         if (expect_q.size() == 0) fail("reply without a request");
         e = expect_q.pop_front();
@@ -343,6 +395,129 @@ module tb_ctl_proto;
     );
   endfunction
 
+
+  // ===========================================================================
+  // ARP resolution
+  // ===========================================================================
+
+  localparam logic [31:0] IP_A = 32'h0A00_0009;
+  localparam logic [31:0] IP_B = 32'h0A00_000B;
+  localparam logic [31:0] IP_C = 32'hC0A8_0101;
+  localparam logic [31:0] IP_D = 32'hC0A8_0102;
+
+  tmb_arp_event_t events_q[$];
+
+  always @(posedge clk) begin
+    if (rst_n && event_valid) begin
+      events_q.push_back(entry_event);
+      $display("cycle %0d event %s entry %0d", cycle, entry_event.kind.name(), entry_event.entry);
+    end
+  end
+
+  // Request frame of interface section 11.3.6
+  function automatic bytes_t own_request(input logic [31:0] ip);
+    bytes_t b;
+    put(b, 64'hFFFF_FFFF_FFFF, 6);
+    put(b, 64'(LOCAL_MAC), 6);
+    put(b, 64'(ETH_ARP), 2);
+    put(b, 64'h0001_0800_0604_0001, 8);
+    put(b, 64'(LOCAL_MAC), 6);
+    put(b, 64'(LOCAL_IP), 4);
+    put(b, 64'h0, 6);
+    put(b, 64'(ip), 4);
+    pad(b);
+    return b;
+  endfunction
+
+  function automatic bytes_t arp_answer(input logic [31:0] ip, input logic [47:0] mac,
+                                        input logic [15:0] op);
+    bytes_t b;
+    eth(b, (op == 16'd1) ? 48'hFFFF_FFFF_FFFF : LOCAL_MAC, mac, 0, ETH_ARP);
+    put(b, 64'h0001_0800_0604_0000 | 64'(op), 8);
+    put(b, 64'(mac), 6);
+    put(b, 64'(ip), 4);
+    put(b, (op == 16'd1) ? 64'h0 : 64'(LOCAL_MAC), 6);
+    put(b, 64'(LOCAL_IP), 4);
+    pad(b);
+    return b;
+  endfunction
+
+  longint lookup_cycle;
+
+  task automatic do_lookup(input int session, input logic [31:0] ip, input tmb_arp_tags_t tags,
+                           output tmb_arp_result_t got_result);
+    int waited;
+    @(negedge clk);
+    lookup_valid   = 1'b1;
+    lookup.session = SESSION_W'(session);
+    lookup.ip      = ip;
+    lookup.tags    = tags;
+    while (!lookup_ready) @(negedge clk);
+    lookup_cycle = cycle;
+    @(negedge clk);
+    lookup_valid = 1'b0;
+    waited       = 0;
+    while (!result_valid) begin
+      @(negedge clk);
+      if (++waited > 50) fail("lookup result missing");
+    end
+    got_result = result;
+    if (int'(result.session) != session) fail("lookup result for another session");
+  endtask
+
+  task automatic wait_requests(input int count, input int limit);
+    int waited;
+    waited = 0;
+    while (requests_q.size() < count) begin
+      @(negedge clk);
+      if (++waited > limit)
+        fail($sformatf(
+             "%0d ARP requests expected, %0d seen (cycle %0d, %0d events)",
+             count,
+             requests_q.size(),
+             cycle,
+             events_q.size()
+             ));
+    end
+  endtask
+
+  task automatic check_request(input logic [31:0] ip, input tmb_arp_tags_t tags);
+    bytes_t   e;
+    bytes_t   r;
+    tmb_txd_t d;
+    e = own_request(ip);
+    r = requests_q.pop_front();
+    d = request_desc_q.pop_front();
+    if (r.size() != e.size()) fail($sformatf("request %0d bytes", r.size()));
+    for (int i = 0; i < e.size(); i++) begin
+      if (r[i] != e[i]) fail($sformatf("request byte %0d is %02x, expected %02x", i, r[i], e[i]));
+    end
+    if (int'(d.len) != 60) fail("request desc.len");
+    if (d.urgency != glb_cfg.ctrl_urgency) fail("request desc.urgency");
+    if (d.tag_mode != tags.tag_mode || d.vid != tags.vid || d.svid != tags.svid) begin
+      fail("request tags");
+    end
+  endtask
+
+  task automatic wait_event(input tmb_arp_event_e kind, input int entry, input int limit);
+    int waited;
+    waited = 0;
+    while (events_q.size() == 0) begin
+      @(negedge clk);
+      if (++waited > limit) fail($sformatf("event %s of entry %0d missing", kind.name(), entry));
+    end
+    if (events_q[0].kind != kind || int'(events_q[0].entry) != entry) begin
+      fail($sformatf(
+           "event %s of entry %0d, expected %s of %0d",
+           events_q[0].kind.name(),
+           events_q[0].entry,
+           kind.name(),
+           entry
+           ));
+    end
+    void'(events_q.pop_front());
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -360,6 +535,11 @@ module tb_ctl_proto;
     glb_cfg.ctrl_urgency = 3'd5;
     ctl_rx_valid         = 1'b0;
     ctl_rx_beat          = 'x;
+    lookup_valid         = 1'b0;
+    ts_now               = 32'hFFFF_FF00;
+    tick_phase           = 0;
+    lookup               = '0;
+    entry_in_use         = '0;
     hold                 = 1'b0;
     ready_percent        = 40;
     rst_n                = 1'b0;
@@ -522,6 +702,160 @@ module tb_ctl_proto;
     drain();
     $display("reset in mid-traffic checked");
 
+
+    // ARP resolution: every cache rule of interface section 11.3 in turn
+    begin
+      tmb_arp_result_t r;
+      tmb_arp_tags_t   ctag;
+      tmb_arp_tags_t   none;
+      int              entry_a;
+      int              entry_b;
+      int              entry_d;
+      longint          first_cycle;
+      longint          last_cycle;
+      ready_percent        = 100;
+      none                 = '0;
+      ctag                 = '{tag_mode: TAG_CTAG, vid: 12'd5, svid: 12'd0};
+      ts_now               = 32'h00FF_FFC0;  // 24-bit tick wrap within the run
+      glb_cfg.arp_interval = 16'd3;
+      glb_cfg.arp_retries  = 4'd2;
+      glb_cfg.arp_lifetime = TICK_W'(80);
+      glb_cfg.arp_refresh  = TICK_W'(40);
+      repeat (4) @(negedge clk);
+      requests_q.delete();
+      request_desc_q.delete();
+      request_cycle_q.delete();
+      events_q.delete();
+
+      // Miss, one tagged request, answer, then a hit
+      do_lookup(3, IP_A, ctag, r);
+      if (r.result != ARP_WAIT) fail("first lookup not WAIT");
+      entry_a = int'(r.entry);
+      wait_requests(1, 100);
+      if (request_cycle_q[0] - lookup_cycle > 48 + 8) fail("first request late");
+      check_request(IP_A, ctag);
+      send(arp_answer(IP_A, 48'h0A0C_0000_00A1, 16'd2), 1'b0);
+      wait_event(ARP_EV_RESOLVED, entry_a, 20);
+      if (entry_mac[entry_a] != 48'h0A0C_0000_00A1) fail("entry MAC after the answer");
+      do_lookup(4, IP_A, none, r);
+      if (r.result != ARP_HIT || int'(r.entry) != entry_a) fail("second lookup not a hit");
+      $display("ARP miss, request and hit checked");
+
+      // Two lookups of one address share the entry and its one request
+      do_lookup(5, IP_B, none, r);
+      entry_b = int'(r.entry);
+      do_lookup(6, IP_B, none, r);
+      if (r.result != ARP_WAIT || int'(r.entry) != entry_b) fail("second lookup took a new entry");
+      wait_requests(1, 100);
+      check_request(IP_B, none);
+      send(arp_answer(IP_B, 48'h0A0C_0000_00B1, 16'd2), 1'b0);
+      wait_event(ARP_EV_RESOLVED, entry_b, 20);
+      repeat (20) @(negedge clk);
+      if (requests_q.size() != 0) fail("second request for a shared entry");
+      $display("shared entry checked");
+
+      // Every request lost: 1 + COUNT requests INTERVAL ticks apart, then FAILED
+      do_lookup(7, IP_C, none, r);
+      wait_requests(3, 200);
+      first_cycle = request_cycle_q[0];
+      for (int k = 1; k < 3; k++) begin
+        longint gap;
+        gap = request_cycle_q[k] - request_cycle_q[k-1];
+        if (gap < 20 || gap > 30 + 48) fail($sformatf("retry gap %0d cycles", gap));
+      end
+      last_cycle = request_cycle_q[2];
+      for (int k = 0; k < 3; k++) check_request(IP_C, none);
+      wait_event(ARP_EV_FAILED, int'(r.entry), 100);
+      if (cycle - last_cycle < 20) fail("failure before the last interval");
+      repeat (60) @(negedge clk);
+      if (requests_q.size() != 0) fail("request after the failure");
+      $display("lost requests and failure checked");
+
+      // Reply lost once: the retry is answered
+      do_lookup(8, IP_D, none, r);
+      entry_d = int'(r.entry);
+      wait_requests(2, 200);
+      send(arp_answer(IP_D, 48'h0A0C_0000_00D1, 16'd2), 1'b0);
+      wait_event(ARP_EV_RESOLVED, entry_d, 20);
+      repeat (80) @(negedge clk);
+      if (requests_q.size() != 2) fail("requests after the answer");
+      requests_q.delete();
+      request_desc_q.delete();
+      request_cycle_q.delete();
+      $display("lost reply checked");
+
+      // Refresh of an entry in use and a changed MAC. Entry B is not in use
+      // and expires without a request.
+      send(arp_answer(IP_A, 48'h0A0C_0000_00A1, 16'd2), 1'b0);
+      send(arp_answer(IP_D, 48'h0A0C_0000_00D1, 16'd2), 1'b0);
+      if (events_q.size() != 0) fail("event for an unchanged MAC");
+      entry_in_use = '0;
+      entry_in_use[entry_a] = 1'b1;
+      entry_in_use[entry_d] = 1'b1;
+      first_cycle = cycle;
+      wait_requests(2, 40 * 10 + 100);
+      if (request_cycle_q[0] - first_cycle < 39 * 10 - 40) fail("refresh too early");
+      check_request(IP_A, ctag);
+      check_request(IP_D, none);
+      send(arp_answer(IP_A, 48'h0A0C_0000_00A2, 16'd2), 1'b0);
+      wait_event(ARP_EV_CHANGED, entry_a, 20);
+      if (entry_mac[entry_a] != 48'h0A0C_0000_00A2) fail("entry MAC after the change");
+      // A request to us from the next hop teaches the cache and is answered
+      begin
+        bytes_t q;
+        q = arp_answer(IP_D, 48'h0A0C_0000_00D2, 16'd1);
+        expect_reply(q, 1'b1);
+        exp_arp++;
+        send(q, 1'b0);
+        drain();
+      end
+      wait_event(ARP_EV_CHANGED, entry_d, 20);
+      wait_event(ARP_EV_EXPIRED, entry_b, 80 * 10);
+      $display("refresh, change and expiry checked");
+
+      // Refresh unanswered: retries end and the entry expires in use. Entry
+      // D leaves use and expires on its own, later than A.
+      entry_in_use[entry_d] = 1'b0;
+      wait_requests(3, 80 * 10 + 200);
+      for (int k = 0; k < 3; k++) check_request(IP_A, ctag);
+      wait_event(ARP_EV_EXPIRED, entry_a, 80 * 10);
+      wait_event(ARP_EV_EXPIRED, entry_d, 80 * 10);
+      if (requests_q.size() != 0) fail("request after the refresh retries");
+      $display("refresh retries and expiry in use checked");
+    end
+
+    // Full cache: pending and in-use entries are never taken
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    requests_q.delete();
+    request_desc_q.delete();
+    request_cycle_q.delete();
+    events_q.delete();
+    glb_cfg.arp_interval = 16'd60000;
+    entry_in_use = '1;
+    begin
+      tmb_arp_result_t r;
+      for (int k = 0; k < ARP_ENTRIES; k++) begin
+        do_lookup(k, 32'h0B00_0000 + 32'(k), '0, r);
+        if (r.result != ARP_WAIT || int'(r.entry) != k) fail("lowest free entry not taken");
+      end
+      do_lookup(20, 32'h0B00_0100, '0, r);
+      if (r.result != ARP_FULL) fail("lookup with every entry busy not FULL");
+      wait_requests(ARP_ENTRIES, 2000);
+      send(arp_answer(32'h0B00_0005, 48'h0A0C_0000_0005, 16'd2), 1'b0);
+      wait_event(ARP_EV_RESOLVED, 5, 20);
+      do_lookup(21, 32'h0B00_0101, '0, r);
+      if (r.result != ARP_FULL) fail("resolved entry in use taken");
+      entry_in_use[5] = 1'b0;
+      repeat (4) @(negedge clk);
+      do_lookup(22, 32'h0B00_0102, '0, r);
+      if (r.result != ARP_WAIT || int'(r.entry) != 5) fail("idle resolved entry not taken");
+      entry_in_use = '0;
+    end
+    requests_q.delete();
+    $display("full cache checked");
+
     repeat (10) @(negedge clk);
     if (stat_arp != exp_arp) fail($sformatf("ST_ARP_REPLIES %0d, expected %0d", stat_arp, exp_arp));
     if (stat_icmp != exp_icmp) begin
@@ -536,7 +870,7 @@ module tb_ctl_proto;
   end
 
   initial begin
-    #2000000;
+    #4000000;
     $fatal(1, "tb_ctl_proto: timeout");
   end
 

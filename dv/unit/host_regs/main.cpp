@@ -120,7 +120,9 @@ const Field GLB_FIELDS[] = {
     {"xon_mark", 13},     {"mss", 16},             {"wscale", 4},       {"rcv_window", 16},
     {"tick_cycles", 16},  {"rto_init", 24},        {"rto_min", 24},     {"rto_max", 24},
     {"backoff_limit", 4}, {"delack_ticks", 24},    {"delack_segs", 4},  {"keepalive_ticks", 24},
-    {"persist_ticks", 24}, {"time_wait_ticks", 24}, {"stale_cycles", 16}};
+    {"persist_ticks", 24}, {"time_wait_ticks", 24}, {"stale_cycles", 16},
+    {"subnet_mask", 32},  {"gateway", 32},         {"arp_interval", 16}, {"arp_retries", 4},
+    {"arp_lifetime", 24}, {"arp_refresh", 24}};
 
 int glb_lsb(const std::string& name) {
   int total = 0;
@@ -250,6 +252,17 @@ class Tb {
   // Session events
   std::deque<uint32_t> ev_queue;
 
+  // ARP resolver model: takes lookups when ready, answers each with the
+  // result set by the test, and drives entry events and MACs
+  bool arp_ready = true;
+  int lookups = 0;
+  uint64_t lookup_last = 0;
+  uint32_t arp_result_next = 0;  // result and entry, bits 5:0 of tmb_arp_result_t
+  std::deque<std::pair<uint64_t, uint32_t>> arp_results;  // cycle, result
+  std::deque<uint32_t> arp_events;                        // kind and entry
+  std::vector<std::pair<uint64_t, int>> scfg_log;          // cycle, session
+  std::vector<std::pair<uint64_t, uint8_t>> cmd_log;       // cycle, command
+
   // Owners of the mirrored tables (tmb_tcp_state and tmb_tcp_rx) with their
   // registered read ports, and a copy of the session configuration kept from
   // the write-back as every consumer keeps it
@@ -329,8 +342,31 @@ class Tb {
     drive_htx(u(rng) < htx_valid_prob);
     drive_raw_rx(u(rng) < rx_valid_prob);
 
+    // ARP resolver model
+    top->arp_lookup_ready = arp_ready;
+    top->arp_result_valid = 0;
+    if (!arp_results.empty() && arp_results.front().first <= cyc) {
+      top->arp_result_valid = 1;
+      top->arp_result = arp_results.front().second;
+      arp_results.pop_front();
+    }
+    top->arp_event_valid = 0;
+    if (!arp_events.empty()) {
+      top->arp_event_valid = 1;
+      top->arp_event = arp_events.front();
+      arp_events.pop_front();
+    }
+
     top->clk = 0;
     top->eval();
+
+    if (top->arp_lookup_valid && top->arp_lookup_ready) {
+      lookups++;
+      lookup_last = top->arp_lookup;
+      arp_results.push_back({cyc + 2, uint32_t(((lookup_last >> 58) & 63) << 6) | arp_result_next});
+    }
+    if (top->scfg_wr_valid) scfg_log.push_back({cyc, int(wget(top->scfg_wr, layout::SCFG_WR_SESSION, 6))});
+    if (top->cmd_valid && top->cmd_ready) cmd_log.push_back({cyc, uint8_t(top->cmd)});
 
     sample();
 
@@ -713,6 +749,11 @@ static std::vector<GlbReg> global_registers() {
       {"IRQ_ENABLE", TMB_REG_IRQ_ENABLE, TMB_IRQ_ENABLE_RESET, TMB_IRQ_ENABLE_WMASK, RW},
       {"SESS_EVENT", TMB_REG_SESS_EVENT, TMB_SESS_EVENT_RESET, TMB_SESS_EVENT_WMASK, RC},
       {"LFSR_HI", TMB_REG_LFSR_HI, TMB_LFSR_HI_RESET, TMB_LFSR_HI_WMASK, RO},
+      {"SUBNET_MASK", TMB_REG_SUBNET_MASK, TMB_SUBNET_MASK_RESET, TMB_SUBNET_MASK_WMASK, RW},
+      {"GATEWAY", TMB_REG_GATEWAY, TMB_GATEWAY_RESET, TMB_GATEWAY_WMASK, RW},
+      {"ARP_RETRY", TMB_REG_ARP_RETRY, TMB_ARP_RETRY_RESET, TMB_ARP_RETRY_WMASK, RW},
+      {"ARP_LIFETIME", TMB_REG_ARP_LIFETIME, TMB_ARP_LIFETIME_RESET, TMB_ARP_LIFETIME_WMASK, RW},
+      {"ARP_REFRESH", TMB_REG_ARP_REFRESH, TMB_ARP_REFRESH_RESET, TMB_ARP_REFRESH_WMASK, RW},
   };
   for (unsigned c = 0; c < TMB_URGENCY_CLASSES; c++)
     v.push_back({"URGENCY", TMB_REG_URGENCY(c), TMB_URGENCY_RESET(c), TMB_URGENCY_WMASK, RW});
@@ -758,6 +799,12 @@ static std::vector<GlbMap> global_mapping() {
       {TMB_REG_PAUSE, 0, 16, "pause_quanta", 0},
       {TMB_REG_PAUSE_MARKS, TMB_PAUSE_MARKS_XOFF_SHIFT, 13, "xoff_mark", 0},
       {TMB_REG_PAUSE_MARKS, TMB_PAUSE_MARKS_XON_SHIFT, 13, "xon_mark", 0},
+      {TMB_REG_SUBNET_MASK, 0, 32, "subnet_mask", 0},
+      {TMB_REG_GATEWAY, 0, 32, "gateway", 0},
+      {TMB_REG_ARP_RETRY, TMB_ARP_RETRY_INTERVAL_SHIFT, 16, "arp_interval", 0},
+      {TMB_REG_ARP_RETRY, TMB_ARP_RETRY_COUNT_SHIFT, 4, "arp_retries", 0},
+      {TMB_REG_ARP_LIFETIME, 0, 24, "arp_lifetime", 0},
+      {TMB_REG_ARP_REFRESH, 0, 24, "arp_refresh", 0},
   };
   // urgency[c] element: pcp[9:7], dei[6], dscp[5:0]
   for (unsigned c = 0; c < TMB_URGENCY_CLASSES; c++) {
@@ -1137,6 +1184,171 @@ static void test_commands(Tb& tb) {
   tb.wr(TMB_SESS_BASE(s) + TMB_SREG_PEER_IP, 0x0A000002u);
   tb.check(tb.cmd_count == before + 5, "command count after RESET");
   tb.expect_rd(cmd_addr, 0, "CMD reads 0");
+}
+
+
+// =============================================================================
+// ARP mode: lookups, MAC write before OPEN, failure event, cancel, changes
+// =============================================================================
+
+static constexpr uint32_t ARP_RES_HIT = 0, ARP_RES_WAIT = 1, ARP_RES_FULL = 2;
+static constexpr uint32_t ARP_EV_RESOLVED = 0, ARP_EV_CHANGED = 1, ARP_EV_FAILED = 2, ARP_EV_EXPIRED = 3;
+
+static void set_entry_mac(Tb& tb, int e, uint64_t mac) { wset(tb.top->arp_entry_mac, 48 * e, 48, mac); }
+
+// Index of the first configuration write of session s at or after cycle c
+static int64_t first_scfg(Tb& tb, int s, uint64_t c) {
+  for (auto& w : tb.scfg_log)
+    if (w.first >= c && w.second == s) return int64_t(w.first);
+  return -1;
+}
+
+static int64_t first_cmd(Tb& tb, uint8_t cmd, uint64_t c) {
+  for (auto& w : tb.cmd_log)
+    if (w.first >= c && w.second == cmd) return int64_t(w.first);
+  return -1;
+}
+
+static void test_arp(Tb& tb) {
+  const uint32_t local_ip = 0x0A000001u, mask = 0xFFFFFF00u, gateway = 0x0A0000FEu;
+  tb.wr(TMB_REG_LOCAL_IP, local_ip);
+  tb.wr(TMB_REG_SUBNET_MASK, mask);
+  tb.wr(TMB_REG_GATEWAY, gateway);
+  tb.wr(TMB_REG_IRQ_STATUS, 0x3F);
+  while (tb.rd(TMB_REG_SESS_EVENT) != TMB_SESS_EVENT_EMPTY_MASK) {
+  }
+  tb.cmd_delay = 0;
+
+  // Session 10 on the local subnet, C-tag VID 7
+  const int s10 = 10;
+  uint32_t b = TMB_SESS_BASE(s10);
+  tb.wr(b + TMB_SREG_PEER_IP, 0x0A000009u);
+  tb.wr(b + TMB_SREG_VLAN, (1u << TMB_SESS_VLAN_TAG_MODE_SHIFT) | 7u);
+  tb.wr(b + TMB_SREG_MODE, TMB_SESS_MODE_RESET | TMB_SESS_MODE_ARP_EN_MASK);
+  tb.expect_rd(b + TMB_SREG_MODE, TMB_SESS_MODE_RESET | TMB_SESS_MODE_ARP_EN_MASK, "MODE with ARP_EN");
+  int cmds = tb.cmd_count, looks = tb.lookups;
+  tb.arp_result_next = (ARP_RES_WAIT << 4) | 3;
+  Tb::ApbResult r = tb.apb(true, b + TMB_SREG_CMD, TMB_CMD_OPEN);
+  tb.check(!r.error && r.waits <= 3, "ARP-mode OPEN completes on the lookup");
+  tb.cycles(6);
+  tb.check(tb.lookups == looks + 1, "one lookup per ARP-mode OPEN");
+  tb.check(((tb.lookup_last >> 58) & 63) == uint64_t(s10), "lookup.session");
+  tb.check(((tb.lookup_last >> 26) & 0xFFFFFFFFull) == 0x0A000009ull, "lookup.ip is the peer");
+  tb.check(((tb.lookup_last >> 24) & 3) == 1 && ((tb.lookup_last >> 12) & 0xFFF) == 7,
+           "lookup.tags");
+  tb.check(tb.cmd_count == cmds, "OPEN passed before the resolution");
+  tb.wr(b + TMB_SREG_CMD, TMB_CMD_OPEN, true);
+  tb.wr(b + TMB_SREG_PEER_IP, 1, true);
+  tb.check(wget(&tb.top->arp_entry_in_use, 3, 1) == 1, "entry in use while waited on");
+
+  // Resolution: MAC written before the OPEN
+  set_entry_mac(tb, 3, 0x0A0C0000A1A1ull);
+  uint64_t c0 = tb.cyc;
+  tb.arp_events.push_back((ARP_EV_RESOLVED << 4) | 3);
+  tb.cycles(12);
+  int64_t w = first_scfg(tb, s10, c0), o = first_cmd(tb, uint8_t((s10 << 2) | TMB_CMD_OPEN), c0);
+  tb.check(w >= 0 && o >= 0 && w < o, "MAC write before the OPEN");
+  tb.check(o >= 0 && o - int64_t(c0) <= 16, "OPEN within 16 cycles of the resolution");
+  tb.check(tb.sess_cfg(s10, layout::SC_PEER_MAC, 48) == 0x0A0C0000A1A1ull, "resolved MAC in sess_cfg");
+  tb.expect_rd(b + TMB_SREG_PEER_MAC_LO, 0x0000A1A1u, "PEER_MAC_LO resolved");
+  tb.set_mirror(s10, layout::M_STATE, 4, TMB_TCP_ESTABLISHED);
+  tb.cycles(2);
+
+  // Session 11 off the subnet goes to the gateway, a hit opens at once
+  const int s11 = 11;
+  b = TMB_SESS_BASE(s11);
+  tb.wr(b + TMB_SREG_PEER_IP, 0xC0A80105u);
+  tb.wr(b + TMB_SREG_MODE, TMB_SESS_MODE_RESET | TMB_SESS_MODE_ARP_EN_MASK);
+  set_entry_mac(tb, 4, 0x0A0C0000B2B2ull);
+  tb.arp_result_next = (ARP_RES_HIT << 4) | 4;
+  c0 = tb.cyc;
+  tb.wr(b + TMB_SREG_CMD, TMB_CMD_OPEN);
+  tb.cycles(16);
+  tb.check(((tb.lookup_last >> 26) & 0xFFFFFFFFull) == gateway, "lookup.ip is the gateway");
+  w = first_scfg(tb, s11, c0);
+  o = first_cmd(tb, uint8_t((s11 << 2) | TMB_CMD_OPEN), c0);
+  tb.check(w >= 0 && o >= 0 && w < o, "MAC write before the OPEN on a hit");
+  tb.check(tb.sess_cfg(s11, layout::SC_PEER_MAC, 48) == 0x0A0C0000B2B2ull, "hit MAC in sess_cfg");
+  tb.set_mirror(s11, layout::M_STATE, 4, TMB_TCP_ESTABLISHED);
+  tb.cycles(2);
+
+  // Session 12: no entry free, the open fails with ARP_FAILED
+  const int s12 = 12;
+  b = TMB_SESS_BASE(s12);
+  tb.wr(b + TMB_SREG_MODE, TMB_SESS_MODE_RESET | TMB_SESS_MODE_ARP_EN_MASK);
+  tb.arp_result_next = (ARP_RES_FULL << 4);
+  cmds = tb.cmd_count;
+  tb.wr(b + TMB_SREG_CMD, TMB_CMD_OPEN);
+  tb.cycles(10);
+  tb.check(tb.cmd_count == cmds, "failed open passed to tmb_tcp_state");
+  tb.expect_rd(TMB_REG_IRQ_STATUS, TMB_IRQ_ARP_FAILED_MASK, "IRQ_STATUS.ARP_FAILED");
+  tb.expect_rd(TMB_REG_SESS_EVENT, uint32_t(s12) | TMB_SESS_EVENT_ARP_FAILED_MASK, "ARP_FAILED event");
+  tb.expect_rd(TMB_REG_SESS_EVENT, TMB_SESS_EVENT_EMPTY_MASK, "one event per failed open");
+  tb.wr(b + TMB_SREG_PEER_IP, 0x0A000042u);  // idle again
+  tb.wr(TMB_REG_IRQ_STATUS, 0x3F);
+
+  // Session 13: CLOSE while waiting cancels the open
+  const int s13 = 13;
+  b = TMB_SESS_BASE(s13);
+  tb.wr(b + TMB_SREG_PEER_IP, 0x0A000010u);
+  tb.wr(b + TMB_SREG_MODE, TMB_SESS_MODE_RESET | TMB_SESS_MODE_ARP_EN_MASK);
+  tb.arp_result_next = (ARP_RES_WAIT << 4) | 6;
+  tb.wr(b + TMB_SREG_CMD, TMB_CMD_OPEN);
+  tb.cycles(6);
+  cmds = tb.cmd_count;
+  tb.wr(b + TMB_SREG_CMD, TMB_CMD_CLOSE);
+  tb.check(tb.cmd_count == cmds + 1 && tb.cmd_last == ((s13 << 2) | TMB_CMD_CLOSE), "CLOSE passed");
+  tb.wr(b + TMB_SREG_PEER_IP, 0x0A000011u);  // idle after the CLOSE
+  set_entry_mac(tb, 6, 0x0A0C0000C3C3ull);
+  c0 = tb.cyc;
+  tb.arp_events.push_back((ARP_EV_RESOLVED << 4) | 6);
+  tb.cycles(12);
+  tb.check(first_cmd(tb, uint8_t((s13 << 2) | TMB_CMD_OPEN), c0) < 0, "OPEN after a cancel");
+  tb.check(first_scfg(tb, s13, c0) < 0, "MAC written after a cancel");
+
+  // Session 10 follows a changed MAC; after expiry it no longer does
+  set_entry_mac(tb, 3, 0x0A0C0000A2A2ull);
+  c0 = tb.cyc;
+  tb.arp_events.push_back((ARP_EV_CHANGED << 4) | 3);
+  tb.cycles(8);
+  tb.check(first_scfg(tb, s10, c0) >= 0, "changed MAC not written");
+  tb.check(tb.sess_cfg(s10, layout::SC_PEER_MAC, 48) == 0x0A0C0000A2A2ull, "changed MAC in sess_cfg");
+  tb.check(first_scfg(tb, s11, c0) < 0, "changed MAC written to a session on another entry");
+  tb.arp_events.push_back((ARP_EV_EXPIRED << 4) | 3);
+  tb.cycles(4);
+  tb.check(wget(&tb.top->arp_entry_in_use, 3, 1) == 0, "expired entry still in use");
+  set_entry_mac(tb, 3, 0x0A0C0000A3A3ull);
+  c0 = tb.cyc;
+  tb.arp_events.push_back((ARP_EV_CHANGED << 4) | 3);
+  tb.cycles(8);
+  tb.check(first_scfg(tb, s10, c0) < 0, "released session follows its old entry");
+  tb.check(tb.sess_cfg(s10, layout::SC_PEER_MAC, 48) == 0x0A0C0000A2A2ull, "released session kept its MAC");
+
+  // Pending entry fails: waiting session gets ARP_FAILED
+  const int s14 = 14;
+  b = TMB_SESS_BASE(s14);
+  tb.wr(b + TMB_SREG_MODE, TMB_SESS_MODE_RESET | TMB_SESS_MODE_ARP_EN_MASK);
+  tb.arp_result_next = (ARP_RES_WAIT << 4) | 9;
+  tb.wr(b + TMB_SREG_CMD, TMB_CMD_OPEN);
+  tb.cycles(4);
+  tb.arp_events.push_back((ARP_EV_FAILED << 4) | 9);
+  tb.cycles(8);
+  tb.expect_rd(TMB_REG_SESS_EVENT, uint32_t(s14) | TMB_SESS_EVENT_ARP_FAILED_MASK, "failed entry event");
+
+  // Static sessions keep today's path
+  const int s15 = 15;
+  b = TMB_SESS_BASE(s15);
+  looks = tb.lookups;
+  tb.wr(b + TMB_SREG_CMD, TMB_CMD_OPEN);
+  tb.check(tb.cmd_last == ((s15 << 2) | TMB_CMD_OPEN) && tb.lookups == looks, "static OPEN path");
+
+  for (int s : {10, 11, 13, 14, 15}) {
+    tb.set_mirror(s, layout::M_STATE, 4, TMB_TCP_CLOSED);
+    tb.wr(TMB_SESS_BASE(s) + TMB_SREG_MODE, TMB_SESS_MODE_RESET);
+  }
+  tb.cycles(2);
+  tb.wr(TMB_SESS_BASE(15) + TMB_SREG_CMD, TMB_CMD_RESET);
+  tb.wr(TMB_REG_IRQ_STATUS, 0x3F);
 }
 
 static void test_templates(Tb& tb) {
@@ -1559,6 +1771,7 @@ int main(int argc, char** argv) {
       {"commands", test_commands},
       {"templates", test_templates},
       {"interrupts", test_interrupts},
+      {"arp", test_arp},
       {"host_tx", test_host_tx},
       {"host_rx", test_host_rx},
       {"reset_mid_traffic", test_reset_mid_traffic},
