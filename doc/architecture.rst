@@ -49,7 +49,8 @@ The units and what each owns are listed below.
      - Retransmit banks, per-session rings, capture writes, retransmit frame
        builder, pins
    * - tmb_ctl_proto
-     - ARP replies and ICMP echo replies
+     - ARP replies, ARP cache and requests for next-hop resolution, ICMP
+       echo replies
 
 2 Unit interfaces
 =================

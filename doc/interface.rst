@@ -2428,8 +2428,8 @@ taken are used.
 The block keeps an ARP cache of 16 entries, each holding a next-hop IPv4
 address, a MAC address and one of three states: free, pending (a resolution
 is in progress) and resolved. Reset frees every entry. Times are counted in
-ticks of TICK.CYCLES clock cycles from reset, and each entry records the tick
-in which it was last confirmed and the tick of its last request. An entry is
+the ticks of the connection timers (section 6.3), and each entry records the
+tick in which it was last confirmed and the tick of its last request. An entry is
 in use while a session waits on it or is bound to it (section 11.3.4).
 
 An ARP frame that reaches tmb_ctl_proto (section 12.3.2) is learned when it
@@ -2484,8 +2484,8 @@ answer, until 1 + ARP_RETRY.COUNT requests have been sent. When INTERVAL
 ticks have passed after the last request without an answer, the entry is
 freed and the open of every session waiting on it fails. A failed open
 passes nothing to tmb_tcp_state, and the session stays CLOSED. The session
-gets an ARP_FAILED event (section 7) and becomes idle in the cycle the event
-is queued.
+gets an ARP_FAILED event (section 7) and is idle from the cycle after the
+event is queued.
 
 A CLOSE or RESET taken while a session waits on an entry, or before its OPEN
 has been passed to tmb_tcp_state, ends the wait. No OPEN is passed, no

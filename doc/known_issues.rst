@@ -133,9 +133,6 @@ The parts of the requirements and plan that are not built are listed below.
 
    * - Feature
      - State
-   * - ARP next-hop resolution
-     - tmb_ctl_proto answers ARP requests but sends none. The peer MAC of
-       every session is configured through APB.
    * - Change of template after the offer
      - A change of template is taken only while the context is queued. Once
        the frame is offered to the scheduler the change ends it (TEMPLATE).
@@ -207,6 +204,26 @@ below with their effect.
        is sent with no tag added, so the urgency table does not set the
        priority of a tagged reply and the DSCP of a tagged ICMP reply is not
        rewritten.
+   * - ARP cache fill
+     - Only the answer to a request of the block, or a frame from a next hop
+       already in the cache, fills an entry. A request from an unknown host
+       adds nothing, so a peer that asks first still costs the block one
+       request of its own.
+   * - ARP requests on one VLAN
+     - The cache is keyed by next-hop address alone. Its requests carry the
+       tags of the session that took the entry, so two sessions that reach
+       one next hop over different VLANs share the first one's VLAN.
+   * - ARP refresh by broadcast
+     - A refresh is a broadcast request like the first one, where
+       Requirements for Internet Hosts -- Communication Layers (RFC 1122)
+       section 2.3.2.1 suggests a unicast poll of the cached address.
+   * - Expired ARP entry in use
+     - When every refresh of an entry in use goes unanswered, the entry
+       expires and its sessions keep their last MAC. A later change of that
+       next hop's MAC reaches them only after they are opened again.
+   * - Opens in ARP mode
+     - One lookup runs at a time, so a burst of ARP-mode opens is taken at
+       one per eight cycles or so.
    * - Source route in an echo request
      - An echo request with a Loose or Strict Source Route option is answered
        without the reversed route that Requirements for Internet Hosts --

@@ -92,10 +92,12 @@ of them.
      - Ring model read through the RAM models, checksums recomputed
    * - ``dv/unit/ctl_proto``
      - tmb_ctl_proto
-     - Replies built independently in the testbench
+     - Replies and ARP requests built independently in the testbench, cache
+       outcomes from the rules of the specification
    * - ``dv/unit/host_regs``
      - tmb_host
-     - Register table of ``sw/include/tmb_regs.h``
+     - Register table of ``sw/include/tmb_regs.h``, a resolver model for
+       ARP-mode opens
 
 4 Make targets
 ==============

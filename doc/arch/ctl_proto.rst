@@ -6,12 +6,14 @@ tmb_ctl_proto Microarchitecture
 ========
 
 tmb_ctl_proto answers ARP requests and ICMP echo requests for the local IPv4
-address. Each frame from tmb_rx_parse is written into a 2 KiB echo buffer as
-it arrives. At a good last beat the frame is classified, and the reply is
-built by rewriting the first 56 bytes of the stored frame. Bytes from 56 on
-are sent unchanged from the buffer. The unit builds no ARP request of its
-own. The peer MAC address of every session is configured by software
-(doc/interface.rst section 6.5), so no next-hop resolution is needed.
+address, and resolves the next hops of sessions in ARP mode. Each frame from
+tmb_rx_parse is written into a 2 KiB echo buffer as it arrives. At a good
+last beat the frame is classified, and the reply is built by rewriting the
+first 56 bytes of the stored frame. Bytes from 56 on are sent unchanged from
+the buffer. Every ARP request or reply that reaches the unit also updates the
+ARP cache (tmb_arp_cache), which answers the lookups of tmb_host, sends
+requests through tmb_arp_req_tx, and ages its entries. Replies and requests
+share the unit's one transmit source.
 
 The dataflow is shown below.
 
@@ -20,10 +22,14 @@ The dataflow is shown below.
    ctl_rx --> input register --> echo buffer (write port)
                     |
                     +--> header capture (7 beats) --> classify --> reply slot (2)
-                                                        |
-                                 reply header build (4 stages)
-                                                        |
-   arp_valid / arp_desc / arp_beat <-- beat register <--+-- echo buffer (read port)
+                                                  |     |
+                                    learn (sender IP, MAC)    reply header build (4 stages)
+                                                  |     |
+   lookup, result, event <--> tmb_arp_cache <-----+     +-- echo buffer (read port)
+                                   |                    |
+                              tmb_arp_req_tx      reply beat register
+                                   |                    |
+   arp_valid / arp_desc / arp_beat <-- frame mux (turns) +
 
 2 Receive
 =========
@@ -139,7 +145,71 @@ or later. The slot and its buffer space are released, and
 ``ST_ARP_REPLIES`` or ``ST_ICMP_REPLIES`` pulses, in the cycle after the last
 beat transfers.
 
-4 Capacity
+4 ARP resolution
+================
+
+4.1 Cache
+---------
+
+tmb_arp_cache holds 16 entries in flops, each with a state (free, pending,
+resolved), the next-hop IP, the MAC, the tags of its requests, the tick of
+its last confirmation, the tick of its last request and a request count.
+Entries never hold one address twice, which an assertion checks. Ages are
+taken from the low 24 bits of ``ts_now``, the tick count of tmb_timer, so the
+cache and the connection timers share one tick.
+
+Three agents change the table, and each compares all 16 addresses in
+parallel in one stage and acts in the next, so no stage holds both a 32-bit
+compare and the write decode. Learning has priority: while a frame is in its
+two stages, lookups and the scan wait, so neither acts on an entry changed
+under it. The agents are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Agent
+     - Stage 1
+     - Stage 2
+   * - Learning
+     - Sender IP compared with every pending or resolved entry
+     - The matching entry becomes resolved with the sender MAC, confirmed
+       now. Event RESOLVED (was pending) or CHANGED (new MAC)
+   * - Lookup
+     - Next hop compared, and the victim chosen (lowest free, else lowest
+       resolved not in use)
+     - HIT, WAIT or FULL. A miss takes the victim as pending. A match freed
+       by the scan since stage 1 is taken again for the same address
+   * - Aging scan
+     - One entry per cycle is read, with its age and time since its last
+       request
+     - Request due, failure or expiry decided, and acted on a cycle later
+
+The scan acts two cycles after it reads an entry. It drops its decision when
+learning or a lookup wrote the table in any of those cycles, and the entry
+is visited again 16 cycles later. A due request also waits while the request
+slot is full. Every action therefore falls within 32 cycles of the tick in
+which it is due when the table is quiet. After each lookup the cache takes
+no other lookup for four cycles, which is the time tmb_host needs to show
+the new session in its in-use vector, so a resolved entry that a session has
+just been bound to is never taken as a victim.
+
+4.2 Requests
+------------
+
+The request slot holds the address and tags of one request. tmb_arp_req_tx
+takes it, latches the local MAC and IP, and streams the 60-byte frame of
+interface section 11.3.6 as eight beats with descriptor length 60, the
+urgency class CTRL_URGENCY and the entry's tags for tmb_tag to insert.
+
+4.3 Output
+----------
+
+Replies and requests take turns by frame. A source is locked from the cycle
+its first beat is shown until its last beat transfers, because a shown beat
+must not change before it is taken. When both wait, the one that did not
+send last goes first.
+
+5 Capacity
 ==========
 
 Two reply slots are kept, one being sent and one waiting. A frame is stored
@@ -147,16 +217,20 @@ while a reply is sent whenever the two fit in 256 words together, which holds
 for any reply of up to 1 KiB and, for example, a full-size echo of 191 beats
 with any frame of up to 65 beats.
 
-5 Assertions
+6 Assertions
 ============
 
 The assertions check the transmit source rules (a_hold_until_ready,
-a_ready_through_frame), the buffer bound (a_ring_bound), the slot count
-(a_slot_bound, a_pop_sent), that the header build is free when a frame is
-committed (a_build_free) and that no reply is shorter than 60 bytes
-(a_reply_min_length).
+a_ready_through_frame, a_out_hold_until_ready, a_owner_shown), the buffer
+bound (a_ring_bound), the slot count (a_slot_bound, a_pop_sent), that the
+header build is free when a frame is committed (a_build_free) and that no
+reply is shorter than 60 bytes (a_reply_min_length). tmb_arp_cache checks
+that no two entries hold one address, that a learned address matches at
+most one entry, that learning, lookups and the scan never write in one
+cycle, that a request is held until it is taken, and that a victim is free
+or resolved and unused. tmb_arp_req_tx checks its own offer rules.
 
-6 Verification
+7 Verification
 ==============
 
 The unit testbench (dv/unit/ctl_proto) runs under Verilator with assertions
@@ -171,4 +245,18 @@ requests whose ICMP header is cut by the end of the frame get no reply. It check
 frame is dropped while two slots are held, that a second full-size echo is
 dropped for lack of buffer space, that a frame is stored while a reply
 streams, the statistics counts, and a reset in mid-traffic followed by a
-request right after release. The run ends with ``PASS``.
+request right after release.
+
+The ARP part drives lookups and the in-use vector as tmb_host would and
+compares every request byte-for-byte with the frame of interface section
+11.3.6, with its descriptor (length, urgency, tags). It checks a miss with
+one tagged request within 56 cycles, the answer's RESOLVED event and MAC, a
+hit, two lookups of one address sharing an entry and its one request, three
+lost requests 20 to 78 cycles apart followed by FAILED and no further
+request, a lost reply answered on the retry, the refresh of two entries in
+use no earlier than the refresh age, a changed MAC (CHANGED), a request from
+a cached next hop that is both answered and learned, expiry of an unused
+entry without a request, unanswered refresh retries followed by expiry,
+and after a reset the allocation of the lowest free entry, FULL with every
+entry pending or in use, and the reuse of a resolved entry once it leaves
+use. The run ends with ``PASS``.

@@ -17,6 +17,9 @@ sub-modules and their connections are shown below.
                           +--> tmb_host_stats  (36 x 64-bit counters)               <-- stat_ev
                           +--> tpl_req / tpl_rsp  (tmb_spec_tx)
                           +--> cmd / cmd_ready    (tmb_tcp_state)
+                          |        ^
+                          +--> tmb_host_arp    (ARP-mode opens)  <--> arp_lookup, arp_result,
+                                                                      arp_event (tmb_ctl_proto)
 
    htx --> tmb_host_txfifo (RAM 512 x 64, info FIFO 32) --> host_valid / host_desc / host_beat
    raw_rx --> tmb_host_rxfifo (RAM 512 x 64, info FIFO 64) --> hrx
@@ -41,6 +44,9 @@ The sub-modules are listed below.
    * - tmb_host_sess
      - Session configuration flops and their write-back, mirror read ports,
        idle and pending-open tracking, command checks
+   * - tmb_host_arp
+     - Next hop of an ARP-mode OPEN, the session's link to its cache entry,
+       the resolved MAC write, the delayed OPEN and the ARP_FAILED event
    * - tmb_host_stats
      - Registered event pulses, counters, shared high-word holding register
    * - tmb_host_txfifo
@@ -145,14 +151,58 @@ cycle at the earliest. The 4-tuple lock and the error are decided in the
 setup cycle, and only an OPEN can end a session's idle state, so the decision
 still holds when the write is applied.
 
+The ARP resolver is a second source of writes. Its write replaces PEER_MAC
+only and is taken in a cycle with no register write to apply
+(``mac_wr_ready`` is low while one is pending). It waits at most one cycle,
+because two register writes are never applied in adjacent cycles. MODE.ARP_EN
+is a flag table of its own, like the reserved tag mode, because no other unit
+reads it.
+
 2.4 Session locks
 -----------------
 
 ``idle[s]`` is ``sess_state[s]`` CLOSED and no pending open. The pending-open
-flag is set at a legal OPEN and cleared when the mirror leaves CLOSED or a
-legal RESET is taken. The flag closes the window between an OPEN and the TCB
+flag is set at a legal OPEN and cleared when the mirror leaves CLOSED, a
+legal RESET is taken, or tmb_host_arp releases it (a cancelled or failed
+ARP-mode open). The flag closes the window between an OPEN and the TCB
 write-back in which the mirror still shows CLOSED, so that PEER_IP and PORTS
 can't change under a SYN being built and a second OPEN is refused.
+
+2.5 ARP-mode opens
+------------------
+
+tmb_host places itself between the command of the APB slave and the command
+port of tmb_tcp_state. A command that is not an OPEN of a session with
+ARP_EN set goes to tmb_tcp_state as before. An OPEN of such a session goes to
+tmb_host_arp, which registers the lookup (session, next hop, the session's
+tags) in the cycle it takes the command, so the APB transfer completes after
+one wait state. The next hop is formed from the configuration table entry
+with a 64:1 mux, a 32-bit XOR and mask, and a select, all from flops.
+
+Each session has a link state (none, lookup, waiting, bound) and the entry
+index of its next hop. Every lookup result and entry event is applied to all
+64 sessions in parallel by a 4-bit compare of the entry index. Three
+bitmaps hold the work that follows: MAC writes due, OPENs due and failure
+events due. Each has a one-entry slot fed by a lowest-first pick from its
+bitmap, so one item of each kind moves per cycle. A session's OPEN becomes
+due only when its MAC write has been applied, so the SYN is built with the
+resolved MAC. The MAC is read from the cache's entry when the write is
+made, so a second answer in between is not lost.
+
+One lookup is outstanding at a time. A new ARP-mode OPEN waits for the
+result of the previous one, which comes three to eight cycles after the
+lookup is taken. The resolver's OPEN and the commands of the APB slave
+share the command port. A command of the APB slave goes first unless the
+resolver's OPEN is already shown, which keeps a shown command stable until
+it is taken.
+
+A CLOSE or RESET taken by the APB slave for a session whose OPEN has not yet
+been passed clears its link, its due OPEN and its pending-open flag, and is
+then passed on as usual. An ARP_FAILED event waits for a cycle in which
+tmb_tcp_state reports no event, and it releases the pending-open flag only
+if the session has not been opened again meanwhile. The entries in use,
+which the cache must neither refresh without need nor reallocate, are the
+OR over sessions that are waiting or bound, registered once.
 
 3 Statistics
 ============
@@ -231,7 +281,12 @@ compiled in every simulation.
    * - tmb_host_sess
      - PEER_IP and PORTS writes to a session that is not idle fail, OPEN
        passes only for an idle session, a write-back only for a taken
-       configuration write, a reserved tag mode stored as untagged
+       configuration write or a resolved MAC, a resolved MAC never with a
+       register write, a reserved tag mode stored as untagged
+   * - tmb_host_arp
+     - Lookup held until taken, one lookup outstanding, a result only for
+       an outstanding lookup, the resolver's OPEN held until taken unless
+       cancelled, no OPEN picked before its MAC write
    * - tmb_host_stats
      - The holding register takes the high word of a low-word read, a
        counter steps by one per pulse
@@ -290,6 +345,16 @@ state inside the design. Its steps are listed below.
    * - interrupts
      - Status bits, enable, W1C, an event in the cycle of a clearing write,
        queue order, empty value and overflow
+   * - arp
+     - Against a model of the resolver: MODE.ARP_EN read back, an ARP-mode
+       OPEN completes without reaching tmb_tcp_state and sends one lookup
+       with the peer as next hop and the session's tags, the session stays
+       locked, the resolved MAC is written before the OPEN is passed (within
+       16 cycles), a hit through the gateway, a FULL result and a failed
+       entry each give one ARP_FAILED event and IRQ_STATUS bit 5, CLOSE
+       while waiting cancels the OPEN and the MAC write, a changed MAC
+       reaches only the bound session, a released session keeps its MAC, a
+       static session takes the old path
    * - host_tx
      - 215 frames of 1 to 2,000 bytes under random backpressure, padding,
        drops and their count, whole-frame offer, capacity, short frames

@@ -49,8 +49,10 @@ runs the TCP stack underneath at line rate. The whole block runs on one
 - ISNs, ephemeral ports and timestamp offsets from a 64-bit LFSR with taps
   [64, 45, 31, 14], sampled at most once per 64 cycles.
 - A 256 KiB retransmit buffer in eight banks with per-session rings.
-- ARP replies and ICMP echo replies (requests with IP options included), APB
-  registers, 64-bit statistics counters and an interrupt.
+- ARP replies, ARP next-hop resolution per session (16-entry cache with
+  retries, refresh and expiry, or a static peer MAC), ICMP echo replies
+  (requests with IP options included), APB registers, 64-bit statistics
+  counters and an interrupt.
 - Per-session tables shared by write-back: each owner sends every write as
   one record, and each consumer keeps its own copy of the fields it uses.
 
