@@ -259,4 +259,7 @@ a cached next hop that is both answered and learned, expiry of an unused
 entry without a request, unanswered refresh retries followed by expiry,
 and after a reset the allocation of the lowest free entry, FULL with every
 entry pending or in use, and the reuse of a resolved entry once it leaves
-use. The run ends with ``PASS``.
+use. A sweep of 16 offsets starts a lookup at every cycle around the learn
+of the answer to its pending entry, and checks that each gives either a hit
+after the entry was resolved or a wait ended by exactly one RESOLVED event
+(the run reaches both). The run ends with ``PASS``.

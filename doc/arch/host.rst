@@ -354,7 +354,9 @@ state inside the design. Its steps are listed below.
        entry each give one ARP_FAILED event and IRQ_STATUS bit 5, CLOSE
        while waiting cancels the OPEN and the MAC write, a changed MAC
        reaches only the bound session, a released session keeps its MAC, a
-       static session takes the old path
+       static session takes the old path, and a changed MAC meeting an APB
+       PEER_MAC write at eight offsets applies both writes with the register
+       and the copies equal
    * - host_tx
      - 215 frames of 1 to 2,000 bytes under random backpressure, padding,
        drops and their count, whole-frame offer, capacity, short frames

@@ -405,11 +405,14 @@ module tb_ctl_proto;
   localparam logic [31:0] IP_C = 32'hC0A8_0101;
   localparam logic [31:0] IP_D = 32'hC0A8_0102;
 
-  tmb_arp_event_t events_q[$];
+  tmb_arp_event_t events_q     [$];
+  longint         event_cycle_q[$];
+  longint         result_cycle;
 
   always @(posedge clk) begin
     if (rst_n && event_valid) begin
       events_q.push_back(entry_event);
+      event_cycle_q.push_back(cycle);
       $display("cycle %0d event %s entry %0d", cycle, entry_event.kind.name(), entry_event.entry);
     end
   end
@@ -461,7 +464,8 @@ module tb_ctl_proto;
       @(negedge clk);
       if (++waited > 50) fail("lookup result missing");
     end
-    got_result = result;
+    got_result   = result;
+    result_cycle = cycle;
     if (int'(result.session) != session) fail("lookup result for another session");
   endtask
 
@@ -855,6 +859,68 @@ module tb_ctl_proto;
     end
     requests_q.delete();
     $display("full cache checked");
+
+    // A lookup that meets the answer for its pending entry, at every offset
+    // around the learn: either a hit, or a wait that the answer then ends
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    glb_cfg.arp_interval = 16'd60000;
+    entry_in_use = '0;
+    begin
+      int hits;
+      int waits;
+      hits  = 0;
+      waits = 0;
+      for (int k = 0; k < 16; k++) begin
+        tmb_arp_result_t        r;
+        tmb_arp_result_t        first;
+        logic            [31:0] ip;
+        int                     resolved;
+        longint                 resolved_cycle;
+        ip = 32'h0C00_0000 + 32'(k);
+        requests_q.delete();
+        request_desc_q.delete();
+        request_cycle_q.delete();
+        events_q.delete();
+        event_cycle_q.delete();
+        do_lookup(30, ip, '0, first);
+        if (first.result != ARP_WAIT) fail("race setup lookup not WAIT");
+        wait_requests(1, 100);
+        fork
+          send(arp_answer(ip, 48'h0A0C_0000_0C00 | 48'(k), 16'd2), 1'b0);
+          begin
+            repeat (k) @(negedge clk);
+            do_lookup(31, ip, '0, r);
+          end
+        join
+        repeat (10) @(negedge clk);
+        resolved = 0;
+        resolved_cycle = 0;
+        for (int i = 0; i < events_q.size(); i++) begin
+          if (events_q[i].kind == ARP_EV_RESOLVED && events_q[i].entry == first.entry) begin
+            resolved++;
+            resolved_cycle = event_cycle_q[i];
+          end
+        end
+        if (resolved != 1) fail($sformatf("offset %0d: %0d RESOLVED events", k, resolved));
+        if (int'(r.entry) != int'(first.entry)) fail("racing lookup took another entry");
+        if (r.result == ARP_HIT) begin
+          hits++;
+          if (resolved_cycle >= result_cycle) fail("hit before the entry was resolved");
+        end else if (r.result == ARP_WAIT) begin
+          waits++;
+          if (resolved_cycle < result_cycle) fail("wait after the entry was resolved");
+        end else begin
+          fail("racing lookup FULL");
+        end
+      end
+      if (hits == 0 || waits == 0) fail("race sweep did not reach both outcomes");
+      $display("lookup meeting an answer: %0d hits, %0d waits", hits, waits);
+    end
+    requests_q.delete();
+    events_q.delete();
+    event_cycle_q.delete();
 
     repeat (10) @(negedge clk);
     if (stat_arp != exp_arp) fail($sformatf("ST_ARP_REPLIES %0d, expected %0d", stat_arp, exp_arp));

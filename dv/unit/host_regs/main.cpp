@@ -1342,6 +1342,29 @@ static void test_arp(Tb& tb) {
   tb.wr(b + TMB_SREG_CMD, TMB_CMD_OPEN);
   tb.check(tb.cmd_last == ((s15 << 2) | TMB_CMD_OPEN) && tb.lookups == looks, "static OPEN path");
 
+  // A changed MAC meeting an APB write of PEER_MAC: both writes are applied,
+  // one per cycle, and the register reads the last one
+  for (int off = 0; off < 8; off++) {
+    uint64_t mac = 0x0A0C0000D000ull + uint64_t(off);
+    set_entry_mac(tb, 4, mac);
+    c0 = tb.cyc;
+    tb.at_cycle.push_back({tb.cyc + uint64_t(off), [&tb] { tb.arp_events.push_back((ARP_EV_CHANGED << 4) | 4); }});
+    tb.wr(TMB_SESS_BASE(s11) + TMB_SREG_PEER_MAC_LO, 0x11110000u + uint32_t(off));
+    tb.cycles(10);
+    int writes = 0;
+    int64_t last = -1;
+    for (auto& wr : tb.scfg_log)
+      if (wr.first >= c0 && wr.second == s11) {
+        writes++;
+        last = int64_t(wr.first);
+      }
+    tb.check(writes == 2, "APB and resolver writes of one session, one lost");
+    tb.check(last >= 0, "no write of the session");
+    uint32_t lo = tb.rd(TMB_SESS_BASE(s11) + TMB_SREG_PEER_MAC_LO);
+    tb.check(lo == uint32_t(tb.sess_cfg(s11, layout::SC_PEER_MAC, 32)), "PEER_MAC_LO differs from the copies");
+    tb.check(lo == uint32_t(mac) || lo == 0x11110000u + uint32_t(off), "PEER_MAC_LO neither write");
+  }
+
   for (int s : {10, 11, 13, 14, 15}) {
     tb.set_mirror(s, layout::M_STATE, 4, TMB_TCP_CLOSED);
     tb.wr(TMB_SESS_BASE(s) + TMB_SREG_MODE, TMB_SESS_MODE_RESET);
