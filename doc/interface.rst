@@ -2482,7 +2482,8 @@ A pending entry sends a request when it is taken, and again each time
 ARP_RETRY.INTERVAL ticks have passed since its last request without an
 answer, until 1 + ARP_RETRY.COUNT requests have been sent. When INTERVAL
 ticks have passed after the last request without an answer, the entry is
-freed and the open of every session waiting on it fails. A failed open
+freed and the open of every session waiting on it fails, and their events
+are queued one per cycle from the lowest session number. A failed open
 passes nothing to tmb_tcp_state, and the session stays CLOSED. The session
 gets an ARP_FAILED event (section 7) and is idle from the cycle after the
 event is queued.
@@ -2590,8 +2591,8 @@ listed below.
      - Passed to tmb_tcp_state within 16 cycles of the CMD write's access
        cycle
    * - OPEN passed after a resolution
-     - Within 64 cycles of the answer's last beat on XGMII RX, plus two
-       cycles per session resolved before it
+     - Within 64 cycles of the answer's last beat on XGMII RX, plus one
+       cycle per session resolved before it
    * - Failed open
      - ARP_FAILED is queued within 48 cycles of the tick in which the entry
        fails, plus one cycle per session failed before it

@@ -221,6 +221,10 @@ below with their effect.
      - When every refresh of an entry in use goes unanswered, the entry
        expires and its sessions keep their last MAC. A later change of that
        next hop's MAC reaches them only after they are opened again.
+   * - ARP resolution at the top level
+     - ARP resolution is checked by the unit benches of tmb_ctl_proto and
+       tmb_host. The top-level lists hold no ARP-mode test yet, so the
+       coverage figures of those two units do not include it.
    * - Opens in ARP mode
      - One lookup runs at a time, so a burst of ARP-mode opens is taken at
        one per eight cycles or so.

@@ -158,11 +158,14 @@ Entries never hold one address twice, which an assertion checks. Ages are
 taken from the low 24 bits of ``ts_now``, the tick count of tmb_timer, so the
 cache and the connection timers share one tick.
 
-Three agents change the table, and each compares all 16 addresses in
-parallel in one stage and acts in the next, so no stage holds both a 32-bit
-compare and the write decode. Learning has priority: while a frame is in its
-two stages, lookups and the scan wait, so neither acts on an entry changed
-under it. The agents are listed below.
+Three agents change the table. Learning and lookups compare an address with
+all 16 entries in parallel in one stage and act in the next, so no stage
+holds both a 32-bit compare and the write decode. They share one set of
+comparators, and a lookup waits in its first stage while a learned frame
+uses it. Learning has priority: while a frame is in its two stages, lookups
+and the scan wait, so neither acts on an entry changed under it. The tick
+count from ``ts_now`` is registered at the input, so the age subtract of the
+scan starts from a flop. The agents are listed below.
 
 .. list-table::
    :header-rows: 1

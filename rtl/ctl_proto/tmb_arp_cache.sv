@@ -69,21 +69,43 @@ module tmb_arp_cache
     return vector & (~vector + 1'b1);
   endfunction
 
-  // Ages are kept in the timer's ticks
+  // Ages are kept in the timer's ticks. The tick count is registered here,
+  // one cycle late, so the age subtract does not follow the port.
   logic [TICK_W-1:0] now;
 
-  assign now = ts_now[TICK_W-1:0];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now <= '0;
+    end else begin
+      now <= ts_now[TICK_W-1:0];
+    end
+  end
 
   // ===========================================================================
   // Learning: compare, then write
   // ===========================================================================
 
-  logic                   learn1_valid;
-  logic [           31:0] learn1_ip;
-  logic [           47:0] learn1_mac;
-  logic                   learn2_valid;
-  logic [ARP_ENTRIES-1:0] learn2_match;
-  logic [           47:0] learn2_mac;
+  logic                      learn1_valid;
+  logic    [           31:0] learn1_ip;
+  logic    [           47:0] learn1_mac;
+  logic                      learn2_valid;
+  logic    [ARP_ENTRIES-1:0] learn2_match;
+  logic    [           47:0] learn2_mac;
+  logic                      look1_valid;
+  LOOKUP_T                   look1;
+  logic    [           31:0] compare_ip;
+  logic    [ARP_ENTRIES-1:0] match;
+  logic                      look_compare;
+
+  // One set of 16 comparators serves learning and lookups. A lookup waits in
+  // its first stage while a learned frame uses them.
+  assign compare_ip = learn1_valid ? learn1_ip : look1.ip;
+
+  always_comb begin
+    for (int e = 0; e < ARP_ENTRIES; e++) begin
+      match[e] = (state_q[e] != ENTRY_FREE) && (ip_q[e] == compare_ip);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -101,10 +123,8 @@ module tmb_arp_cache
       learn1_mac <= learn_mac;
     end
     if (learn1_valid) begin
-      for (int e = 0; e < ARP_ENTRIES; e++) begin
-        learn2_match[e] <= (state_q[e] != ENTRY_FREE) && (ip_q[e] == learn1_ip);
-      end
-      learn2_mac <= learn1_mac;
+      learn2_match <= match;
+      learn2_mac   <= learn1_mac;
     end
   end
 
@@ -129,8 +149,6 @@ module tmb_arp_cache
   // Lookup: compare, then decide
   // ===========================================================================
 
-  logic                      look1_valid;
-  LOOKUP_T                   look1;
   logic                      look2_valid;
   LOOKUP_T                   look2;
   logic    [ARP_ENTRIES-1:0] look2_match;
@@ -139,6 +157,7 @@ module tmb_arp_cache
   logic                      look_act;
 
   assign lookup_ready = !look1_valid && !look2_valid && (cool_q == '0);
+  assign look_compare = look1_valid && !learn1_valid;
   assign look_act     = look2_valid && !hold;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -148,8 +167,8 @@ module tmb_arp_cache
       cool_q      <= '0;
     end else begin
       if (lookup_valid && lookup_ready) look1_valid <= 1'b1;
-      else if (look1_valid) look1_valid <= 1'b0;
-      if (look1_valid) look2_valid <= 1'b1;
+      else if (look_compare) look1_valid <= 1'b0;
+      if (look_compare) look2_valid <= 1'b1;
       else if (look_act) look2_valid <= 1'b0;
       if (look_act) cool_q <= COOL_W'(COOLDOWN);
       else if (cool_q != '0) cool_q <= cool_q - 1'b1;
@@ -159,11 +178,11 @@ module tmb_arp_cache
   // A free entry is taken first, then a resolved one that no session uses
   always_ff @(posedge clk) begin
     if (lookup_valid && lookup_ready) look1 <= lookup;
-    if (look1_valid) begin
+    if (look_compare) begin
       logic [ARP_ENTRIES-1:0] free;
       logic [ARP_ENTRIES-1:0] idle;
+      look2_match <= match;
       for (int e = 0; e < ARP_ENTRIES; e++) begin
-        look2_match[e] <= (state_q[e] != ENTRY_FREE) && (ip_q[e] == look1.ip);
         free[e] = (state_q[e] == ENTRY_FREE);
         idle[e] = (state_q[e] == ENTRY_RESOLVED) && !entry_in_use[e];
       end

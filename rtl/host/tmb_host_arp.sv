@@ -49,15 +49,31 @@ module tmb_host_arp
     LINK_BOUND  = 2'd3
   } link_e;
 
-  function automatic logic [SESSION_W-1:0] lowest_session(input logic [SESSIONS-1:0] vector);
-    logic [ SESSIONS-1:0] onehot;
-    logic [SESSION_W-1:0] index;
-    onehot = vector & (~vector + 1'b1);
-    index  = '0;
-    for (int s = 0; s < SESSIONS; s++) begin
-      if (onehot[s]) index = index | SESSION_W'(unsigned'(s));
+  // Lowest set bit as a two-level search over groups of eight, with no
+  // carry chain across the 64 bits
+  localparam int GROUP = 8;
+  localparam int GROUPS = SESSIONS / GROUP;
+  localparam int GROUP_W = 3;
+
+  function automatic logic [GROUP_W-1:0] lowest_of_eight(input logic [GROUP-1:0] bits);
+    logic [GROUP_W-1:0] index;
+    index = '0;
+    for (int i = GROUP - 1; i >= 0; i--) begin
+      if (bits[i]) index = GROUP_W'(unsigned'(i));
     end
     return index;
+  endfunction
+
+  function automatic logic [SESSION_W-1:0] lowest_session(input logic [SESSIONS-1:0] vector);
+    logic [ GROUPS-1:0]              any;
+    logic [ GROUPS-1:0][GROUP_W-1:0] inner;
+    logic [GROUP_W-1:0]              group;
+    for (int g = 0; g < GROUPS; g++) begin
+      any[g]   = |vector[GROUP*g+:GROUP];
+      inner[g] = lowest_of_eight(vector[GROUP*g+:GROUP]);
+    end
+    group = lowest_of_eight(any);
+    return {group, inner[group]};
   endfunction
 
   // ===========================================================================
@@ -124,7 +140,7 @@ module tmb_host_arp
   logic [  SESSION_W-1:0] wr_pick_session;
   logic                   wr_done;
 
-  assign wr_pick         = !wr_valid_q && (write_due_q != '0);
+  assign wr_pick         = (!wr_valid_q || wr_done) && (write_due_q != '0);
   assign wr_pick_session = lowest_session(write_due_q);
   assign wr_done         = mac_wr_valid && mac_wr_ready;
 
@@ -152,13 +168,16 @@ module tmb_host_arp
   // OPEN commands after the write
   // ===========================================================================
 
+  logic                 stop_taken;
   logic                 oc_valid_q;
   logic [SESSION_W-1:0] oc_session_q;
   logic                 oc_pick;
   logic [SESSION_W-1:0] oc_pick_session;
   logic                 oc_done;
 
-  assign oc_pick          = !oc_valid_q && (open_due_q != '0);
+  // No OPEN is picked in the cycle a CLOSE or RESET is taken, so a cancel
+  // never meets a session entering the slot
+  assign oc_pick          = (!oc_valid_q || oc_done) && (open_due_q != '0) && !stop_taken;
   assign oc_pick_session  = lowest_session(open_due_q);
   assign oc_done          = open_cmd_valid && open_cmd_ready;
   assign open_cmd_valid   = oc_valid_q;
@@ -174,7 +193,7 @@ module tmb_host_arp
   logic [SESSION_W-1:0] fl_pick_session;
   logic                 fl_done;
 
-  assign fl_pick         = !fl_valid_q && (fail_due_q != '0);
+  assign fl_pick         = (!fl_valid_q || fl_done) && (fail_due_q != '0);
   assign fl_pick_session = lowest_session(fail_due_q);
   assign fl_done         = fail_valid && fail_ready;
   assign fail_valid      = fl_valid_q;
@@ -207,8 +226,8 @@ module tmb_host_arp
   assign cancel_waiting = (link_q[cancel_session] == LINK_LOOKUP) ||
       (link_q[cancel_session] == LINK_WAIT) || open_after_q[cancel_session] ||
       open_due_q[cancel_session] || (oc_valid_q && (oc_session_q == cancel_session));
-  assign cancel = cmd_taken && (cmd_taken_cmd.op != CMD_OPEN) && cancel_waiting &&
-      !(oc_done && (oc_session_q == cancel_session));
+  assign stop_taken = cmd_taken && (cmd_taken_cmd.op != CMD_OPEN);
+  assign cancel = stop_taken && cancel_waiting && !(oc_done && (oc_session_q == cancel_session));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

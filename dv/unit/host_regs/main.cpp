@@ -1342,6 +1342,44 @@ static void test_arp(Tb& tb) {
   tb.wr(b + TMB_SREG_CMD, TMB_CMD_OPEN);
   tb.check(tb.cmd_last == ((s15 << 2) | TMB_CMD_OPEN) && tb.lookups == looks, "static OPEN path");
 
+  // Several sessions on one entry: writes, OPENs and failures lowest first
+  tb.cmd_delay = 0;
+  for (int s : {22, 20, 21}) {
+    tb.wr(TMB_SESS_BASE(s) + TMB_SREG_MODE, TMB_SESS_MODE_RESET | TMB_SESS_MODE_ARP_EN_MASK);
+    tb.arp_result_next = (ARP_RES_WAIT << 4) | 7;
+    tb.wr(TMB_SESS_BASE(s) + TMB_SREG_CMD, TMB_CMD_OPEN);
+    tb.cycles(8);
+  }
+  set_entry_mac(tb, 7, 0x0A0C0000E7E7ull);
+  c0 = tb.cyc;
+  size_t log_from = tb.cmd_log.size();
+  tb.arp_events.push_back((ARP_EV_RESOLVED << 4) | 7);
+  tb.cycles(20);
+  std::vector<int> opened;
+  for (size_t i = log_from; i < tb.cmd_log.size(); i++)
+    if ((tb.cmd_log[i].second & 3) == TMB_CMD_OPEN) opened.push_back(tb.cmd_log[i].second >> 2);
+  tb.check(opened == std::vector<int>({20, 21, 22}), "OPENs of one entry not lowest first");
+  tb.check(first_scfg(tb, 21, c0) == first_scfg(tb, 20, c0) + 1 &&
+               first_scfg(tb, 22, c0) == first_scfg(tb, 21, c0) + 1,
+           "MAC writes of one entry not one per cycle");
+  for (int s : {20, 21, 22}) {
+    int64_t ws = first_scfg(tb, s, c0), os = first_cmd(tb, uint8_t((s << 2) | TMB_CMD_OPEN), c0);
+    tb.check(ws >= 0 && os > ws, "MAC write before each OPEN");
+    tb.check(tb.sess_cfg(s, layout::SC_PEER_MAC, 48) == 0x0A0C0000E7E7ull, "MAC of each session");
+  }
+  for (int s : {57, 33, 40}) {
+    tb.wr(TMB_SESS_BASE(s) + TMB_SREG_MODE, TMB_SESS_MODE_RESET | TMB_SESS_MODE_ARP_EN_MASK);
+    tb.arp_result_next = (ARP_RES_WAIT << 4) | 8;
+    tb.wr(TMB_SESS_BASE(s) + TMB_SREG_CMD, TMB_CMD_OPEN);
+    tb.cycles(8);
+  }
+  tb.arp_events.push_back((ARP_EV_FAILED << 4) | 8);
+  tb.cycles(12);
+  for (int s : {33, 40, 57})
+    tb.expect_rd(TMB_REG_SESS_EVENT, uint32_t(s) | TMB_SESS_EVENT_ARP_FAILED_MASK, "failures lowest first");
+  tb.expect_rd(TMB_REG_SESS_EVENT, TMB_SESS_EVENT_EMPTY_MASK, "one event per failed session");
+  for (int s : {33, 40, 57}) tb.wr(TMB_SESS_BASE(s) + TMB_SREG_MODE, TMB_SESS_MODE_RESET);
+
   // A changed MAC meeting an APB write of PEER_MAC: both writes are applied,
   // one per cycle, and the register reads the last one
   for (int off = 0; off < 8; off++) {
@@ -1365,7 +1403,7 @@ static void test_arp(Tb& tb) {
     tb.check(lo == uint32_t(mac) || lo == 0x11110000u + uint32_t(off), "PEER_MAC_LO neither write");
   }
 
-  for (int s : {10, 11, 13, 14, 15}) {
+  for (int s : {10, 11, 13, 14, 15, 20, 21, 22}) {
     tb.set_mirror(s, layout::M_STATE, 4, TMB_TCP_CLOSED);
     tb.wr(TMB_SESS_BASE(s) + TMB_SREG_MODE, TMB_SESS_MODE_RESET);
   }
