@@ -5,34 +5,41 @@
 module tmb_mac
   import tmb_pkg::*;
 #(
-    parameter tmb_cfg_t CFG = TMB_CFG
+    parameter tmb_cfg_t CFG     = TMB_CFG,
+    parameter type      txb_t   = tmb_txb_t,
+    parameter type      txd_t   = tmb_txd_t,
+    parameter type      start_t = tmb_tx_start_t,
+    parameter type      abort_t = tmb_spec_abort_t,
+    parameter type      done_t  = tmb_spec_done_t,
+    parameter type      rxb_t   = tmb_rxb_t
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  tmb_glb_cfg_t                   glb_cfg,
-    output logic            [        63:0] xgmii_txd,
-    output logic            [         7:0] xgmii_txc,
-    input  logic            [        63:0] xgmii_rxd,
-    input  logic            [         7:0] xgmii_rxc,
-    input  logic                           tx_valid,
-    input  tmb_txb_t                       tx_beat,
-    input  logic                           tx_start_valid,
-    input  tmb_tx_start_t                  tx_start,
-    output logic                           start_ok,
-    input  logic                           spec_abort_valid,
-    input  tmb_spec_abort_t                spec_abort,
-    input  logic            [CONTEXTS-1:0] spec_commit,
-    output logic                           spec_done_valid,
-    output tmb_spec_done_t                 spec_done,
-    output logic                           macctl_valid,
-    input  logic                           macctl_ready,
-    output tmb_txd_t                       macctl_desc,
-    output tmb_txb_t                       macctl_beat,
-    input  logic            [         8:0] ingress_used,
-    output logic                           rx_valid,
-    output tmb_rxb_t                       rx_beat,
-    output logic            [         7:0] pause_prio,
-    output tmb_stat_t                      stat_out
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  tmb_glb_cfg_t                glb_cfg,
+    output logic         [        63:0] xgmii_txd,
+    output logic         [         7:0] xgmii_txc,
+    input  logic         [        63:0] xgmii_rxd,
+    input  logic         [         7:0] xgmii_rxc,
+    input  logic                        tx_valid,
+    input  txb_t                        tx_beat,
+    input  logic                        tx_start_valid,
+    input  start_t                      tx_start,
+    output logic                        start_ok,
+    output logic         [CONTEXTS-1:0] decide,
+    input  logic                        spec_abort_valid,
+    input  abort_t                      spec_abort,
+    input  logic         [CONTEXTS-1:0] spec_commit,
+    output logic                        spec_done_valid,
+    output done_t                       spec_done,
+    output logic                        macctl_valid,
+    input  logic                        macctl_ready,
+    output txd_t                        macctl_desc,
+    output txb_t                        macctl_beat,
+    input  logic         [         8:0] ingress_used,
+    output logic                        rx_valid,
+    output rxb_t                        rx_beat,
+    output logic         [         7:0] pause_prio,
+    output tmb_stat_t                   stat_out
 );
 
   tmb_stat_t             stat_tx;
@@ -54,6 +61,7 @@ module tmb_mac
       .tx_start_valid  (tx_start_valid),
       .tx_start        (tx_start),
       .start_ok        (start_ok),
+      .decide          (decide),
       .spec_abort_valid(spec_abort_valid),
       .spec_abort      (spec_abort),
       .spec_commit     (spec_commit),
@@ -115,7 +123,7 @@ module tmb_mac
   assign unused_cfg = ^glb_cfg;
 
   // Order contexts are indexed by the package width
-  if (CFG.contexts != CONTEXTS) begin : g_contexts_check
+  if (CFG.contexts != unsigned'(CONTEXTS)) begin : g_contexts_check
     $error("tmb_mac: CFG.contexts must equal CONTEXTS");
   end
 

@@ -108,7 +108,7 @@ module tmb_mac_rx
   always_comb begin
     ctl_lane = 4'd8;
     for (int lane = LANES - 1; lane >= 0; lane--) begin
-      if (ctl[lane]) ctl_lane = 4'(lane);
+      if (ctl[lane]) ctl_lane = 4'(unsigned'(lane));
     end
   end
 
@@ -174,12 +174,16 @@ module tmb_mac_rx
   assign beat_index = ab_sof_q ? '0 : ((index_q == BEAT_MAX) ? BEAT_MAX : index_q + 1'b1);
   assign live = ab_valid_q && (ab_sof_q || !drop_q);
 
+  // The complement output serves the transmit FCS only.
+  // verilator lint_off PINCONNECTEMPTY
   tmb_crc32_step u_crc (
-      .crc_in (crc_base),
-      .data   (ab_data_q),
-      .count  (ab_count_q),
-      .crc_out(crc_next)
+      .crc_in   (crc_base),
+      .data     (ab_data_q),
+      .count    (ab_count_q),
+      .crc_out  (crc_next),
+      .crc_out_n()
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   logic err_char;
   logic err_oversize;
@@ -189,8 +193,8 @@ module tmb_mac_rx
   logic cut;
 
   assign err_char = ab_bad_q;
-  assign err_oversize = (len_next > LEN_W'(MAX_WIRE_FRAME));
-  assign err_runt = (len_next < LEN_W'(MIN_FRAME));
+  assign err_oversize = (len_next > LEN_W'(unsigned'(MAX_WIRE_FRAME)));
+  assign err_runt = (len_next < LEN_W'(unsigned'(MIN_FRAME)));
   assign err_fcs = (crc_next != CRC_RESIDUE);
   assign frame_bad = err_char || err_oversize || err_runt || err_fcs;
 

@@ -12,6 +12,7 @@ module tmb_mac_tx
     input  logic                           tx_start_valid,
     input  tmb_tx_start_t                  tx_start,
     output logic                           start_ok,
+    output logic            [CONTEXTS-1:0] decide,
     input  logic                           spec_abort_valid,
     input  tmb_spec_abort_t                spec_abort,
     input  logic            [CONTEXTS-1:0] spec_commit,
@@ -110,19 +111,51 @@ module tmb_mac_tx
     end
   end
 
-  assign crc_data = first_half ? {32'h0, tx_beat.data[31:0]} : out_data;
+  // CRC input bytes, already moved to the top of the word by the count. The
+  // selects are decoded from flops, so the beat passes one AND-OR only.
+  logic [LANES-1:0][LANES-1:0] move_sel;
+  logic [     63:0]            move_fixed;
 
-  tmb_crc32_step u_crc (
-      .crc_in (crc_q),
-      .data   (crc_data),
-      .count  (data_count),
-      .crc_out(crc_next)
+  always_comb begin
+    int chunk;
+    move_sel   = '0;
+    move_fixed = '0;
+    for (int position = 0; position < LANES; position++) begin
+      chunk = position - LANES + int'(data_count);
+      if (chunk >= 0) begin
+        if (first_half || !lane4_q) begin
+          move_sel[position][chunk] = 1'b1;
+        end else if (chunk < 4) begin
+          move_fixed[8*position+:8] = carry_q[8*chunk+:8];
+        end else begin
+          move_sel[position][chunk-4] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int position = 0; position < LANES; position++) begin
+      crc_data[8*position+:8] = move_fixed[8*position+:8];
+      for (int lane = 0; lane < LANES; lane++) begin
+        crc_data[8*position+:8] = crc_data[8*position+:8] |
+            ({8{move_sel[position][lane]}} & tx_beat.data[8*lane+:8]);
+      end
+    end
+  end
+
+  tmb_crc32_step #(
+      .PRESHIFT(1'b1)
+  ) u_crc (
+      .crc_in   (crc_q),
+      .data     (crc_data),
+      .count    (data_count),
+      .crc_out  (crc_next),
+      .crc_out_n(fcs_now)
   );
 
-  assign fcs_now = ~crc_next;
-
-  assign consume = (state_q == TX_DATA) && (!lane4_q || first_q || (rem_q > FLEN_W'(4)));
-  assign last_in = (lane4_q && !first_q) ? (rem_q <= FLEN_W'(12)) : (rem_q <= FLEN_W'(8));
+  assign consume = (state_q == TX_DATA) && (!lane4_q || first_q || (rem_q > FLEN_W'(unsigned'(4))));
+  assign last_in = (lane4_q && !first_q) ? (rem_q <= FLEN_W'(unsigned'(12))) : (rem_q <= FLEN_W'(unsigned'(8)));
 
   // ===========================================================================
   // Decision, abort and cancel
@@ -179,9 +212,18 @@ module tmb_mac_tx
                       (lane4_grant_q ? WIDE_W'(4) : WIDE_W'(0));
   assign gap_cycles = GAP_W'((start_dist + WIDE_W'(7)) >> 3) - GAP_W'(2);
 
-  // No grant while the unit is in reset. start_ok reads flops only, and the
-  // scheduler itself holds off in the cycle its tx_start_valid is high.
-  assign start_ok = rst_n && (gap_q == '0);
+  // start_ok tells the scheduler one cycle ahead that a grant in the next
+  // cycle keeps the gap, and it reads flops only. It is high from the last
+  // cycle of the count. A start, an abort or a silent end in this cycle
+  // reloads the count. The scheduler sees the first two itself and the third
+  // by matching decide, the order context in its decision cycle, against
+  // spec_commit.
+  assign start_ok = rst_n && (gap_q <= GAP_W'(unsigned'(1)));
+
+  always_comb begin
+    decide = '0;
+    decide[ctx_q] = spec_q && decision;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -214,25 +256,32 @@ module tmb_mac_tx
   // Output beat
   // ===========================================================================
 
-  logic      [63:0] txd_d;
-  logic      [ 7:0] txc_d;
-  tx_state_e        state_d;
+  logic      [     63:0]      txd_d;
+  logic      [      7:0]      txc_d;
+  tx_state_e                  state_d;
+  logic      [     63:0]      base_txd;
+  logic      [LANES-1:0]      data_sel;
+  logic      [LANES-1:0][3:0] fcs_sel;
 
+  // Every lane select is decoded from flops. The beat and its FCS, which
+  // arrive late, meet them only in the AND-OR at the end.
   always_comb begin
-    txd_d   = {LANES{XGMII_IDLE}};
-    txc_d   = '1;
-    state_d = state_q;
+    base_txd = {LANES{XGMII_IDLE}};
+    txc_d    = '1;
+    state_d  = state_q;
+    data_sel = '0;
+    fcs_sel  = '0;
 
     unique case (state_q)
       TX_IDLE: begin
         if (start) begin
           state_d = TX_DATA;
           if (lane4_grant_q) begin
-            txd_d[63:32] = PREAMBLE[31:0];
-            txc_d        = 8'h1F;
+            base_txd[63:32] = PREAMBLE[31:0];
+            txc_d           = 8'h1F;
           end else begin
-            txd_d = PREAMBLE;
-            txc_d = 8'h01;
+            base_txd = PREAMBLE;
+            txc_d    = 8'h01;
           end
         end
       end
@@ -240,13 +289,15 @@ module tmb_mac_tx
       TX_DATA: begin
         for (int lane = 0; lane < LANES; lane++) begin
           if (lane < int'(end_lane)) begin
-            txd_d[8*lane+:8] = out_data[8*lane+:8];
-            txc_d[lane]      = 1'b0;
+            base_txd[8*lane+:8] = '0;
+            data_sel[lane]      = 1'b1;
+            txc_d[lane]         = 1'b0;
           end else if (lane < int'(end_lane) + 4) begin
-            txd_d[8*lane+:8] = fcs_now[8*(lane-int'(end_lane))+:8];
-            txc_d[lane]      = 1'b0;
+            base_txd[8*lane+:8]                = '0;
+            fcs_sel[lane][lane-int'(end_lane)] = 1'b1;
+            txc_d[lane]                        = 1'b0;
           end else if (lane == int'(end_lane) + 4) begin
-            txd_d[8*lane+:8] = XGMII_TERM;
+            base_txd[8*lane+:8] = XGMII_TERM;
           end
         end
         if (last_data) begin
@@ -263,10 +314,10 @@ module tmb_mac_tx
       TX_FCS, TX_TAIL: begin
         for (int lane = 0; lane < LANES; lane++) begin
           if (lane < int'(tail_q)) begin
-            txd_d[8*lane+:8] = fcs_q[8*(lane+4-int'(tail_q))+:8];
-            txc_d[lane]      = 1'b0;
+            base_txd[8*lane+:8] = fcs_q[8*(lane+4-int'(tail_q))+:8];
+            txc_d[lane]         = 1'b0;
           end else if (lane == int'(tail_q)) begin
-            txd_d[8*lane+:8] = XGMII_TERM;
+            base_txd[8*lane+:8] = XGMII_TERM;
           end
         end
         state_d = TX_IDLE;
@@ -274,6 +325,15 @@ module tmb_mac_tx
 
       default: ;
     endcase
+
+    // Data and FCS lanes, as a balanced AND-OR
+    for (int lane = 0; lane < LANES; lane++) begin
+      txd_d[8*lane+:8] = (base_txd[8*lane+:8] | ({8{data_sel[lane]}} & out_data[8*lane+:8])) |
+                         ((({8{fcs_sel[lane][0]}} & fcs_now[7:0]) |
+                           ({8{fcs_sel[lane][1]}} & fcs_now[15:8])) |
+                          (({8{fcs_sel[lane][2]}} & fcs_now[23:16]) |
+                           ({8{fcs_sel[lane][3]}} & fcs_now[31:24])));
+    end
 
     // Abort or silence replaces the beat by /E/ and ends the frame next cycle
     if (kill) begin
@@ -408,13 +468,17 @@ module tmb_mac_tx
   assert property (@(posedge clk) disable iff (!rst_n) spec_done_valid |-> outcome_pending_q)
   else $error("tmb_mac_tx: spec_done without an order frame");
 
+  a_start_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_start_valid |-> gap_q == '0)
+  else $error("tmb_mac_tx: start before the end of the gap");
+
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) tx_start_valid |-> state_q == TX_IDLE)
   else $error("tmb_mac_tx: start while a frame is on the wire");
 
   a_start_length :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tx_start_valid |-> tx_start.wire_len >= FLEN_W'(MIN_FRAME - 4))
+      tx_start_valid |-> tx_start.wire_len >= FLEN_W'(unsigned'(MIN_FRAME - 4)))
   else $error("tmb_mac_tx: frame shorter than 60 bytes");
 
   a_beat_present :

@@ -4,4 +4,5 @@ rtl/rx_parse/tmb_rx_tcp_opts.sv
 rtl/rx_parse/tmb_rx_cam.sv
 rtl/rx_parse/tmb_rx_ingress.sv
 rtl/rx_parse/tmb_rx_dispatch.sv
+rtl/rx_parse/tmb_rx_desc_queue.sv
 rtl/rx_parse/tmb_rx_parse.sv

@@ -65,7 +65,7 @@ module tmb_rx_cam
   always_comb begin
     index_d = '0;
     for (int i = ENTRIES - 1; i >= 0; i--) begin
-      if (match_q[i]) index_d = SESSION_W'(i);
+      if (match_q[i]) index_d = SESSION_W'(unsigned'(i));
     end
   end
 

@@ -172,7 +172,7 @@ module tmb_rx_hdr
     if (raw_valid_q) begin
       s_data_q <= s0_data;
       s_keep_q <= s0_keep;
-      s_kcnt_q <= 4'($countones(raw_q.keep));
+      s_kcnt_q <= 4'(unsigned'($countones(raw_q.keep)));
     end
   end
 
@@ -277,8 +277,8 @@ module tmb_rx_hdr
 
     if (s_valid_q) begin
       for (int slot = 0; slot < 2; slot++) begin
-        word  = {s_idx_q, 1'(slot)};
-        value = be32(s_data_q, 1'(slot));
+        word  = {s_idx_q, 1'(unsigned'(slot))};
+        value = be32(s_data_q, 1'(unsigned'(slot)));
 
         // Network layer
         if (word == l3w) begin
@@ -319,7 +319,7 @@ module tmb_rx_hdr
             t3_seen_d = 1'b1;
           end
           for (int k = 0; k < OPT_WORDS; k++) begin
-            if (word == t_word_q + WORD_IDX_W'(5 + k)) opt_d[k] = value;
+            if (word == t_word_q + WORD_IDX_W'(unsigned'(5 + k))) opt_d[k] = value;
           end
         end
       end

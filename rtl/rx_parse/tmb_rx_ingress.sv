@@ -52,14 +52,14 @@ module tmb_rx_ingress
   assign word_done = pl_valid && (quarter == 2'd3 || pl_last);
   assign ovf_now   = !pl_first && fr_ovf_q;
   assign used      = wr_ptr_q - free_ptr_q;
-  assign room      = (used < ING_PTR_W'(ING_WORDS));
+  assign room      = (used < ING_PTR_W'(unsigned'(ING_WORDS)));
   assign wq_push   = word_done && !ovf_now && room;
 
   always_comb begin
     wq_in.addr = wr_ptr_q[7:0];
     for (int i = 0; i < 4; i++) begin
-      if (2'(i) == quarter) wq_in.data[64*i+:64] = pl_data;
-      else if (2'(i) < quarter) wq_in.data[64*i+:64] = hold_q[i];
+      if (2'(unsigned'(i)) == quarter) wq_in.data[64*i+:64] = pl_data;
+      else if (2'(unsigned'(i)) < quarter) wq_in.data[64*i+:64] = hold_q[i];
       else wq_in.data[64*i+:64] = '0;
     end
   end
@@ -125,7 +125,7 @@ module tmb_rx_ingress
   assign fr_wrote      = fr_wrote_q;
   assign fr_overflow   = fr_ovf_q;
   assign fr_start_word = fr_start_q[7:0];
-  assign desc_full     = (desc_cnt_q >= DESC_CNT_W'(DESC_LIMIT));
+  assign desc_full     = (desc_cnt_q >= DESC_CNT_W'(unsigned'(DESC_LIMIT)));
 
   // ===========================================================================
   // Write queue and RAM
@@ -194,7 +194,7 @@ module tmb_rx_ingress
 
   a_pointer_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      committed <= used && used <= ING_PTR_W'(ING_WORDS))
+      committed <= used && used <= ING_PTR_W'(unsigned'(ING_WORDS)))
   else $error("tmb_rx_ingress: pointers out of order");
 
   a_queue_room :
@@ -211,7 +211,7 @@ module tmb_rx_ingress
 
   a_desc_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (desc_push |-> desc_cnt_q < DESC_CNT_W'(DESC_LIMIT)) and
+      (desc_push |-> desc_cnt_q < DESC_CNT_W'(unsigned'(DESC_LIMIT))) and
       (ing_free_valid && !desc_push |-> desc_cnt_q != '0))
   else $error("tmb_rx_ingress: descriptor count out of range");
 `endif

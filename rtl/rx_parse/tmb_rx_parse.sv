@@ -6,33 +6,37 @@ module tmb_rx_parse
   import tmb_pkg::*;
   import tmb_rx_parse_pkg::*;
 #(
-    parameter tmb_cfg_t CFG = TMB_CFG
+    parameter tmb_cfg_t CFG    = TMB_CFG,
+    parameter type      beat_t = tmb_rxb_t,
+    parameter type      cam_t  = tmb_cam_wr_t,
+    parameter type      desc_t = tmb_rx_desc_t,
+    parameter type      user_t = tmb_hrx_user_t
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
+    input  logic                 clk,
+    input  logic                 rst_n,
     // Only the local addresses are used here.
     // verilator lint_off UNUSEDSIGNAL
-    input  tmb_glb_cfg_t          glb_cfg,
+    input  tmb_glb_cfg_t         glb_cfg,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                  rx_valid,
-    input  tmb_rxb_t              rx_beat,
-    input  logic                  cam_wr_valid,
-    input  tmb_cam_wr_t           cam_wr,
-    output logic                  rxd_valid,
-    input  logic                  rxd_ready,
-    output tmb_rx_desc_t          rxd,
-    input  logic                  ing_rd_en,
-    input  logic          [  7:0] ing_rd_addr,
-    output logic          [255:0] ing_rd_data,
-    input  logic                  ing_free_valid,
-    input  logic          [  8:0] ing_free_words,
-    output logic          [  8:0] ingress_used,
-    output logic                  raw_rx_valid,
-    output tmb_rxb_t              raw_rx_beat,
-    output tmb_hrx_user_t         raw_rx_user,
-    output logic                  ctl_rx_valid,
-    output tmb_rxb_t              ctl_rx_beat,
-    output tmb_stat_t             stat_out
+    input  logic                 rx_valid,
+    input  beat_t                rx_beat,
+    input  logic                 cam_wr_valid,
+    input  cam_t                 cam_wr,
+    output logic                 rxd_valid,
+    input  logic                 rxd_ready,
+    output desc_t                rxd,
+    input  logic                 ing_rd_en,
+    input  logic         [  7:0] ing_rd_addr,
+    output logic         [255:0] ing_rd_data,
+    input  logic                 ing_free_valid,
+    input  logic         [  8:0] ing_free_words,
+    output logic         [  8:0] ingress_used,
+    output logic                 raw_rx_valid,
+    output beat_t                raw_rx_beat,
+    output user_t                raw_rx_user,
+    output logic                 ctl_rx_valid,
+    output beat_t                ctl_rx_beat,
+    output tmb_stat_t            stat_out
 );
 
   localparam int RXD_DEPTH = 8;
@@ -240,9 +244,8 @@ module tmb_rx_parse
   logic             verdict_full;
   tmb_rx_decision_t verdict;
   logic             rxd_full;
-  logic             rxd_empty;
   logic             rxd_push;
-  tmb_rx_desc_t     rxd_in;
+  desc_t            rxd_in;
   logic             has_payload;
   logic             late_drop;
   tmb_stat_t        stat_d;
@@ -314,10 +317,9 @@ module tmb_rx_parse
     if (has_payload) rxd_in.payload_ptr = {fr_start_word, 2'b00, fin_rec.payload_lane4, 2'b00};
   end
 
-  // Fill counts are not needed.
-  // verilator lint_off PINCONNECTEMPTY
-  tmb_fifo #(
-      .T    (tmb_rx_desc_t),
+  // rxd and rxd_valid leave flops of the queue itself
+  tmb_rx_desc_queue #(
+      .T    (desc_t),
       .DEPTH(RXD_DEPTH)
   ) u_rxd (
       .clk  (clk),
@@ -325,14 +327,10 @@ module tmb_rx_parse
       .push (rxd_push),
       .din  (rxd_in),
       .full (rxd_full),
-      .pop  (rxd_valid && rxd_ready),
-      .dout (rxd),
-      .empty(rxd_empty),
-      .count()
+      .ready(rxd_ready),
+      .valid(rxd_valid),
+      .dout (rxd)
   );
-  // verilator lint_on PINCONNECTEMPTY
-
-  assign rxd_valid = !rxd_empty;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) stat_out <= '0;

@@ -47,7 +47,7 @@ module tmb_rx_tcp_opts
     for (int i = base; i < base + SPAN; i++) begin
       kind = at[i];
       len  = at[i+1];
-      if (next.reach[i] && (OPT_LEN_W'(i) < cur.len)) begin
+      if (next.reach[i] && (OPT_LEN_W'(unsigned'(i)) < cur.len)) begin
         if (kind == 8'd1) begin
           next.reach[i+1] = 1'b1;
         end else if (kind >= 8'd2 && len >= 8'd2 && (i + int'(len) <= int'(cur.len))) begin

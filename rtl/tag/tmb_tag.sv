@@ -5,18 +5,21 @@
 module tmb_tag
   import tmb_pkg::*;
 #(
-    parameter tmb_cfg_t CFG = TMB_CFG
+    parameter tmb_cfg_t CFG     = TMB_CFG,
+    parameter type      beat_t  = tmb_txb_t,
+    parameter type      desc_t  = tmb_txd_t,
+    parameter type      abort_t = tmb_spec_abort_t
 ) (
-    input  logic            clk,
-    input  logic            rst_n,
-    input  tmb_glb_cfg_t    glb_cfg,
-    input  logic            in_valid,
-    input  tmb_txb_t        in_beat,
-    input  tmb_txd_t        in_desc,
-    input  logic            spec_abort_valid,
-    input  tmb_spec_abort_t spec_abort,
-    output logic            out_valid,
-    output tmb_txb_t        out_beat
+    input  logic         clk,
+    input  logic         rst_n,
+    input  tmb_glb_cfg_t glb_cfg,
+    input  logic         in_valid,
+    input  beat_t        in_beat,
+    input  desc_t        in_desc,
+    input  logic         spec_abort_valid,
+    input  abort_t       spec_abort,
+    output logic         out_valid,
+    output beat_t        out_beat
 );
 
   // ===========================================================================
@@ -253,7 +256,7 @@ module tmb_tag
   logic unused_cfg;
   assign unused_cfg = ^{glb_cfg, in_desc, in_beat.patch_en, in_beat.patch};
 
-  if (CFG.contexts != CONTEXTS) begin : g_contexts_check
+  if (CFG.contexts != unsigned'(CONTEXTS)) begin : g_contexts_check
     $error("tmb_tag: CFG.contexts must equal CONTEXTS");
   end
 

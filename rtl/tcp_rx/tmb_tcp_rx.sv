@@ -6,39 +6,44 @@ module tmb_tcp_rx
   import tmb_pkg::*;
   import tmb_tcp_rx_pkg::*;
 #(
-    parameter tmb_cfg_t CFG = TMB_CFG
+    parameter tmb_cfg_t CFG      = TMB_CFG,
+    parameter type      desc_t   = tmb_rx_desc_t,
+    parameter type      ctl_t    = tmb_rx_ctl_t,
+    parameter type      seg_t    = tmb_seg_t,
+    parameter type      mir_wr_t = tmb_rx_mirror_wr_t,
+    parameter type      mir_t    = tmb_rx_mirror_t
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
+    input  logic                           clk,
+    input  logic                           rst_n,
     // Only the receive window fields are used here.
     // verilator lint_off UNUSEDSIGNAL
-    input  tmb_glb_cfg_t                      glb_cfg,
+    input  tmb_glb_cfg_t                   glb_cfg,
     // verilator lint_on UNUSEDSIGNAL
-    input  tmb_tcp_state_e    [ SESSIONS-1:0] sess_state,
-    input  logic                              rxd_valid,
-    output logic                              rxd_ready,
-    input  tmb_rx_desc_t                      rxd,
-    output logic                              ing_rd_en,
-    output logic              [          7:0] ing_rd_addr,
-    input  logic              [        255:0] ing_rd_data,
-    output logic                              ing_free_valid,
-    output logic              [          8:0] ing_free_words,
-    input  logic                              rx_ctl_valid,
-    input  tmb_rx_ctl_t                       rx_ctl,
-    output logic                              seg_valid,
-    input  logic                              seg_ready,
-    output tmb_seg_t                          seg,
-    output logic              [RXM_LANES-1:0] rxm_wr_valid,
-    output tmb_rx_mirror_wr_t [RXM_LANES-1:0] rxm_wr,
-    input  logic              [SESSION_W-1:0] rxm_rd_session,
-    output tmb_rx_mirror_t                    rxm_rd,
-    output logic                              rxp_tvalid,
-    input  logic                              rxp_tready,
-    output logic              [         63:0] rxp_tdata,
-    output logic              [          7:0] rxp_tkeep,
-    output logic                              rxp_tlast,
-    output logic              [SESSION_W-1:0] rxp_tuser,
-    output tmb_stat_t                         stat_out
+    input  tmb_tcp_state_e [ SESSIONS-1:0] sess_state,
+    input  logic                           rxd_valid,
+    output logic                           rxd_ready,
+    input  desc_t                          rxd,
+    output logic                           ing_rd_en,
+    output logic           [          7:0] ing_rd_addr,
+    input  logic           [        255:0] ing_rd_data,
+    output logic                           ing_free_valid,
+    output logic           [          8:0] ing_free_words,
+    input  logic                           rx_ctl_valid,
+    input  ctl_t                           rx_ctl,
+    output logic                           seg_valid,
+    input  logic                           seg_ready,
+    output seg_t                           seg,
+    output logic           [RXM_LANES-1:0] rxm_wr_valid,
+    output mir_wr_t        [RXM_LANES-1:0] rxm_wr,
+    input  logic           [SESSION_W-1:0] rxm_rd_session,
+    output mir_t                           rxm_rd,
+    output logic                           rxp_tvalid,
+    input  logic                           rxp_tready,
+    output logic           [         63:0] rxp_tdata,
+    output logic           [          7:0] rxp_tkeep,
+    output logic                           rxp_tlast,
+    output logic           [SESSION_W-1:0] rxp_tuser,
+    output tmb_stat_t                      stat_out
 );
 
   // ===========================================================================
@@ -122,7 +127,7 @@ module tmb_tcp_rx
   else $error("tmb_tcp_rx: descriptor taken without valid");
 
   a_sessions :
-  assert property (@(posedge clk) disable iff (!rst_n) CFG.sessions == SESSIONS)
+  assert property (@(posedge clk) disable iff (!rst_n) CFG.sessions == unsigned'(SESSIONS))
   else $error("tmb_tcp_rx: session count differs from the flop tables");
 `endif
 

@@ -157,7 +157,7 @@ module tmb_tcp_rx_mover
   tmb_rxp_beat_t             beat;
 
   assign pack      = act_q && (cur_q.op == MV_DELIVER || cur_q.op == MV_DRAIN);
-  assign nbytes    = (rem_q >= LEN_W'(8)) ? 4'd8 : 4'(rem_q);
+  assign nbytes    = (rem_q >= LEN_W'(unsigned'(8))) ? 4'd8 : 4'(rem_q);
   assign used_end  = 6'(offset_q) + 6'(nbytes);
   assign need_next = (used_end > 6'd32);
   assign load_cur  = pack && !cur_valid_q && !wf_empty;
@@ -167,10 +167,10 @@ module tmb_tcp_rx_mover
   always_comb begin
     beat      = '0;
     beat.user = cur_q.session;
-    beat.last = (rem_q <= LEN_W'(8));
+    beat.last = (rem_q <= LEN_W'(unsigned'(8)));
     for (int lane = 0; lane < 8; lane++) begin
       beat.data[8*lane+:8] = window[8*(int'(offset_q)+lane)+:8];
-      beat.keep[lane]      = (4'(lane) < nbytes);
+      beat.keep[lane]      = (4'(unsigned'(lane)) < nbytes);
     end
   end
 

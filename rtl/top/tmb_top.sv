@@ -156,6 +156,7 @@ module tmb_top
   logic                           tx_start_valid;
   tmb_tx_start_t                  tx_start;
   logic                           mac_start_ok;
+  logic            [CONTEXTS-1:0] mac_decide;
 
   // Order frame control
   logic                           spec_abort_valid;
@@ -362,6 +363,8 @@ module tmb_top
       .spec_abort_valid(spec_abort_valid),
       .spec_abort      (spec_abort),
       .mac_start_ok    (mac_start_ok),
+      .mac_decide      (mac_decide),
+      .spec_commit     (spec_commit),
       .tx_start_valid  (tx_start_valid),
       .tx_start        (tx_start),
       .out_valid       (sched_valid),
@@ -404,6 +407,7 @@ module tmb_top
       .tx_start_valid  (tx_start_valid),
       .tx_start        (tx_start),
       .start_ok        (mac_start_ok),
+      .decide          (mac_decide),
       .spec_abort_valid(spec_abort_valid),
       .spec_abort      (spec_abort),
       .spec_commit     (spec_commit),

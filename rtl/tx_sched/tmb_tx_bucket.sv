@@ -55,7 +55,7 @@ module tmb_tx_bucket
     end
   end
 
-  assign charge = charge_valid ? $signed(TOKEN_W'({charge_len, {FRAC_W{1'b0}}})) : '0;
+  assign charge = $signed(charge_valid ? TOKEN_W'({charge_len, {FRAC_W{1'b0}}}) : '0);
 
   // The saturation test runs on registers beside the adder
   assign full = (tokens_q >= headroom_q);
@@ -92,8 +92,10 @@ module tmb_tx_bucket
   assert property (@(posedge clk) disable iff (!rst_n) tokens_q <= $past(limit_q))
   else $error("tmb_tx_bucket: tokens above burst");
 
+  // tmb_tx_sched reads ok when it picks the class, one cycle before the
+  // grant, and charges one cycle after the grant
   a_charge_eligible :
-  assert property (@(posedge clk) disable iff (!rst_n) charge_valid |-> $past(ok))
+  assert property (@(posedge clk) disable iff (!rst_n) charge_valid |-> $past(ok) || $past(ok, 2))
   else $error("tmb_tx_bucket: frame charged without tokens");
 `endif
 

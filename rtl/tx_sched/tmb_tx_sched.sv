@@ -5,45 +5,51 @@
 module tmb_tx_sched
   import tmb_pkg::*;
 #(
-    parameter tmb_cfg_t CFG = TMB_CFG
+    parameter tmb_cfg_t CFG     = TMB_CFG,
+    parameter type      desc_t  = tmb_txd_t,
+    parameter type      beat_t  = tmb_txb_t,
+    parameter type      start_t = tmb_tx_start_t,
+    parameter type      abort_t = tmb_spec_abort_t
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  tmb_glb_cfg_t          glb_cfg,
-    input  logic            [7:0] pause_prio,
-    input  logic                  macctl_valid,
-    output logic                  macctl_ready,
-    input  tmb_txd_t              macctl_desc,
-    input  tmb_txb_t              macctl_beat,
-    input  logic                  spec_valid,
-    output logic                  spec_ready,
-    input  tmb_txd_t              spec_desc,
-    input  tmb_txb_t              spec_beat,
-    input  logic                  retx_valid,
-    output logic                  retx_ready,
-    input  tmb_txd_t              retx_desc,
-    input  tmb_txb_t              retx_beat,
-    input  logic                  ctrl_valid,
-    output logic                  ctrl_ready,
-    input  tmb_txd_t              ctrl_desc,
-    input  tmb_txb_t              ctrl_beat,
-    input  logic                  arp_valid,
-    output logic                  arp_ready,
-    input  tmb_txd_t              arp_desc,
-    input  tmb_txb_t              arp_beat,
-    input  logic                  host_valid,
-    output logic                  host_ready,
-    input  tmb_txd_t              host_desc,
-    input  tmb_txb_t              host_beat,
-    input  logic                  spec_abort_valid,
-    input  tmb_spec_abort_t       spec_abort,
-    input  logic                  mac_start_ok,
-    output logic                  tx_start_valid,
-    output tmb_tx_start_t         tx_start,
-    output logic                  out_valid,
-    output tmb_txb_t              out_beat,
-    output tmb_txd_t              out_desc,
-    output tmb_stat_t             stat_out
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  tmb_glb_cfg_t                glb_cfg,
+    input  logic         [         7:0] pause_prio,
+    input  logic                        macctl_valid,
+    output logic                        macctl_ready,
+    input  desc_t                       macctl_desc,
+    input  beat_t                       macctl_beat,
+    input  logic                        spec_valid,
+    output logic                        spec_ready,
+    input  desc_t                       spec_desc,
+    input  beat_t                       spec_beat,
+    input  logic                        retx_valid,
+    output logic                        retx_ready,
+    input  desc_t                       retx_desc,
+    input  beat_t                       retx_beat,
+    input  logic                        ctrl_valid,
+    output logic                        ctrl_ready,
+    input  desc_t                       ctrl_desc,
+    input  beat_t                       ctrl_beat,
+    input  logic                        arp_valid,
+    output logic                        arp_ready,
+    input  desc_t                       arp_desc,
+    input  beat_t                       arp_beat,
+    input  logic                        host_valid,
+    output logic                        host_ready,
+    input  desc_t                       host_desc,
+    input  beat_t                       host_beat,
+    input  logic                        spec_abort_valid,
+    input  abort_t                      spec_abort,
+    input  logic                        mac_start_ok,
+    input  logic         [CONTEXTS-1:0] mac_decide,
+    input  logic         [CONTEXTS-1:0] spec_commit,
+    output logic                        tx_start_valid,
+    output start_t                      tx_start,
+    output logic                        out_valid,
+    output beat_t                       out_beat,
+    output desc_t                       out_desc,
+    output tmb_stat_t                   stat_out
 );
 
   // ===========================================================================
@@ -71,10 +77,10 @@ module tmb_tx_sched
     BKT_HOST = 2'd2
   } bucket_e;
 
-  logic     [SOURCES-1:0] src_valid;
-  logic     [SOURCES-1:0] src_ready;
-  tmb_txd_t [SOURCES-1:0] src_desc;
-  tmb_txb_t [SOURCES-1:0] src_beat;
+  logic  [SOURCES-1:0] src_valid;
+  logic  [SOURCES-1:0] src_ready;
+  desc_t [SOURCES-1:0] src_desc;
+  beat_t [SOURCES-1:0] src_beat;
 
   assign src_valid[SRC_MACCTL] = macctl_valid;
   assign src_valid[SRC_SPEC]   = spec_valid;
@@ -108,11 +114,12 @@ module tmb_tx_sched
   // Eligibility
   // ===========================================================================
 
-  logic [            SOURCES-1:0]      paused;
-  logic [            BUCKETS-1:0]      bucket_ok;
-  logic [            SOURCES-1:0]      request;
-  logic [(1<<URG_W)-1:0][PRIOS-1:0]    pcp_mask_q;
-  logic [(1<<URG_W)-1:0]               urgency_paused;
+  logic [   SOURCES-1:0]            paused;
+  logic [   BUCKETS-1:0]            bucket_ok;
+  logic [   SOURCES-1:0]            request;
+  logic [(1<<URG_W)-1:0][PRIOS-1:0] pcp_mask_q;
+  logic [(1<<URG_W)-1:0]            urgency_paused;
+  logic                             any_paused;
 
   // Urgency table copy as one-hot priorities
   always_ff @(posedge clk or negedge rst_n) begin
@@ -120,7 +127,7 @@ module tmb_tx_sched
       pcp_mask_q <= '0;
     end else begin
       for (int urg = 0; urg < (1 << URG_W); urg++) begin
-        pcp_mask_q[urg] <= PRIOS'(1) << glb_cfg.urgency[urg].pcp;
+        pcp_mask_q[urg] <= PRIOS'(unsigned'(1)) << glb_cfg.urgency[urg].pcp;
       end
     end
   end
@@ -136,66 +143,109 @@ module tmb_tx_sched
     end
   end
 
+  assign any_paused = |urgency_paused;
+
+  // A bucket charged in this cycle shows its new tokens only in the next, so
+  // its classes are not picked from it. The charge follows a grant, while
+  // the port is busy, so this costs no cycle.
+  logic [BUCKETS-1:0] charge;
+  logic [BUCKETS-1:0] bucket_free;
+
+  assign bucket_free = bucket_ok & ~charge;
+
   assign request[SRC_MACCTL] = src_valid[SRC_MACCTL] && !paused[SRC_MACCTL];
   assign request[SRC_SPEC]   = src_valid[SRC_SPEC] && !paused[SRC_SPEC];
-  assign request[SRC_RETX]   = src_valid[SRC_RETX] && !paused[SRC_RETX] && bucket_ok[BKT_RETX];
-  assign request[SRC_CTRL]   = src_valid[SRC_CTRL] && !paused[SRC_CTRL] && bucket_ok[BKT_CTRL];
-  assign request[SRC_ARP]    = src_valid[SRC_ARP] && !paused[SRC_ARP] && bucket_ok[BKT_CTRL];
-  assign request[SRC_HOST]   = src_valid[SRC_HOST] && !paused[SRC_HOST] && bucket_ok[BKT_HOST];
+  assign request[SRC_RETX]   = src_valid[SRC_RETX] && !paused[SRC_RETX] && bucket_free[BKT_RETX];
+  assign request[SRC_CTRL]   = src_valid[SRC_CTRL] && !paused[SRC_CTRL] && bucket_free[BKT_CTRL];
+  assign request[SRC_ARP]    = src_valid[SRC_ARP] && !paused[SRC_ARP] && bucket_free[BKT_CTRL];
+  assign request[SRC_HOST]   = src_valid[SRC_HOST] && !paused[SRC_HOST] && bucket_free[BKT_HOST];
 
   // ===========================================================================
   // Arbitration
   // ===========================================================================
 
-  logic busy_q;
-  src_e current_q;
-  logic [CTX_W-1:0] current_ctx_q;
-  logic arp_turn_q;
-  src_e winner;
-  logic grant;
+  // Every ready leaves a flop. The source served next on an idle port is
+  // picked one cycle ahead from the offers, pause state and start_ok of the
+  // cycle before, and its ready is raised from pick_q. With nothing else
+  // waiting the order source is picked, so an order frame offered on an idle
+  // port is still taken in the cycle it appears. A frame offered in the pick
+  // cycle waits one cycle, and a pause that starts in the pick cycle does not
+  // hold back the frame picked then.
+  logic               busy_q;
+  logic               busy_d;
+  src_e               current_q;
+  logic [  CTX_W-1:0] current_ctx_q;
+  logic               arp_turn_q;
+  logic [SOURCES-1:0] serve_q;
+  logic [SOURCES-1:0] pick_q;
+  logic [SOURCES-1:0] pick_d;
+  logic [SOURCES-1:0] candidate;
+  logic               can_pick;
+  logic               spec_known;
+  logic               grant;
+  src_e               winner;
+
+  // Offers of the sources not being served this cycle. An order offer may
+  // change after an abort, so it counts only when no abort is seen.
+  assign candidate  = request & ~src_ready;
+  assign spec_known = candidate[SRC_SPEC] && !spec_abort_valid;
+
+  // tmb_mac raises start_ok when a grant in the next cycle keeps the gap,
+  // unless this cycle starts a frame or ends the order frame on the wire by
+  // an abort or by silence in its decision cycle.
+  logic silent_end;
+
+  assign silent_end = |(mac_decide & ~spec_commit);
+  assign can_pick   = !busy_d && !grant && !tx_start_valid && mac_start_ok && !spec_abort_valid &&
+                      !silent_end;
 
   // ARP and control segments take turns inside the CTRL class
   always_comb begin
-    winner = SRC_HOST;
-    if (request[SRC_MACCTL]) begin
-      winner = SRC_MACCTL;
-    end else if (request[SRC_SPEC]) begin
-      winner = SRC_SPEC;
-    end else if (request[SRC_RETX]) begin
-      winner = SRC_RETX;
-    end else if (request[SRC_CTRL] && !(request[SRC_ARP] && arp_turn_q)) begin
-      winner = SRC_CTRL;
-    end else if (request[SRC_ARP]) begin
-      winner = SRC_ARP;
+    pick_d = '0;
+    if (can_pick) begin
+      if (candidate[SRC_MACCTL]) begin
+        pick_d[SRC_MACCTL] = 1'b1;
+      end else if (spec_known) begin
+        pick_d[SRC_SPEC] = 1'b1;
+      end else if (candidate[SRC_RETX]) begin
+        pick_d[SRC_RETX] = 1'b1;
+      end else if (candidate[SRC_CTRL] && !(candidate[SRC_ARP] && arp_turn_q)) begin
+        pick_d[SRC_CTRL] = 1'b1;
+      end else if (candidate[SRC_ARP]) begin
+        pick_d[SRC_ARP] = 1'b1;
+      end else if (candidate[SRC_HOST]) begin
+        pick_d[SRC_HOST] = 1'b1;
+      end else if (!any_paused) begin
+        pick_d[SRC_SPEC] = 1'b1;
+      end
     end
   end
-
-  // The grant path stays combinational so an idle port starts at once
-  // tmb_mac loads the gap of a granted frame only when its tx_start arrives,
-  // so no grant is made while tx_start_valid is high.
-  assign grant = !busy_q && !tx_start_valid && mac_start_ok && (request != '0);
 
   always_comb begin
-    src_ready = '0;
-    if (busy_q) begin
-      src_ready[current_q] = 1'b1;
-    end else if (grant) begin
-      src_ready[winner] = 1'b1;
+    winner = SRC_MACCTL;
+    for (int src = 0; src < SOURCES; src++) begin
+      if (pick_q[src]) winner = src_e'(src);
     end
   end
+
+  // pick_q leaves reset holding the order source, so an order frame offered
+  // in the first cycle after reset is taken in that cycle. No ready is raised
+  // in reset.
+  assign grant     = |(pick_q & src_valid);
+  assign src_ready = (serve_q | pick_q) & {SOURCES{rst_n}};
 
   // ===========================================================================
   // Beat path
   // ===========================================================================
 
-  tmb_txb_t [SOURCES-1:0]              src_patched;
-  logic     [SOURCES-1:0][FLEN_W-1:0] src_wire_len;
-  tmb_txb_t                            beat_in;
-  tmb_txd_t                            desc_in;
-  logic     [ FLEN_W-1:0]              wire_len;
-  logic                                transfer;
-  logic                                beat_aborted;
-  logic                                stream_aborted;
+  beat_t [SOURCES-1:0]             src_patched;
+  logic  [SOURCES-1:0][FLEN_W-1:0] src_wire_len;
+  beat_t                           beat_in;
+  desc_t                           desc_in;
+  logic  [ FLEN_W-1:0]             wire_len;
+  logic                            transfer;
+  logic                            beat_aborted;
+  logic                            stream_aborted;
 
   // Checksum patch and tagged length of every source, ahead of the grant
   always_comb begin
@@ -246,21 +296,32 @@ module tmb_tx_sched
   end
 
   assign beat_aborted = |(src_ready & src_aborted);
-  assign beat_last    = |(src_ready & src_last);
+  assign beat_last = |(src_ready & src_last);
   assign stream_aborted = spec_abort_valid && busy_q && (current_q == SRC_SPEC) &&
                           (spec_abort.ctx == current_ctx_q);
+
+  // Frame in progress after this cycle
+  always_comb begin
+    busy_d = busy_q;
+    if (grant) begin
+      busy_d = !beat_last && !beat_aborted;
+    end else if (busy_q && ((transfer && beat_last) || stream_aborted)) begin
+      busy_d = 1'b0;
+    end
+  end
 
   // ===========================================================================
   // Registers
   // ===========================================================================
 
-  logic                  charge_valid_q;
-  bucket_e               charge_bucket_q;
-  logic    [BUCKETS-1:0] charge;
+  logic    charge_valid_q;
+  bucket_e charge_bucket_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q          <= 1'b0;
+      serve_q         <= '0;
+      pick_q          <= SOURCES'(unsigned'(1)) << SRC_SPEC;
       current_q       <= SRC_MACCTL;
       current_ctx_q   <= '0;
       arp_turn_q      <= 1'b0;
@@ -272,6 +333,8 @@ module tmb_tx_sched
       charge_valid_q  <= 1'b0;
       charge_bucket_q <= BKT_RETX;
     end else begin
+      busy_q         <= busy_d;
+      pick_q         <= pick_d;
       out_valid      <= transfer && !beat_aborted;
       tx_start_valid <= grant;
       charge_valid_q <= 1'b0;
@@ -280,7 +343,6 @@ module tmb_tx_sched
 
       // Grant
       if (grant) begin
-        busy_q            <= !beat_last && !beat_aborted;
         current_q         <= winner;
         current_ctx_q     <= beat_in.ctx;
         out_desc          <= desc_in;
@@ -296,8 +358,13 @@ module tmb_tx_sched
         end else begin
           charge_bucket_q <= BKT_CTRL;
         end
-      end else if (busy_q && ((transfer && beat_last) || stream_aborted)) begin
-        busy_q <= 1'b0;
+      end
+
+      // Source streaming after this cycle
+      if (!busy_d) begin
+        serve_q <= '0;
+      end else if (grant) begin
+        serve_q <= pick_q;
       end
     end
   end
@@ -331,7 +398,7 @@ module tmb_tx_sched
   logic unused_cfg;
   assign unused_cfg = ^glb_cfg;
 
-  if (CFG.contexts != CONTEXTS) begin : g_contexts_check
+  if (CFG.contexts != unsigned'(CONTEXTS)) begin : g_contexts_check
     $error("tmb_tx_sched: CFG.contexts must equal CONTEXTS");
   end
 
@@ -399,12 +466,20 @@ module tmb_tx_sched
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(src_ready))
   else $error("tmb_tx_sched: two sources ready in one cycle");
 
-  a_grant_start_ok :
-  assert property (@(posedge clk) disable iff (!rst_n) |src_ready && !busy_q |-> mac_start_ok)
-  else $error("tmb_tx_sched: grant without start_ok");
+  a_ready_from_flops :
+  assert property (@(posedge clk) disable iff (!rst_n) src_ready == (busy_q ? serve_q : pick_q))
+  else $error("tmb_tx_sched: ready of a source that is neither served nor picked");
+
+  a_serve_current :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_q |-> serve_q == (SOURCES'(unsigned'(1)) << current_q))
+  else $error("tmb_tx_sched: served source differs from the current frame");
+
+  a_pick_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_q != '0 |-> !busy_q && !tx_start_valid)
+  else $error("tmb_tx_sched: source picked while the port is not idle");
 
   a_min_length :
-  assert property (@(posedge clk) disable iff (!rst_n) grant |-> desc_in.len >= FLEN_W'(MIN_FRAME - 4))
+  assert property (@(posedge clk) disable iff (!rst_n) grant |-> desc_in.len >= FLEN_W'(unsigned'(MIN_FRAME - 4)))
   else $error("tmb_tx_sched: frame shorter than 60 bytes");
 
 `endif

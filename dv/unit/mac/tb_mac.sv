@@ -28,6 +28,7 @@ module tb_mac;
   logic                           tx_start_valid;
   tmb_tx_start_t                  tx_start;
   logic                           start_ok;
+  logic            [CONTEXTS-1:0] decide;
   logic                           spec_abort_valid;
   tmb_spec_abort_t                spec_abort;
   logic            [CONTEXTS-1:0] spec_commit;
@@ -56,6 +57,7 @@ module tb_mac;
       .tx_start_valid  (tx_start_valid),
       .tx_start        (tx_start),
       .start_ok        (start_ok),
+      .decide          (decide),
       .spec_abort_valid(spec_abort_valid),
       .spec_abort      (spec_abort),
       .spec_commit     (spec_commit),
@@ -156,9 +158,20 @@ module tb_mac;
   int                  hold_until = 0;
   int                  macctl_beats     [       $];
 
-  // The model grants in the cycle start_ok is seen, as the scheduler does
-  assign grant_macctl = start_ok && !tx_start_valid && !drv_busy && macctl_valid && rst_n;
-  assign grant_now = start_ok && !tx_start_valid && !drv_busy && !macctl_valid && (jobs.size() != 0) &&
+  // The model grants in the cycle after start_ok, as the scheduler does. A
+  // start or an abort in the start_ok cycle holds the grant off, and the
+  // first cycle after reset may grant.
+  logic                grant_allowed_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) grant_allowed_q <= 1'b1;
+    else
+      grant_allowed_q <= start_ok && !tx_start_valid && !grant_now && !grant_macctl && !spec_abort_valid &&
+                            !(|(decide & ~spec_commit));
+  end
+
+  assign grant_macctl = grant_allowed_q && !tx_start_valid && !drv_busy && macctl_valid && rst_n;
+  assign grant_now = grant_allowed_q && !tx_start_valid && !drv_busy && !macctl_valid && (jobs.size() != 0) &&
                      (cyc >= hold_until) && rst_n;
   assign macctl_ready = grant_macctl || (drv_busy && drv_macctl);
 
@@ -1178,7 +1191,7 @@ module tb_mac;
     jobs.push_back(make_job(200, 1, 0, -1, 0));
     rst_n = 1'b1;
     @(posedge clk);
-    if (!(start_ok && grant_now)) fail("no grant in the first cycle after reset");
+    if (!grant_now) fail("no grant in the first cycle after reset");
     drain();
   endtask
 

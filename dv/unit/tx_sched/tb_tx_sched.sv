@@ -24,21 +24,23 @@ module tb_tx_sched;
   always #1 clk = ~clk;
   always @(posedge clk) cyc <= cyc + 1;
 
-  tmb_glb_cfg_t          glb_cfg;
-  logic            [7:0] pause_prio;
-  logic                  valid            [SOURCES];
-  logic                  ready            [SOURCES];
-  tmb_txd_t              desc             [SOURCES];
-  tmb_txb_t              beat             [SOURCES];
-  logic                  spec_abort_valid;
-  tmb_spec_abort_t       spec_abort;
-  logic                  mac_start_ok;
-  logic                  tx_start_valid;
-  tmb_tx_start_t         tx_start;
-  logic                  out_valid;
-  tmb_txb_t              out_beat;
-  tmb_txd_t              out_desc;
-  tmb_stat_t             stat_out;
+  tmb_glb_cfg_t                   glb_cfg;
+  logic            [         7:0] pause_prio;
+  logic                           valid            [SOURCES];
+  logic                           ready            [SOURCES];
+  tmb_txd_t                       desc             [SOURCES];
+  tmb_txb_t                       beat             [SOURCES];
+  logic                           spec_abort_valid;
+  tmb_spec_abort_t                spec_abort;
+  logic                           mac_start_ok;
+  logic            [CONTEXTS-1:0] mac_decide;
+  logic            [CONTEXTS-1:0] spec_commit;
+  logic                           tx_start_valid;
+  tmb_tx_start_t                  tx_start;
+  logic                           out_valid;
+  tmb_txb_t                       out_beat;
+  tmb_txd_t                       out_desc;
+  tmb_stat_t                      stat_out;
 
   tmb_tx_sched dut (
       .clk             (clk),
@@ -72,6 +74,8 @@ module tb_tx_sched;
       .spec_abort_valid(spec_abort_valid),
       .spec_abort      (spec_abort),
       .mac_start_ok    (mac_start_ok),
+      .mac_decide      (mac_decide),
+      .spec_commit     (spec_commit),
       .tx_start_valid  (tx_start_valid),
       .tx_start        (tx_start),
       .out_valid       (out_valid),
@@ -179,11 +183,27 @@ module tb_tx_sched;
   int mac_mode = 0;
   int mac_count = 0;
 
-  // Mode 1 holds the gap the MAC keeps after a frame of wire_len bytes
-  assign mac_start_ok = rst_n && (mac_mode == 0 || (mac_count == 0 && !tx_start_valid));
+  // Mode 1 holds the gap the MAC keeps after a frame of wire_len bytes. As in
+  // tmb_mac, start_ok is raised in the last cycle of the count, one cycle
+  // before a grant may come.
+  assign mac_start_ok = rst_n && (mac_mode == 0 || mac_count <= 1);
+
+  // A decision cycle of a random order context now and then, committed or
+  // not, stands for the frame on the wire
+  always @(negedge clk) begin
+    mac_decide <= ($urandom_range(
+        0, 15
+    ) == 0) ? CONTEXTS'(1) << $urandom_range(
+        0, CONTEXTS - 1
+    ) : '0;
+    spec_commit <= CONTEXTS'($urandom);
+  end
 
   always @(posedge clk) begin
-    if (tx_start_valid) mac_count <= (int'(tx_start.wire_len) + 8 + 12 + 7) / 8 - 2;
+    if (rst_n && tx_start_valid && mac_mode != 0 && mac_count != 0)
+      fail("start inside the MAC gap");
+    if (mac_mode == 0) mac_count <= 0;
+    else if (tx_start_valid) mac_count <= (int'(tx_start.wire_len) + 8 + 12 + 7) / 8 - 2;
     else if (mac_count > 0) mac_count <= mac_count - 1;
   end
 
@@ -213,10 +233,20 @@ module tb_tx_sched;
     return (d.tag_mode == TAG_CTAG) ? 4 : (d.tag_mode == TAG_STAG) ? 8 : 0;
   endfunction
 
-  function automatic int expected_winner();
+  function automatic bit any_urgency_paused();
+    for (int u = 0; u < 8; u++) if (pause_prio[glb_cfg.urgency[u].pcp]) return 1;
+    return 0;
+  endfunction
+
+  // The source served next on an idle port, picked one cycle ahead from the
+  // sources that wait and are not served now. An order offer counts only
+  // without an abort in the same cycle. With nothing waiting the order
+  // source is picked while no urgency class is paused.
+  function automatic int expected_pick();
     bit eligible[SOURCES];
     for (int s = 0; s < SOURCES; s++)
-    eligible[s] = valid[s] && (s == S_MACCTL || !paused_desc(desc[s]));
+    eligible[s] = valid[s] && !ready[s] && (s == S_MACCTL || !paused_desc(desc[s]));
+    eligible[S_SPEC] = eligible[S_SPEC] && !spec_abort_valid;
     if (eligible[S_MACCTL]) return S_MACCTL;
     if (eligible[S_SPEC]) return S_SPEC;
     if (eligible[S_RETX]) return S_RETX;
@@ -224,18 +254,23 @@ module tb_tx_sched;
     if (eligible[S_CTRL]) return S_CTRL;
     if (eligible[S_ARP]) return S_ARP;
     if (eligible[S_HOST]) return S_HOST;
-    return -1;
+    return any_urgency_paused() ? -1 : S_SPEC;
   endfunction
+
+  int pick = S_SPEC;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       busy = 0;
       exp_valid = 0;
       exp_start = 0;
+      pick = S_SPEC;
     end else begin
       automatic int granted = -1;
-      automatic int winner = expected_winner();
+      automatic int picked = -1;
       automatic int ready_count = 0;
+      automatic int next_pick = -1;
+      automatic bit start_seen = tx_start_valid;
 
       // Output registers of the previous cycle
       if (out_valid !== exp_valid)
@@ -254,24 +289,24 @@ module tb_tx_sched;
 
       // Grant
       if (!busy) begin
-        for (int s = 0; s < SOURCES; s++) if (ready[s]) granted = s;
+        for (int s = 0; s < SOURCES; s++) if (ready[s]) picked = s;
+        if (check_winner && picked != pick) begin
+          fail($sformatf("ready raised for source %0d, expected %0d", picked, pick));
+          bubbles++;
+        end
+        if (picked >= 0 && valid[picked]) granted = picked;
         if (granted >= 0) begin
-          if (!mac_start_ok) fail("grant without start_ok");
-          if (check_winner && granted != winner)
-            fail($sformatf("granted source %0d, expected %0d", granted, winner));
           if (granted == S_CTRL) arp_turn = 1;
           if (granted == S_ARP) arp_turn = 0;
           grants[granted]++;
           granted_bytes[granted] += src_q[granted][0].len + tag_bytes(desc[granted]);
           busy = 1;
           busy_src = granted;
-        end else if (mac_start_ok && !tx_start_valid && winner >= 0 && check_winner) begin
-          fail("bubble: eligible frame not granted with start_ok high");
-          bubbles++;
         end
         for (int s = 0; s < SOURCES; s++)
         if (valid[s] && paused_desc(desc[s]) && s != S_MACCTL) pause_skips++;
       end
+      next_pick = expected_pick();
 
       exp_start = (granted >= 0);
       if (granted >= 0) begin
@@ -302,6 +337,12 @@ module tb_tx_sched;
         void'(src_q[S_SPEC].pop_front());
         src_on[S_SPEC] = 0;
       end
+
+      // Pick for the next cycle
+      if (busy || granted >= 0 || start_seen || !mac_start_ok || spec_abort_valid ||
+          (mac_decide & ~spec_commit) != 0)
+        pick = -1;
+      else pick = next_pick;
     end
   end
 
@@ -351,6 +392,7 @@ module tb_tx_sched;
   task automatic test_priority();
     $display("test: strict priority and ARP alternation");
     clear_counts();
+    @(negedge clk);
     mac_mode = 1;
     for (int s = 0; s < SOURCES; s++) begin
       src_gap_max[s] = 40 + 20 * s;
@@ -370,6 +412,7 @@ module tb_tx_sched;
     int wire_cycles;
     $display("test: back-to-back frames with the MAC gap");
     clear_counts();
+    @(negedge clk);
     mac_mode = 1;
     for (int s = 0; s < SOURCES; s++) src_gap_max[s] = 0;
     fill(S_SPEC, 200, 182, 182);
@@ -383,6 +426,7 @@ module tb_tx_sched;
   task automatic test_pause();
     $display("test: paused classes are skipped");
     clear_counts();
+    @(negedge clk);
     mac_mode = 1;
     pause_skips = 0;
     for (int s = 0; s < SOURCES; s++) src_gap_max[s] = 10;
@@ -402,6 +446,7 @@ module tb_tx_sched;
     int t0;
     longint b0[SOURCES];
     $display("test: token buckets");
+    @(negedge clk);
     check_winner = 0;
     mac_mode = 0;
     clear_counts();
@@ -433,8 +478,9 @@ module tb_tx_sched;
     glb_cfg.host_bucket = '{rate: 32'h0, burst: 16'd0};
     glb_cfg.retx_bucket = '{rate: 32'h0, burst: 16'd0};
     glb_cfg.ctrl_bucket = '{rate: 32'h0, burst: 16'd0};
-    // The buckets take a new configuration two cycles after it is written
-    repeat (3) @(posedge clk);
+    // The buckets take a new configuration two cycles after it is written,
+    // and the scheduler picks one cycle ahead
+    repeat (4) @(posedge clk);
     check_winner = 1;
     wait_empty();
   endtask
@@ -442,6 +488,7 @@ module tb_tx_sched;
   task automatic test_abort_patch();
     $display("test: patch application and abort squash");
     clear_counts();
+    @(negedge clk);
     mac_mode = 1;
     for (int s = 0; s < SOURCES; s++) src_gap_max[s] = 5;
     for (int i = 0; i < 200; i++) begin
@@ -458,6 +505,7 @@ module tb_tx_sched;
 
   task automatic test_reset();
     $display("test: reset in mid-frame, a grant in the first cycle after");
+    @(negedge clk);
     mac_mode = 0;
     fill(S_HOST, 1, 400, 400);
     wait (busy);
