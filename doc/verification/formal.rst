@@ -249,8 +249,8 @@ in any cycle.
 ----------------
 
 The scheduler is proved at full size with all six sources. Descriptors,
-beats, the urgency table, ``pause_prio``, ``mac_start_ok`` and the abort port
-are free inputs. The ``ok`` outputs of the three token buckets are cut and
+beats, the urgency table, ``pause_prio``, ``mac_start_ok``, ``mac_decide``,
+``spec_commit`` and the abort port are free inputs. The ``ok`` outputs of the three token buckets are cut and
 become free inputs, so the proof holds for every bucket state. A frame is
 open from its first taken beat until its last beat is taken, or until an
 abort names the context of an open order frame. The source rules are the
@@ -261,17 +261,18 @@ beats, the largest frame (1,522 bytes) being 191 beats.
 * At most one source is taken per cycle.
 * While a frame is open, only its owner is taken, so frames never
   interleave.
-* A frame starts only with ``mac_start_ok`` high, and never in the cycle
-  after another frame started.
+* A frame starts only when the cycle before allowed a start
+  (``mac_start_ok`` high, no abort, and no context on ``mac_decide`` without
+  its ``spec_commit``), and never in the cycle after another frame started.
 * ``out_valid`` is high exactly in the cycle after a beat was taken and not
   dropped by an abort, and ``out_beat`` is that beat with its checksum
   patch applied. No other beat reaches the output.
-* An order frame that stays offered, not paused, with ``mac_start_ok`` high
-  and no MAC control frame offered, waits at most ``FRAME_BEATS - 1``
-  cycles (191 cycles with 192-beat frames), the rest of the frame in
-  progress. With the port idle it is granted in the same cycle, except in
-  the cycle after a frame that ended in its own grant cycle, where it waits
-  one cycle.
+* The scheduler picks the source of an idle port one cycle ahead. An order
+  frame that was offered and not taken, not paused, with a start allowed and
+  no MAC control frame offered in the cycle before, and that is still
+  offered, waits at most ``FRAME_BEATS - 1`` cycles (191 cycles with
+  192-beat frames), the rest of the frame in progress. With no frame in
+  progress it waits only in the two cycles after a frame start.
 
 tmb_mac loads its gap counter only when ``tx_start`` arrives, one cycle
 after the grant, so its ``start_ok`` can still be high in that cycle. The
@@ -280,8 +281,9 @@ the third property checks this, because ``mac_start_ok`` is a free input
 here. The hold-off delays an order frame only when the previous frame ended
 in its grant cycle. A frame of at least 60 bytes has 8 or more beats, so in
 the block this happens only after an abort in the grant cycle, and the MAC
-then cancels that frame without loading its gap counter. The wait is one
-cycle, which is within the bound for any ``FRAME_BEATS`` of 2 or more.
+then cancels that frame without loading its gap counter. The wait is at
+most two cycles, one for the start notice and one for the pick, which is
+within the bound for any ``FRAME_BEATS`` of 3 or more.
 Frames offered back to back are unaffected, so the bound is unchanged and
 costs the link no cycle against its busy target.
 

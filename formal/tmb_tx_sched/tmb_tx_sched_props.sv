@@ -7,19 +7,21 @@ module tmb_tx_sched_props
 #(
     parameter int FRAME_BEATS = 4
 ) (
-    input logic                  clk,
+    input logic                           clk,
     // Assertions use rst_n in disable iff.
     // verilator lint_off SYNCASYNCNET
-    input logic                  rst_n,
+    input logic                           rst_n,
     // verilator lint_on SYNCASYNCNET
-    input tmb_glb_cfg_t          glb_cfg,
-    input logic            [7:0] pause_prio,
-    input logic            [5:0] src_valid,
-    input tmb_txd_t        [5:0] src_desc,
-    input tmb_txb_t        [5:0] src_beat,
-    input logic                  spec_abort_valid,
-    input tmb_spec_abort_t       spec_abort,
-    input logic                  mac_start_ok
+    input tmb_glb_cfg_t                   glb_cfg,
+    input logic            [         7:0] pause_prio,
+    input logic            [         5:0] src_valid,
+    input tmb_txd_t        [         5:0] src_desc,
+    input tmb_txb_t        [         5:0] src_beat,
+    input logic                           spec_abort_valid,
+    input tmb_spec_abort_t                spec_abort,
+    input logic                           mac_start_ok,
+    input logic            [CONTEXTS-1:0] mac_decide,
+    input logic            [CONTEXTS-1:0] spec_commit
 );
 
   localparam int SOURCES = 6;
@@ -74,6 +76,8 @@ module tmb_tx_sched_props
       .spec_abort_valid(spec_abort_valid),
       .spec_abort      (spec_abort),
       .mac_start_ok    (mac_start_ok),
+      .mac_decide      (mac_decide),
+      .spec_commit     (spec_commit),
       .tx_start_valid  (tx_start_valid),
       .tx_start        (tx_start),
       .out_valid       (out_valid),
@@ -133,6 +137,9 @@ module tmb_tx_sched_props
   tmb_txb_t                  out_beat_q;
   logic                      frame_start;
   logic                      started_q;
+  logic                      started2_q;
+  logic                      allowed_q;
+  logic                      start_allowed;
 
   assign owner_aborted = open_q && (owner_q == SRC_W'(SRC_SPEC)) && spec_abort_valid &&
       (spec_abort.ctx == owner_ctx_q);
@@ -147,7 +154,11 @@ module tmb_tx_sched_props
       out_expected_q <= 1'b0;
       out_beat_q     <= '0;
       started_q      <= 1'b0;
+      started2_q     <= 1'b0;
+      allowed_q      <= 1'b1;
     end else begin
+      started2_q     <= started_q;
+      allowed_q      <= start_allowed;
       out_expected_q <= any_taken && !dropped[taken_src];
       started_q      <= frame_start;
       if (any_taken) out_beat_q <= expect_beat;
@@ -172,9 +183,14 @@ module tmb_tx_sched_props
   // Order grant
   // ===========================================================================
 
-  // The order source is eligible when it offers a frame, its priority is not
-  // paused, the MAC will start a frame and no MAC control frame is offered.
+  // The scheduler picks the source of an idle port one cycle ahead. The
+  // order source is eligible when, in the cycle before, it was offered and
+  // not being taken, its priority was not paused, no MAC control frame was
+  // offered, no abort came and tmb_mac allowed a start (start_ok high and no
+  // silent end of the frame on the wire), and it is still offered.
   logic                             spec_paused;
+  logic                             pick_cond;
+  logic                             pick_cond_q;
   logic                             spec_eligible;
   logic                             spec_waiting;
   logic [    WAIT_W-1:0]            wait_q;
@@ -196,8 +212,16 @@ module tmb_tx_sched_props
 
   assign spec_paused = !src_desc[SRC_SPEC].no_pause &&
       pause_prio[pcp_q[src_desc[SRC_SPEC].urgency]];
-  assign spec_eligible = table_valid_q && src_valid[SRC_SPEC] && !spec_paused && mac_start_ok &&
-      !src_valid[SRC_MACCTL] && !(open_q && owner_q == SRC_W'(SRC_SPEC));
+  assign start_allowed = mac_start_ok && !spec_abort_valid && ((mac_decide & ~spec_commit) == '0);
+  assign pick_cond = table_valid_q && src_valid[SRC_SPEC] && !src_ready[SRC_SPEC] && !spec_paused &&
+      start_allowed && !src_valid[SRC_MACCTL];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pick_cond_q <= 1'b0;
+    else pick_cond_q <= pick_cond;
+  end
+
+  assign spec_eligible = pick_cond_q && src_valid[SRC_SPEC] && !(open_q && owner_q == SRC_W'(SRC_SPEC));
   assign spec_waiting = spec_eligible && !src_ready[SRC_SPEC];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -255,13 +279,13 @@ module tmb_tx_sched_props
       assert (out_valid == out_expected_q);
       if (out_valid) assert (out_beat == out_beat_q);
       if (spec_waiting) assert (wait_q < WAIT_W'(FRAME_BEATS - 1));
-      if (frame_start) assert (mac_start_ok && !started_q);
+      if (frame_start) assert (allowed_q && !started_q);
       assert (busy == open_q);
       if (open_q) assert (u_dut.current_q == owner_q);
       if (open_q && owner_q == SRC_W'(SRC_SPEC)) assert (u_dut.current_ctx_q == owner_ctx_q);
       if (open_q) assert (beats_q != '0 && beats_q < BEAT_CNT_W'(FRAME_BEATS));
       if (spec_waiting && open_q) assert (wait_q < WAIT_W'(beats_q));
-      if (spec_waiting && !open_q) assert (started_q && wait_q == '0);
+      if (spec_waiting && !open_q) assert ((started_q || started2_q) && wait_q < WAIT_W'(2));
     end
   end
 `else
@@ -288,7 +312,7 @@ module tmb_tx_sched_props
       spec_waiting |-> wait_q < WAIT_W'(FRAME_BEATS - 1));
 
   a_start_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) frame_start |-> mac_start_ok && !started_q);
+  assert property (@(posedge clk) disable iff (!rst_n) frame_start |-> allowed_q && !started_q);
 
   a_busy_follows :
   assert property (@(posedge clk) disable iff (!rst_n) busy == open_q);

@@ -20,51 +20,53 @@ module tb_formal_props;
   // Property modules
   // ===========================================================================
 
-  logic                   fifo3_push;
-  logic                   fifo3_pop;
-  logic                   fifo4_push;
-  logic                   fifo4_pop;
-  logic                   fifo_track;
-  logic            [ 5:0] fifo_value;
-  logic            [ 1:0] fifo_tag;
-  logic                   skid_valid;
-  logic                   skid_ready;
-  logic                   skid_track;
-  logic            [ 5:0] skid_value;
-  logic            [ 1:0] skid_tag;
-  logic                   sync_rst_n;
-  tmb_bucket_t            bucket_cfg;
-  logic                   charge_valid;
-  logic            [10:0] charge_len;
-  logic            [31:0] crc_in;
-  logic            [63:0] crc_data;
-  logic            [ 3:0] crc_count;
-  tmb_glb_cfg_t           glb_cfg;
-  logic                   cmd_valid;
-  tmb_timer_cmd_t         cmd;
-  logic                   exp_ready;
-  tmb_glb_cfg_t           sched_cfg;
-  logic            [ 7:0] pause_prio;
-  logic            [ 5:0] src_valid;
-  tmb_txd_t        [ 5:0] src_desc;
-  tmb_txb_t        [ 5:0] src_beat;
-  logic                   spec_abort_valid;
-  tmb_spec_abort_t        spec_abort;
-  logic                   mac_start_ok;
-  logic                   tcmd_valid;
-  tmb_timer_cmd_t         tcmd;
-  logic                   texp_ready;
-  logic                   pl_valid;
-  logic            [63:0] pl_data;
-  logic                   pl_first;
-  logic                   pl_last;
-  logic                   done_valid;
-  logic                   done_keep;
-  logic                   desc_push;
-  logic                   ing_rd_en;
-  logic            [ 7:0] ing_rd_addr;
-  logic                   ing_free_valid;
-  logic            [ 8:0] ing_free_words;
+  logic                           fifo3_push;
+  logic                           fifo3_pop;
+  logic                           fifo4_push;
+  logic                           fifo4_pop;
+  logic                           fifo_track;
+  logic            [         5:0] fifo_value;
+  logic            [         1:0] fifo_tag;
+  logic                           skid_valid;
+  logic                           skid_ready;
+  logic                           skid_track;
+  logic            [         5:0] skid_value;
+  logic            [         1:0] skid_tag;
+  logic                           sync_rst_n;
+  tmb_bucket_t                    bucket_cfg;
+  logic                           charge_valid;
+  logic            [        10:0] charge_len;
+  logic            [        31:0] crc_in;
+  logic            [        63:0] crc_data;
+  logic            [         3:0] crc_count;
+  tmb_glb_cfg_t                   glb_cfg;
+  logic                           cmd_valid;
+  tmb_timer_cmd_t                 cmd;
+  logic                           exp_ready;
+  tmb_glb_cfg_t                   sched_cfg;
+  logic            [         7:0] pause_prio;
+  logic            [         5:0] src_valid;
+  tmb_txd_t        [         5:0] src_desc;
+  tmb_txb_t        [         5:0] src_beat;
+  logic                           spec_abort_valid;
+  tmb_spec_abort_t                spec_abort;
+  logic                           mac_start_ok;
+  logic            [CONTEXTS-1:0] mac_decide;
+  logic            [CONTEXTS-1:0] spec_commit;
+  logic                           tcmd_valid;
+  tmb_timer_cmd_t                 tcmd;
+  logic                           texp_ready;
+  logic                           pl_valid;
+  logic            [        63:0] pl_data;
+  logic                           pl_first;
+  logic                           pl_last;
+  logic                           done_valid;
+  logic                           done_keep;
+  logic                           desc_push;
+  logic                           ing_rd_en;
+  logic            [         7:0] ing_rd_addr;
+  logic                           ing_free_valid;
+  logic            [         8:0] ing_free_words;
 
   tmb_fifo_props #(
       .DEPTH(3)
@@ -150,7 +152,9 @@ module tb_formal_props;
       .src_beat        (src_beat),
       .spec_abort_valid(spec_abort_valid),
       .spec_abort      (spec_abort),
-      .mac_start_ok    (mac_start_ok)
+      .mac_start_ok    (mac_start_ok),
+      .mac_decide      (mac_decide),
+      .spec_commit     (spec_commit)
   );
 
   tmb_timer_props u_timer (
@@ -286,6 +290,8 @@ module tb_formal_props;
     spec_abort_valid = chance(3);
     spec_abort.ctx   = chance(50) ? src_desc[1].ctx : CTX_W'($urandom);
     mac_start_ok     = chance(80);
+    mac_decide       = chance(10) ? CONTEXTS'(1) << $urandom_range(0, CONTEXTS - 1) : '0;
+    spec_commit      = CONTEXTS'($urandom);
     if (chance(2)) pause_prio = chance(70) ? 8'h00 : 8'($urandom);
   end
 
@@ -454,6 +460,8 @@ module tb_formal_props;
     spec_abort_valid      = 1'b0;
     spec_abort            = '0;
     mac_start_ok          = 1'b0;
+    mac_decide            = '0;
+    spec_commit           = '0;
     src_valid             = '0;
     glb_cfg.tick_cycles   = 16'd0;
     bucket_cfg            = '0;
