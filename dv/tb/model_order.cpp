@@ -76,6 +76,7 @@ uint8_t OrderReference::admit(uint8_t tag, int session, int tpl, int urgency, ui
   SessionModel&        s = sessions[size_t(session)];
   const TemplateModel& t = s.templates[size_t(tpl)];
   uint8_t              code = ADM_ACCEPTED;
+  last_request_ = cycle;
 
   uint32_t flight = s.next_seq - s.snd_una;
   uint32_t window = std::min(s.peer_window, s.cwnd);
@@ -134,6 +135,12 @@ void OrderReference::accept(uint8_t tag, int session, int tpl, int urgency, uint
   order.request_cycle = cycle;
   order.admission = ADM_ACCEPTED;
   order.spec = s.spec_enable;
+  order.peer_mac = s.peer_mac;
+  order.peer_ip = s.peer_ip;
+  order.peer_port = s.peer_port;
+  order.tag_mode = s.tag_mode;
+  order.vid = s.vid;
+  order.svid = s.svid;
   order.descriptor = s.templates[size_t(tpl)];
   order.header = s.ts_agreed ? HEADER_TS_BYTES : HEADER_BYTES;
   s.templates[size_t(tpl)].in_use++;
@@ -146,50 +153,102 @@ void OrderReference::accept(uint8_t tag, int session, int tpl, int urgency, uint
 
 void OrderReference::field(uint8_t tag, int index, uint64_t value, uint64_t cycle) {
   OrderModel* order = live(tag);
-  if (order && cycle >= order->request_cycle + 2) order->fields.push_back({index, value, cycle});
-}
-
-void OrderReference::decision(uint8_t tag, DecisionOp op, int tpl, uint64_t cycle) {
-  OrderModel* order = live(tag);
   if (!order || cycle < order->request_cycle + 2) return;
-  DecisionEvent event{op, tpl, cycle, false, false};
-
-  // A change of a queued context passes admission again
-  if (op == DEC_CHANGE && !order->started && queued_behind(*order, cycle)) {
-    event.queued = true;
-    SessionModel&        s = sessions[size_t(order->session)];
-    const TemplateModel& t = s.templates[size_t(tpl)];
-    uint32_t flight = s.next_seq - s.snd_una;
-    int64_t  others = int64_t(reserved(order->session)) - order->descriptor.length;
-    int64_t  window = int64_t(std::min(s.peer_window, s.cwnd)) - flight - others;
-    int64_t  ring = int64_t(RING_BYTES) - flight - others;
-    if (s.established && t.valid && t.length <= window && t.length <= ring) {
-      event.taken = true;
-      TemplateModel& old = s.templates[size_t(order->tpl)];
-      if (old.in_use > 0) old.in_use--;
-      s.templates[size_t(tpl)].in_use++;
-      order->descriptor = t;
-      order->tpl = tpl;
-      order->fields.clear();
+  for (const DecisionEvent& d : order->decisions) {
+    if (d.op == DEC_CHANGE && d.waiting) {
+      DecisionEvent stop{};
+      stop.op = DEC_CHANGE;
+      stop.tpl = d.tpl;
+      stop.cycle = cycle;
+      stop.field_wait = true;
+      order->decisions.push_back(stop);
+      return;
     }
   }
+  order->fields.push_back({index, value, cycle});
+}
+
+void OrderReference::decision(uint8_t tag, DecisionOp op, int tpl, uint64_t cycle,
+                              const std::array<bool, 8>& paused_priorities) {
+  OrderModel* order = live(tag);
+  if (!order || cycle < order->request_cycle + 2) return;
+  DecisionEvent event{};
+  event.op = op;
+  event.tpl = tpl;
+  event.cycle = cycle;
+  if (op != DEC_CHANGE) {
+    order->decisions.push_back(event);
+    return;
+  }
+
+  // Past S+1 the change aborts the frame
+  if (order->started && cycle > order->start + uint64_t(change_last_offset)) {
+    order->decisions.push_back(event);
+    return;
+  }
+
+  // In S+1 the granted frame is withdrawn; in S it was withdrawn when the
+  // start was reported
+  if (order->started) {
+    order->withdrawn_starts.push_back(order->start);
+    order->started = false;
+  }
+
+  // Fields up to this cycle are discarded, a waiting change is replaced
+  order->fields.clear();
+  for (DecisionEvent& d : order->decisions) {
+    if (d.op == DEC_CHANGE && d.waiting) {
+      d.waiting = false;
+      d.replaced = true;
+    }
+  }
+  bool queued = std::find(waiting_changes_.begin(), waiting_changes_.end(), tag) !=
+                waiting_changes_.end();
+  event.waiting = true;
   order->decisions.push_back(event);
+  if (!queued) waiting_changes_.push_back(tag);
+  tick(cycle, paused_priorities);
+}
+
+void OrderReference::tick(uint64_t cycle, const std::array<bool, 8>& paused_priorities) {
+  if (waiting_changes_.empty() || cycle == last_request_ || cycle == last_entry_) return;
+  if (last_entry_ != ~0ull && cycle == last_entry_ + 1) return;
+  uint8_t tag = waiting_changes_.front();
+  waiting_changes_.erase(waiting_changes_.begin());
+  OrderModel* order = live(tag);
+  if (!order) return;
+  for (DecisionEvent& d : order->decisions) {
+    if (d.op == DEC_CHANGE && d.waiting) enter_change(*order, d, cycle, paused_priorities);
+  }
+  last_entry_ = cycle;
+}
+
+// Second admission, with the order's own reservation counted as free
+void OrderReference::enter_change(OrderModel& order, DecisionEvent& event, uint64_t cycle,
+                                  const std::array<bool, 8>& paused_priorities) {
+  SessionModel&        s = sessions[size_t(order.session)];
+  const TemplateModel& t = s.templates[size_t(event.tpl)];
+  uint32_t flight = s.next_seq - s.snd_una;
+  int64_t  others = int64_t(reserved(order.session)) - order.descriptor.length;
+  int64_t  window = int64_t(std::min(s.peer_window, s.cwnd)) - flight - others;
+  int64_t  ring = int64_t(RING_BYTES) - flight - others;
+  uint8_t  priority = global.urgency[size_t(order.urgency & 7)].pcp;
+  event.waiting = false;
+  event.entry = cycle;
+  event.admitted = s.established && t.valid && t.length <= window && t.length <= ring &&
+                   !paused_priorities[priority & 7];
+  event.taken = event.admitted;
+  if (!event.taken) return;
+  TemplateModel& old = s.templates[size_t(order.tpl)];
+  if (old.in_use > 0) old.in_use--;
+  s.templates[size_t(event.tpl)].in_use++;
+  order.descriptor = t;
+  order.tpl = event.tpl;
+  order.fields.clear();
 }
 
 int OrderReference::source_beats(const OrderModel& order) {
   return (std::max(order.header + order.descriptor.length, 60) + 7) / 8;
-}
-
-bool OrderReference::queued_behind(const OrderModel& order, uint64_t cycle) const {
-  for (const auto& entry : live_) {
-    const OrderModel& other = entry.second;
-    if (other.tag == order.tag || !other.started || other.start >= cycle) continue;
-    uint8_t code = outcome(other).code;
-    if (code != END_COMMITTED && code != END_SILENT) continue;
-    uint64_t last_beat = other.start + uint64_t(source_beats(other)) - 1;
-    if (cycle < last_beat) return true;
-  }
-  return false;
 }
 
 void OrderReference::started(uint8_t tag, uint64_t start_cycle) {
@@ -198,6 +257,47 @@ void OrderReference::started(uint8_t tag, uint64_t start_cycle) {
   order->started = true;
   order->start = start_cycle;
   order->seq = sessions[size_t(order->session)].next_seq;
+  for (const DecisionEvent& d : order->decisions) {
+    if (d.op == DEC_CHANGE && !d.field_wait && d.cycle >= start_cycle) {
+      order->withdrawn_starts.push_back(start_cycle);
+      order->started = false;
+    }
+  }
+
+  // The frame is loaded in the cycle before its grant
+  SessionConfig config;
+  if (start_cycle > 0 && config_at(order->session, start_cycle - 1, config)) {
+    order->peer_mac = config.peer_mac;
+    order->peer_ip = config.peer_ip;
+    order->peer_port = config.peer_port;
+    order->tag_mode = config.tag_mode;
+    order->vid = config.vid;
+    order->svid = config.svid;
+  }
+}
+
+void OrderReference::config_written(int session, uint64_t access) {
+  SessionModel& s = sessions[size_t(session)];
+  SessionConfig config;
+  config.from_cycle = access + 1;
+  config.peer_mac = s.peer_mac;
+  config.peer_ip = s.peer_ip;
+  config.peer_port = s.peer_port;
+  config.tag_mode = s.tag_mode;
+  config.vid = s.vid;
+  config.svid = s.svid;
+  s.config_log.push_back(config);
+}
+
+bool OrderReference::config_at(int session, uint64_t cycle, SessionConfig& config) const {
+  const std::vector<SessionConfig>& log = sessions[size_t(session)].config_log;
+  for (auto it = log.rbegin(); it != log.rend(); ++it) {
+    if (it->from_cycle <= cycle) {
+      config = *it;
+      return true;
+    }
+  }
+  return false;
 }
 
 void OrderReference::lane_seen(uint8_t tag, int lane) {
@@ -273,7 +373,7 @@ Outcome OrderReference::outcome(const OrderModel& order) const {
     return a.cycle != b.cycle ? a.cycle < b.cycle : a.kind < b.kind;
   });
 
-  if (order.forced_end != 0xff && !order.started) {
+  if (order.forced_end != 0xff && (!order.started || order.grant_withdrawn)) {
     result.code = order.forced_end;
     result.on_wire = false;
     return result;
@@ -284,6 +384,8 @@ Outcome OrderReference::outcome(const OrderModel& order) const {
   bool       aborted = false;
   for (const Event& e : events) {
     if (!order.started) {
+      if (e.kind == 1 && (order.decisions[e.index].replaced || order.decisions[e.index].waiting))
+        continue;
       if (e.kind == 0 || (e.kind == 1 && !order.decisions[e.index].taken)) {
         result.code = e.kind == 0 ? END_ABORT : END_TEMPLATE;
         result.cause_cycle = e.cycle;
@@ -300,7 +402,8 @@ Outcome OrderReference::outcome(const OrderModel& order) const {
       result.error_by = e.cycle + 1;
       result.error_exact = true;
       aborted = true;
-    } else if (e.kind == 1 && e.cycle <= deadline && !order.decisions[e.index].taken) {
+    } else if (e.kind == 1 && e.cycle <= deadline && !order.decisions[e.index].taken &&
+               !order.decisions[e.index].replaced && !order.decisions[e.index].waiting) {
       result.code = END_TEMPLATE;
       result.cause_cycle = e.cycle;
       result.error_by = e.cycle + 2;
@@ -466,6 +569,7 @@ void OrderReference::end(uint8_t tag, uint8_t code, uint64_t cycle) {
 
 void OrderReference::reset() {
   live_.clear();
+  waiting_changes_.clear();
   for (SessionModel& s : sessions) {
     s.established = false;
     for (TemplateModel& t : s.templates) {

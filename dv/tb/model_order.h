@@ -82,6 +82,17 @@ struct GlobalModel {
   std::array<UrgencyModel, 8> urgency{};
 };
 
+// Peer and tag fields of a session in force from one cycle on
+struct SessionConfig {
+  uint64_t from_cycle = 0;
+  Mac      peer_mac{};
+  uint32_t peer_ip = 0;
+  uint16_t peer_port = 0;
+  int      tag_mode = 0;
+  uint16_t vid = 0;
+  uint16_t svid = 0;
+};
+
 struct SessionModel {
   // Configuration
   Mac      peer_mac{};
@@ -105,6 +116,9 @@ struct SessionModel {
   uint32_t cwnd = 4380;       // initial window assumed by the model
 
   std::array<TemplateModel, 4> templates{};
+
+  // Configuration writes logged by the tests, oldest first
+  std::vector<SessionConfig> config_log;
 };
 
 // =============================================================================
@@ -121,8 +135,12 @@ struct DecisionEvent {
   DecisionOp op = DEC_COMMIT;
   int        tpl = 0;
   uint64_t   cycle = 0;
-  bool       queued = false;  // change met a context that was surely queued
-  bool       taken = false;   // change passed admission while queued
+  bool       waiting = false;     // change not yet in the admission pipeline
+  bool       replaced = false;    // a later change replaced it while it waited
+  bool       admitted = false;    // change passed its second admission
+  bool       taken = false;       // change in time and admitted, the order uses it
+  bool       field_wait = false;  // a field came while a change waited (TEMPLATE)
+  uint64_t   entry = 0;           // cycle the change entered the pipeline
 };
 
 // One admitted order as the model sees it.
@@ -137,7 +155,7 @@ struct OrderModel {
   TemplateModel descriptor;   // latched at admission
   int      header = HEADER_BYTES;
 
-  // Session configuration latched at admission
+  // Session configuration, latched at admission and taken again at the start
   Mac      peer_mac{};
   uint32_t peer_ip = 0;
   uint16_t peer_port = 0;
@@ -148,9 +166,12 @@ struct OrderModel {
   std::vector<FieldEvent>    fields;
   std::vector<DecisionEvent> decisions;
 
-  // Filled from the observed start
+  // Filled from the observed start. A change of template in S or S+1
+  // withdraws the granted frame, and the order is granted again.
   bool     started = false;
   uint64_t start = 0;          // cycle S
+  std::vector<uint64_t> withdrawn_starts;
+  bool     grant_withdrawn = false;  // STALE, WINDOW or CLOSED met the grant
   int      start_lane = -1;    // lane of /S/
   uint32_t seq = 0;
   uint32_t tsval = 0;          // TSval seen on the wire, not modelled
@@ -193,9 +214,25 @@ class OrderReference {
   int               live_in_session(int session) const;
   uint32_t          reserved(int session) const;
 
-  // Stimulus transfers
+  // Stimulus transfers. A change is admitted against the priorities paused
+  // in its cycle.
   void field(uint8_t tag, int index, uint64_t value, uint64_t cycle);
-  void decision(uint8_t tag, DecisionOp op, int tpl, uint64_t cycle);
+  void decision(uint8_t tag, DecisionOp op, int tpl, uint64_t cycle,
+                const std::array<bool, 8>& paused_priorities = {});
+
+  // Last cycle, counted from S, in which a change of template is taken
+  // (one cycle before the beat of IP total length leaves)
+  int change_last_offset = 1;
+
+  // End of every cycle's transfers: waiting changes enter the admission
+  // pipeline in a cycle without a request
+  void tick(uint64_t cycle, const std::array<bool, 8>& paused_priorities = {});
+
+  // Logs the session's configuration as written by an APB access in cycle
+  // `access`, in force from the next cycle
+  void config_written(int session, uint64_t access);
+  // Configuration an order frame loaded in cycle `cycle` takes
+  bool config_at(int session, uint64_t cycle, SessionConfig& config) const;
 
   // Observed start: binds the sequence number of the order.
   void started(uint8_t tag, uint64_t start_cycle);
@@ -210,9 +247,6 @@ class OrderReference {
   int        tag_bytes(int session) const;
   static int tag_bytes(const OrderModel& order);
 
-  // True while another order frame streams from the order source, so the
-  // context of `order` cannot have been offered to the scheduler yet.
-  bool queued_behind(const OrderModel& order, uint64_t cycle) const;
   static int source_beats(const OrderModel& order);
 
   // Sequence number bound at beat 4: the session's next sequence plus every
@@ -244,8 +278,14 @@ class OrderReference {
   void reset();
 
  private:
+  void enter_change(OrderModel& order, DecisionEvent& event, uint64_t cycle,
+                    const std::array<bool, 8>& paused_priorities);
+
   std::map<uint8_t, OrderModel> live_;
   std::vector<OrderModel>       history_;
+  std::vector<uint8_t>          waiting_changes_;  // tags, oldest first
+  uint64_t                      last_request_ = ~0ull;
+  uint64_t                      last_entry_ = ~0ull;
 };
 
 }  // namespace tmb_tb

@@ -71,6 +71,7 @@ bool OrderPort::quiet() const {
 
 void OrderPort::reset() {
   actions_.clear();
+  withdrawn_starts_.clear();
   live_.clear();
   by_start_.clear();
   pending_admission_.clear();
@@ -238,7 +239,7 @@ void OrderPort::sample(TbEnv& env) {
       model_.field(plan.tag, field.index, field.value, now);
     } else {
       const DecisionPlan& decision = plan.decisions[action.item];
-      model_.decision(plan.tag, decision.op, decision.tpl, now);
+      model_.decision(plan.tag, decision.op, decision.tpl, now, paused);
     }
   }
 
@@ -252,13 +253,30 @@ void OrderPort::sample(TbEnv& env) {
     actions_.swap(left);
   }
 
+  // Changes waiting for a cycle without a request
+  model_.tick(now, paused);
+
+  // A change in S or S+1 withdraws the granted frame; the order waits for
+  // its next grant
+  for (auto& entry : live_) {
+    OrderRecord&      record = records_[entry.second];
+    const OrderModel* order = model_.live(entry.first);
+    if (record.started && order && !order->started) {
+      withdrawn_starts_.insert(record.start);
+      record.started = false;
+      record.start_lane = -1;
+    }
+  }
+
   // /S/ of every started order that should reach the wire, at S+2
   auto started = by_start_.find(now - 2);
-  if (now >= 2 && started != by_start_.end()) {
+  if (now >= 2 && started != by_start_.end() && !withdrawn_starts_.count(now - 2)) {
     OrderRecord& record = records_[started->second];
-    const OrderModel* order = model_.live(record.plan.tag);
+    OrderModel*  order = model_.live(record.plan.tag);
     bool on_wire = order ? model_.outcome(*order).on_wire : record.expected.on_wire;
-    if (on_wire && record.start_lane < 0) {
+    if (on_wire && record.start_lane < 0 && order && may_withdraw && may_withdraw(*order)) {
+      order->grant_withdrawn = true;
+    } else if (on_wire && record.start_lane < 0) {
       env.error(text("order tag %u: no /S/ on XGMII TX at S+2 (S=%llu)", record.plan.tag,
                      static_cast<unsigned long long>(record.start)));
     }
@@ -301,6 +319,18 @@ void OrderPort::status(TbEnv& env) {
       if (adm_tag != record.plan.tag) {
         env.error(text("admission answer tag %u, expected %u", adm_tag, record.plan.tag));
       }
+      if (adm_code != record.expected_admission && admission_slack &&
+          admission_slack(record, adm_code)) {
+        // The model follows the design's answer
+        if (record.expected_admission == ADM_ACCEPTED) {
+          model_.end(record.plan.tag, END_ABORT, now);
+        } else if (adm_code == ADM_ACCEPTED) {
+          model_.accept(record.plan.tag, record.plan.session, record.plan.tpl,
+                        record.plan.urgency, record.request_cycle);
+        }
+        record.expected_admission = adm_code;
+        tolerated_admissions_++;
+      }
       if (adm_code != record.expected_admission) {
         env.error(text("order tag %u session %d: admission %s, expected %s", record.plan.tag,
                        record.plan.session, admission_name(adm_code),
@@ -333,6 +363,8 @@ void OrderPort::status(TbEnv& env) {
     } else {
       OrderRecord& record = records_[found->second];
       if (record.started) env.error(text("second start reported for tag %u", start_tag));
+      if (record.starts == 0) record.first_start = now - 1;
+      record.starts++;
       record.started = true;
       record.start = now - 1;
       model_.started(start_tag, now - 1);
@@ -357,17 +389,7 @@ void OrderPort::status(TbEnv& env) {
     record.end_seq = end_seq;
     record.end_cycle = now;
     if (order) {
-      // A change between the end of the frame ahead and S may meet a queued
-      // or an offered context, so the test must not plan one there
-      for (const DecisionEvent& decision : order->decisions) {
-        if (decision.op == DEC_CHANGE && !decision.queued && order->started &&
-            decision.cycle < order->start) {
-          env.error(text("order tag %u: change of template in cycle %llu, before S=%llu but "
-                         "not behind a streaming frame, has no fixed outcome",
-                         end_tag, static_cast<unsigned long long>(decision.cycle),
-                         static_cast<unsigned long long>(order->start)));
-        }
-      }
+      if (before_end) before_end(*order, end_code);
       record.expected = model_.outcome(*order);
       if (end_code != record.expected.code) {
         env.error(text("order tag %u session %d: end %s, expected %s", end_tag, record.plan.session,
@@ -400,6 +422,13 @@ void OrderPort::wire_start(const TxFrame& frame) {
   if (frame.start_cycle < 2) return;
   auto found = by_start_.find(frame.start_cycle - 2);
   if (found == by_start_.end()) return;
+  if (withdrawn_starts_.count(frame.start_cycle - 2)) {
+    env_.error(text("order tag %u: frame granted in cycle %llu was withdrawn by a change of "
+                    "template, but its /S/ reached the wire",
+                    records_[found->second].plan.tag,
+                    static_cast<unsigned long long>(frame.start_cycle - 2)));
+    return;
+  }
   OrderRecord& record = records_[found->second];
   record.start_lane = frame.start_lane;
   model_.lane_seen(record.plan.tag, frame.start_lane);
@@ -408,6 +437,7 @@ void OrderPort::wire_start(const TxFrame& frame) {
 
 void OrderPort::wire_frame(const TxFrame& frame) {
   auto found = frame.start_cycle >= 2 ? by_start_.find(frame.start_cycle - 2) : by_start_.end();
+  if (found != by_start_.end() && withdrawn_starts_.count(frame.start_cycle - 2)) return;
   if (found == by_start_.end()) {
     if (on_other_frame) on_other_frame(frame);
     return;

@@ -8,6 +8,7 @@
 #include <deque>
 #include <functional>
 #include <map>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -63,6 +64,8 @@ struct OrderRecord {
   uint8_t   expected_admission = 0xff;
   bool      started = false;
   uint64_t  start = 0;
+  uint64_t  first_start = 0;  // S of the first reported start
+  int       starts = 0;       // starts reported, two after a withdrawal
   int       start_lane = -1;
   bool      ended = false;
   uint8_t   end_code = 0xff;
@@ -109,6 +112,18 @@ class OrderPort : public Agent {
 
   // Frames that belong to no order, for the peer model
   std::function<void(const TxFrame&)> on_other_frame;
+  // Returns true when the test accepts that the order's grant was met by
+  // STALE, WINDOW or CLOSED, so /S/ is missing at S+2 and the end decides
+  std::function<bool(const OrderModel&)> may_withdraw;
+
+  // Returns true when the test accepts an admission answer that differs
+  // from the model's, which then follows the design
+  std::function<bool(const OrderRecord&, uint8_t code)> admission_slack;
+  uint64_t tolerated_admissions() const { return tolerated_admissions_; }
+
+  // Every end event before the model judges it. A test that accepts an
+  // end without wire activity (STALE, WINDOW, CLOSED) sets forced_end here.
+  std::function<void(OrderModel&, uint8_t code)> before_end;
   // Every committed order frame as it leaves
   std::function<void(const OrderRecord&)> on_committed;
 
@@ -146,6 +161,7 @@ class OrderPort : public Agent {
   std::deque<Action>         actions_;
   std::map<uint8_t, size_t>  live_;          // tag to record
   std::map<uint64_t, size_t> by_start_;      // cycle S to record
+  std::set<uint64_t>         withdrawn_starts_;  // grants withdrawn by a change
   std::map<uint64_t, size_t> pending_admission_;  // due cycle to record
   uint64_t                   last_request_cycle_ = 0;
   int                        driven_[3] = {-1, -1, -1};
@@ -153,6 +169,7 @@ class OrderPort : public Agent {
   uint64_t                   committed_ = 0;
   uint64_t                   aborted_ = 0;
   uint64_t                   refused_ = 0;
+  uint64_t                   tolerated_admissions_ = 0;
 };
 
 }  // namespace tmb_tb

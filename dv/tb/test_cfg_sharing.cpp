@@ -50,6 +50,7 @@ struct TimedWrite {
   uint32_t              address = 0;
   uint32_t              data = 0;
   std::function<void()> apply;
+  int                   session = -1;  // logs the model's session configuration
   ApbResult             result;
   bool                  done = false;
 };
@@ -65,6 +66,7 @@ void write_in_cycle(TxBench& bench, TimedWrite& write, uint64_t access) {
   });
   env.step(1);
   if (write.apply) write.apply();
+  if (write.session >= 0) bench.model.config_written(write.session, access);
   env.wait_until([&write] { return write.done; }, 64, "timed configuration write");
   env.check(write.result.cycle == access,
             format("write to 0x%04x completed in cycle %llu, planned access cycle %llu (wait "
@@ -135,6 +137,7 @@ TB_TEST(cfg_write_meets_request) {
       TimedWrite write;
       write.address = TMB_SESS_BASE(s) + (pass == 0 ? TMB_SREG_PEER_MAC_LO : TMB_SREG_VLAN);
       write.data = pass == 0 ? mac_low_word(new_mac) : vlan_word(new_mode, new_vid, 0);
+      write.session = s;
       write.apply = [&] {
         if (pass == 0) {
           model.peer_mac = new_mac;
@@ -212,6 +215,7 @@ TB_TEST(cfg_write_mid_frame) {
       int      new_mode = old_mode == 0 ? 1 : 0;
       uint16_t new_vid = uint16_t(0x200 + tag);
       TimedWrite write;
+      write.session = s;
       switch (pass) {
         case 0:
           write.address = TMB_SESS_BASE(s) + TMB_SREG_PEER_MAC_LO;
@@ -623,6 +627,109 @@ TB_TEST(apb_sess_read_timing) {
   }
   split(commit_reads, "commit, setup relative to the request");
   split(ack_reads, "ACK, setup relative to the cycle the ACK is handed to the XGMII driver");
+}
+
+}  // namespace tmb_tb
+
+namespace tmb_tb {
+
+// =============================================================================
+// Configuration write while an order waits
+// =============================================================================
+
+// Order B of session 4 waits behind a 182-byte frame of session 3. A write
+// of VLAN (tag mode cycling through untagged, 802.1Q and 802.1ad), and in a
+// second pass of PEER_MAC_LO, has its access cycle swept from B's admission
+// to one cycle after B's grant. B must carry the values in force in the
+// cycle before its grant, whole: tags, destination, length, checksums,
+// FCS in cycle F and the decision deadline of the frame length it carries.
+TB_TEST(cfg_write_queued_order) {
+  TxBench bench(env);
+  bench.start();
+  const int s = 4;
+  bench.write_template(3, 0, TxBench::plain_template(128, 0x13));
+  bench.write_template(s, 0, TxBench::plain_template(40, 0x24));
+  bench.open_session(3);
+  bench.open_session(s);
+  env.step(200);
+  SessionModel& model = bench.model.sessions[size_t(s)];
+  uint8_t       tag = 1;
+
+  // Grant of B relative to its request
+  auto pair = [&](uint64_t request) {
+    OrderPlan a = bench.order(tag++, 3, 0);
+    a.request_cycle = request;
+    OrderPlan b = bench.order(tag++, s, 0);
+    b.request_cycle = request + 1;
+    bench.port.submit(a);
+    return bench.port.submit(b);
+  };
+  size_t probe = pair(env.cycle() + 8);
+  bench.drain();
+  if (!bench.port.record(probe).started) env.fail("calibration order never started");
+  uint64_t wait = bench.port.record(probe).start - bench.port.record(probe).request_cycle;
+  env.note("B granted %llu cycles after its request", (unsigned long long)wait);
+
+  int wrong = 0;
+  int old_seen = 0;
+  int new_seen = 0;
+  for (int pass = 0; pass < 2; pass++) {
+    for (uint64_t offset = 2; offset <= wait + 1; offset++) {
+      uint64_t request = env.cycle() + 12;
+      size_t   index = pair(request);
+      uint64_t access = request + 1 + offset;
+
+      Mac      old_mac = model.peer_mac;
+      int      old_mode = model.tag_mode;
+      uint16_t old_vid = model.vid;
+      uint16_t old_svid = model.svid;
+      Mac      new_mac = with_low_word(old_mac, 0x0C000000u + uint32_t(tag));
+      int      new_mode = (old_mode + 1) % 3;
+      uint16_t new_vid = uint16_t(0x300 + tag);
+      uint16_t new_svid = uint16_t(0x500 + tag);
+      TimedWrite write;
+      write.session = s;
+      if (pass == 0) {
+        write.address = TMB_SESS_BASE(s) + TMB_SREG_VLAN;
+        write.data = vlan_word(new_mode, new_vid, new_svid);
+        write.apply = [&] {
+          model.tag_mode = new_mode;
+          model.vid = new_vid;
+          model.svid = new_svid;
+        };
+      } else {
+        write.address = TMB_SESS_BASE(s) + TMB_SREG_PEER_MAC_LO;
+        write.data = mac_low_word(new_mac);
+        write.apply = [&] { model.peer_mac = new_mac; };
+      }
+      write_in_cycle(bench, write, access);
+      bench.drain();
+
+      // The port compares the frame with the model, which takes the
+      // values in force in S-1; here the test names which ones it saw
+      const OrderRecord& record = bench.port.record(index);
+      if (!record.wire_seen || record.end_code != END_COMMITTED) {
+        if (wrong++ < 5)
+          env.error(format("pass %d write at B's request%+lld: order not committed on the wire", pass,
+                           (long long)(access - record.request_cycle)));
+        continue;
+      }
+      WireHeader seen = wire_header(record);
+      auto tags_match = [&](int mode, uint16_t vid, uint16_t svid) {
+        if (!seen.tagged) return mode == 0;
+        return mode != 0 && (seen.tci & 0xFFF) == (mode == 2 ? svid : vid);
+      };
+      bool is_new = pass == 0 ? tags_match(new_mode, new_vid, new_svid) : seen.destination == new_mac;
+      bool is_old = pass == 0 ? tags_match(old_mode, old_vid, old_svid) : seen.destination == old_mac;
+      bool expect_new = access + 1 <= record.start - 1;
+      if (is_new) new_seen++;
+      if (is_old) old_seen++;
+      env.note("%s access S%+lld: %s values expected, %s seen", pass == 0 ? "VLAN" : "PEER_MAC_LO",
+               (long long)access - (long long)record.start, expect_new ? "new" : "old",
+               is_new ? "new" : is_old ? "old" : "mixed");
+    }
+  }
+  env.check(old_seen > 0 && new_seen > 0, "sweep did not see both the old and the new values");
 }
 
 }  // namespace tmb_tb

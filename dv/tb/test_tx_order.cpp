@@ -171,7 +171,8 @@ TB_TEST(test_tx_change) {
   bring_up(bench, 1);
   uint8_t tag = 1;
 
-  // Idle port: the frame is offered at once, so every change ends it
+  // Idle port: a change in S or S+1 withdraws the frame, which starts again
+  // from the new template, and a later one ends the frame
   std::vector<size_t> idle;
   for (int offset = 0; offset <= 3; offset++) {
     OrderPlan plan = bench.order(tag++, 0, 0);
@@ -181,11 +182,14 @@ TB_TEST(test_tx_change) {
   }
   for (size_t i = 0; i < idle.size(); i++) {
     const OrderRecord& r = bench.port.record(idle[i]);
-    env.check(r.ended && r.end_code == END_TEMPLATE,
-              "change at S+" + std::to_string(i) + " on an idle port did not end TEMPLATE");
-    env.check(r.wire_seen == (i >= 2),
-              "change at S+" + std::to_string(i) + (i >= 2 ? ": no frame on the wire"
-                                                           : ": frame reached the wire"));
+    std::string        at = "change at S+" + std::to_string(i) + " on an idle port";
+    if (i < 2) {
+      env.check(r.ended && r.end_code == END_COMMITTED && r.length == 17 && r.starts == 2,
+                at + " not taken with the 17-byte template and a second start");
+    } else {
+      env.check(r.ended && r.end_code == END_TEMPLATE, at + " did not end TEMPLATE");
+      env.check(r.wire_seen, at + ": no frame on the wire");
+    }
   }
 
   // Queued behind a streaming frame: the change is taken with a new admission

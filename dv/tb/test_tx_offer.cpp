@@ -1,0 +1,662 @@
+// =============================================================================
+// test_tx_offer.cpp : template changes and aborts around the offer
+// =============================================================================
+
+#include <algorithm>
+#include <cstdarg>
+#include <cstdio>
+#include <string>
+#include <vector>
+
+#include "tmb_regs.h"
+#include "tx_bench.h"
+
+namespace tmb_tb {
+
+namespace {
+
+std::string format(const char* pattern, ...) __attribute__((format(printf, 1, 2)));
+std::string format(const char* pattern, ...) {
+  char    buffer[512];
+  va_list args;
+  va_start(args, pattern);
+  std::vsnprintf(buffer, sizeof buffer, pattern, args);
+  va_end(args);
+  return buffer;
+}
+
+constexpr uint32_t STALE_BOUND = 200;
+
+// Template with three late fields and, in compensation mode, the
+// compensation field after them
+TemplateModel field_template(int length, bool compensation, uint8_t fill) {
+  TemplateModel t = TxBench::plain_template(length, fill);
+  t.field_enable = 0x07;
+  t.field_offset[0] = 0;
+  t.field_length[0] = 8;
+  t.field_offset[1] = 20;
+  t.field_length[1] = 4;
+  t.field_offset[2] = 40;
+  t.field_length[2] = 2;
+  t.compensation = compensation;
+  t.comp_offset = length - 8;
+  return t;
+}
+
+uint64_t random64(TbEnv& env) {
+  return env.random(0, 0xffffffffu) << 32 | env.random(0, 0xffffffffu);
+}
+
+// Frames with TCP payload that belong to no started order
+struct StrayWatch {
+  TxBench&                            bench;
+  std::function<void(const TxFrame&)> chained;
+  uint64_t                            strays = 0;
+
+  explicit StrayWatch(TxBench& b) : bench(b), chained(b.port.on_other_frame) {
+    bench.port.on_other_frame = [this](const TxFrame& frame) {
+      ParsedSegment parsed = parse_segment(frame.payload_without_fcs());
+      if (parsed.ok && !parsed.segment.payload.empty() &&
+          !(parsed.segment.flags & (TCP_FLAG_SYN | TCP_FLAG_RST))) {
+        bool retransmit = false;
+        for (int s = 0; s < 64; s++) {
+          const PeerSide& peer = bench.peers[size_t(s)];
+          if (bench.model.sessions[size_t(s)].peer_port == parsed.segment.dst_port &&
+              int32_t(parsed.segment.seq - peer.engine_next) < 0) {
+            retransmit = true;
+          }
+        }
+        if (!retransmit) strays++;
+      }
+      if (chained) chained(frame);
+    };
+  }
+  ~StrayWatch() { bench.port.on_other_frame = chained; }
+};
+
+// Cycle in which the order's first change of template transferred
+int64_t change_cycle(const TxBench& bench, const OrderRecord& record) {
+  const auto& history = bench.model.history();
+  for (auto it = history.rbegin(); it != history.rend(); ++it) {
+    if (it->tag != record.plan.tag || it->request_cycle != record.request_cycle) continue;
+    for (const DecisionEvent& d : it->decisions)
+      if (d.op == DEC_CHANGE) return int64_t(d.cycle);
+  }
+  return -1;
+}
+
+}  // namespace
+
+// =============================================================================
+// Change of template in every cycle around the IP length beat
+// =============================================================================
+
+// Sessions 0, 1 and 2 run untagged, 802.1Q and 802.1ad. Each order starts
+// with the 128-byte plain template and changes to the in-time (96 bytes) or
+// the compensation template (120 bytes) in one cycle from the first cycle
+// its tag is live to S+8, first on an idle port and then queued behind two
+// 182-byte frames of session 3. Fields for the new template follow the
+// change. A change up to S+1 must be taken with the new template's bytes,
+// lengths and checksums, a later one ends the frame TEMPLATE with /E/.
+TB_TEST(test_tx_change_sweep) {
+  TxBench bench(env);
+  bench.start();
+  for (int s = 0; s < 4; s++) {
+    bench.write_template(s, 0, TxBench::plain_template(128, uint8_t(0x10 * s + 1)));
+    bench.write_template(s, 1, field_template(96, false, uint8_t(0x10 * s + 2)));
+    bench.write_template(s, 2, field_template(120, true, uint8_t(0x10 * s + 3)));
+    SessionSetup setup;
+    setup.tag_mode = s < 3 ? s : 0;
+    setup.vid = uint16_t(0x100 + s);
+    setup.svid = uint16_t(0x200 + s);
+    bench.open_session(s, setup);
+  }
+  env.step(200);
+
+  // A change that meets a commit of the frames ahead moves to the next cycle
+  bench.port.slip = true;
+  uint8_t tag = 1;
+  int     taken = 0;
+  int     ended = 0;
+  int     wrong = 0;
+  auto    judge = [&](size_t index, const char* where, int session, int tpl) {
+    const OrderRecord& r = bench.port.record(index);
+    int64_t            change_at = change_cycle(bench, r);
+    if (!r.started) {
+      if (wrong++ < 8) env.error(format("%s session %d to template %d: order never started", where,
+                                        session, tpl));
+      return;
+    }
+    int64_t offset = change_at - int64_t(r.first_start);
+    bool    in_time = offset <= 1;
+    if (in_time && r.starts != (offset >= 0 ? 2 : 1) && wrong++ < 8) {
+      env.error(format("%s session %d: change at S%+lld, %d starts reported", where, session,
+                       (long long)offset, r.starts));
+    }
+    int     length = tpl == 1 ? 96 : 120;
+    if (in_time) {
+      taken++;
+      if (!(r.end_code == END_COMMITTED && r.length == length) && wrong++ < 8) {
+        env.error(format("%s session %d: change to template %d at S%+lld ended %s with length %d, "
+                         "expected COMMITTED with %d",
+                         where, session, tpl, (long long)offset, end_name(r.end_code), r.length,
+                         length));
+      }
+    } else {
+      ended++;
+      if (!(r.end_code == END_TEMPLATE && r.wire_seen) && wrong++ < 8) {
+        env.error(format("%s session %d: change to template %d at S%+lld ended %s (%s), expected "
+                         "TEMPLATE with /E/",
+                         where, session, tpl, (long long)offset, end_name(r.end_code),
+                         r.wire_seen ? "on the wire" : "no frame"));
+      }
+    }
+  };
+
+  auto changed_order = [&](int session, int tpl, When change) {
+    OrderPlan plan = bench.order(tag++, session, 0);
+    plan.decisions[0].tpl = tpl;
+    plan.decisions.insert(plan.decisions.begin(), {DEC_CHANGE, tpl, change});
+    plan.fields = {{0, random64(env), {Anchor::FIELD_DEADLINE, 0}},
+                   {2, random64(env), {Anchor::FIELD_DEADLINE, -1}}};
+    return plan;
+  };
+
+  // Idle port: S is two cycles after the request
+  for (int session = 0; session < 3; session++) {
+    for (int tpl = 1; tpl <= 2; tpl++) {
+      for (int offset = 0; offset <= 8; offset++) {
+        OrderPlan plan = changed_order(session, tpl, {Anchor::REQUEST, 2 + offset});
+        size_t    index = bench.port.submit(plan);
+        bench.drain();
+        judge(index, "idle", session, tpl);
+      }
+    }
+  }
+
+  // Queued behind two frames of session 3, from the request to S+8
+  for (int session = 0; session < 3; session++) {
+    for (int tpl = 1; tpl <= 2; tpl++) {
+      for (int offset = 2; offset <= 58; offset += (offset < 40 ? 3 : 1)) {
+        uint64_t  now = env.cycle() + 4;
+        OrderPlan a1 = bench.order(tag++, 3, 0);
+        a1.request_cycle = now;
+        OrderPlan a2 = bench.order(tag++, 3, 0);
+        a2.request_cycle = now + 1;
+        OrderPlan b = changed_order(session, tpl, {Anchor::REQUEST, offset});
+        b.request_cycle = now + 2;
+        bench.port.submit(a1);
+        bench.port.submit(a2);
+        size_t index = bench.port.submit(b);
+        bench.drain();
+        judge(index, "queued", session, tpl);
+      }
+    }
+  }
+  env.note("change sweep: %d taken, %d ended TEMPLATE", taken, ended);
+  env.check(taken >= 40 && ended >= 40, "sweep did not reach both outcomes");
+}
+
+// =============================================================================
+// Change that fails its second admission
+// =============================================================================
+
+// Session 0 has a peer window of 100 bytes. Its order uses the 60-byte
+// template and changes to the 128-byte template (WINDOW) or to a retracted
+// template, in every cycle from S to S+3 on an idle port and while queued.
+// Session 1 changes while its priority is paused by 802.1Qbb. Every such
+// order ends TEMPLATE, with nothing on the wire up to S+1 and with /E/ after.
+TB_TEST(test_tx_change_refused) {
+  TxBench bench(env);
+  bench.start();
+  bench.configure(false, TMB_PAUSE_PFC);
+  bench.write_template(0, 0, TxBench::plain_template(60, 0x41));
+  bench.write_template(0, 1, TxBench::plain_template(128, 0x42));
+  bench.write_template(0, 2, TxBench::plain_template(40, 0x43));
+  bench.write_template(1, 0, TxBench::plain_template(128, 0x51));
+  bench.write_template(1, 1, TxBench::plain_template(64, 0x52));
+  bench.write_template(2, 0, TxBench::plain_template(128, 0x61));
+  SessionSetup narrow;
+  narrow.peer_window = 100;
+  bench.open_session(0, narrow);
+  bench.open_session(1);
+  bench.open_session(2);
+  env.step(200);
+
+  // Template 2 of session 0 is published, then retracted
+  bench.apb.write_ok(TMB_TPL_DESC_BASE(0, 2) + TMB_TREG_CTRL, 0);
+  bench.model.sessions[0].templates[2].valid = false;
+  bench.port.slip = true;
+
+  uint8_t tag = 1;
+  int     wrong = 0;
+  for (int tpl = 1; tpl <= 2; tpl++) {
+    for (int offset = 0; offset <= 3; offset++) {
+      OrderPlan plan = bench.order(tag++, 0, 0);
+      plan.decisions.insert(plan.decisions.begin(), {DEC_CHANGE, tpl, {Anchor::REQUEST, 2 + offset}});
+      size_t index = bench.port.submit(plan);
+      bench.drain();
+      const OrderRecord& r = bench.port.record(index);
+      bool quiet = offset <= 1;
+      if (!(r.end_code == END_TEMPLATE && r.wire_seen == !quiet) && wrong++ < 8) {
+        env.error(format("idle change to %s template at S+%d ended %s (%s)",
+                         tpl == 1 ? "the 128-byte" : "a retracted", offset, end_name(r.end_code),
+                         r.wire_seen ? "on the wire" : "no frame"));
+      }
+    }
+
+    // Queued behind a frame of session 2
+    for (int offset = 2; offset <= 20; offset += 3) {
+      uint64_t  now = env.cycle() + 4;
+      OrderPlan a = bench.order(tag++, 2, 0);
+      a.request_cycle = now;
+      OrderPlan b = bench.order(tag++, 0, 0);
+      b.request_cycle = now + 1;
+      b.decisions.insert(b.decisions.begin(), {DEC_CHANGE, tpl, {Anchor::REQUEST, offset}});
+      bench.port.submit(a);
+      size_t index = bench.port.submit(b);
+      bench.drain();
+      const OrderRecord& r = bench.port.record(index);
+      if (r.end_code != END_TEMPLATE && wrong++ < 8) {
+        env.error(format("queued change to %s template at R+%d ended %s",
+                         tpl == 1 ? "the 128-byte" : "a retracted", offset, end_name(r.end_code)));
+      }
+    }
+  }
+
+  // Paused priority: B waits behind two frames of session 2, its priority
+  // is paused, and its change is refused
+  for (int round = 0; round < 2; round++) {
+    uint64_t  now = env.cycle() + 4;
+    OrderPlan a1 = bench.order(tag++, 2, 0, 1);
+    a1.request_cycle = now;
+    OrderPlan a2 = bench.order(tag++, 2, 0, 1);
+    a2.request_cycle = now + 1;
+    OrderPlan b = bench.order(tag++, 1, 0, 6);
+    b.request_cycle = now + 2;
+    b.decisions.insert(b.decisions.begin(), {DEC_CHANGE, 1, {Anchor::REQUEST, 34}});
+    bench.port.submit(a1);
+    bench.port.submit(a2);
+    size_t index = bench.port.submit(b);
+    env.step(now + 3 - env.cycle());
+    bench.send_pfc(0x40, 2000);
+    env.step(25);
+    bench.port.paused[6] = true;
+    env.wait_until([&] { return bench.port.record(index).ended; }, 20000, "the paused order to end");
+    const OrderRecord& r = bench.port.record(index);
+    env.check(r.end_code == END_TEMPLATE && !r.started,
+              format("change of a paused order ended %s (%s)", end_name(r.end_code),
+                     r.started ? "started" : "not started"));
+    bench.send_pfc(0x40, 0);
+    env.step(200);
+    bench.port.paused[6] = false;
+    bench.drain();
+  }
+}
+
+// =============================================================================
+// Aborts of offered frames
+// =============================================================================
+
+// Order B (session 1, 2 or 3, urgency 5) waits behind a 182-byte frame of
+// session 0. A PFC pause of its priority that outlasts the stale bound, a
+// zero window from its peer, or a RESET command of its session lands in one
+// cycle from 14 cycles before B's grant to one cycle after it. B either
+// starts and commits, or ends with STALE, WINDOW or CLOSED and never reaches
+// the wire. A paused B must end STALE at the stale bound.
+TB_TEST(test_tx_offer_aborts) {
+  TxBench bench(env);
+  bench.start();
+  bench.configure(false, TMB_PAUSE_PFC);
+  bench.apb.write_ok(TMB_REG_STALE, STALE_BOUND);
+  for (int s = 0; s < 4; s++) {
+    bench.write_template(s, 0, TxBench::plain_template(128, uint8_t(0x20 * s + 5)));
+    bench.write_template(s, 1, TxBench::plain_template(60, uint8_t(0x20 * s + 6)));
+    bench.open_session(s);
+  }
+  env.step(200);
+  StrayWatch strays(bench);
+
+  // Ends without wire activity that the test allows
+  int      kind = -1;   // 0 pause, 1 window, 2 reset
+  uint64_t event = 0;   // cycle the event lands
+  bench.port.before_end = [&](OrderModel& order, uint8_t code) {
+    if (order.started) return;
+    uint8_t allowed = kind == 0 ? END_STALE : kind == 1 ? END_WINDOW : END_CLOSED;
+    if (kind >= 0 && code == allowed) order.forced_end = code;
+  };
+
+  // Grant of B relative to A's request
+  uint8_t tag = 1;
+  auto    pair = [&](uint64_t request, int session) {
+    OrderPlan a = bench.order(tag++, 0, 0, 1);
+    a.request_cycle = request;
+    OrderPlan b = bench.order(tag++, session, 1, 5);
+    b.request_cycle = request + 1;
+    bench.port.submit(a);
+    return bench.port.submit(b);
+  };
+  size_t probe = pair(env.cycle() + 4, 1);
+  bench.drain();
+  const OrderRecord& calibration = bench.port.record(probe);
+  if (!calibration.started) env.fail("order B of the calibration pair never started");
+  uint64_t grant = calibration.start - (calibration.request_cycle - 1);
+  env.note("B granted %llu cycles after the request of A", (unsigned long long)grant);
+
+  // Pause rise relative to the send of a PFC frame with /S/ in lane 0
+  uint64_t sent_at = 0;
+  uint64_t last_lane = 0;
+  bench.rx.on_sent = [&](const RxSent& sent) { last_lane = sent.end_cycle; };
+  RxOptions lane0;
+  lane0.start_lane = 0;
+  sent_at = env.cycle();
+  bench.rx.send(pfc_frame(bench.peer_mac(0), 0x20, {}), lane0);
+  env.wait_until([&] { return last_lane != 0; }, 200, "the calibration pause frame");
+  // /T/ follows the last FCS byte in the next cycle, the pause rises four
+  // cycles after /T/
+  uint64_t rise_delay = last_lane + 1 + 4 - sent_at;
+  env.step(100);
+
+  // The peer's ACK is as long as the pause frame, so it ends in the same
+  // cycle after its send. Its window reaches the mirror an unstated number
+  // of cycles later, so the zero window is swept over a wider range.
+  int errors = 0;
+  for (kind = 0; kind < 3; kind++) {
+    int     session = 1 + kind;
+    int64_t first = kind == 1 ? -60 : kind == 2 ? -24 : -14;
+    int64_t step = kind == 1 ? 2 : 1;
+    for (int64_t k = first; k <= 1; k += step) {
+      // Event in cycle grant + k
+      uint64_t request = env.cycle() + 80;
+      event = uint64_t(int64_t(request + grant) + k);
+      size_t index = pair(request, session);
+      if (kind == 0) {
+        env.step(event - rise_delay - env.cycle());
+        std::array<uint16_t, 8> quanta{};
+        quanta[5] = 100;
+        bench.rx.send(pfc_frame(bench.peer_mac(0), 0x20, quanta), lane0);
+      } else if (kind == 1) {
+        bench.peers[size_t(session)].window = 0;
+        env.step(event - (rise_delay - 5) - env.cycle());
+        bench.send_peer_ack(session);
+      } else {
+        env.step(event - env.cycle());
+        bench.apb.post(true, TMB_SESS_BASE(session) + TMB_SREG_CMD, TMB_CMD_RESET);
+      }
+      env.wait_until([&] { return bench.port.record(index).ended; }, STALE_BOUND + 2000,
+                     "order B to end");
+      const OrderRecord& b = bench.port.record(index);
+      std::string where = format("%s at grant%+lld: ", kind == 0 ? "pause" : kind == 1 ? "zero window" : "reset",
+                                 (long long)k);
+      uint64_t admitted = b.request_cycle + 2;
+      if (b.started) {
+        if (b.end_code != END_COMMITTED && errors++ < 10)
+          env.error(where + "started frame ended " + end_name(b.end_code));
+        if (b.start > admitted + STALE_BOUND && errors++ < 10)
+          env.error(where + format("started %llu cycles after admission, past the stale bound",
+                                   (unsigned long long)(b.start - admitted)));
+        if (kind == 0 && b.start > event + 1 && errors++ < 10)
+          env.error(where + format("granted in cycle event%+lld while its priority was paused",
+                                   (long long)(b.start - event)));
+      } else {
+        uint8_t expected = kind == 0 ? END_STALE : kind == 1 ? END_WINDOW : END_CLOSED;
+        if (b.end_code != expected && errors++ < 10)
+          env.error(where + "withdrawn order ended " + end_name(b.end_code) + ", expected " +
+                    end_name(expected));
+        if (kind == 0 && (b.end_cycle + 4 < admitted + STALE_BOUND ||
+                          b.end_cycle > admitted + STALE_BOUND + 16) && errors++ < 10)
+          env.error(where + format("STALE %llu cycles after admission, bound %u",
+                                   (unsigned long long)(b.end_cycle - admitted), STALE_BOUND));
+      }
+      env.note("%sB %s", where.c_str(),
+               b.started ? "started" : (std::string("ended ") + end_name(b.end_code)).c_str());
+
+      // Back to the start state
+      if (kind == 0) {
+        bench.send_pfc(0x20, 0);
+      } else if (kind == 1) {
+        bench.peers[size_t(session)].window = 65535;
+        bench.send_peer_ack(session);
+      } else {
+        env.wait_until([&] { return bench.apb.idle(); }, 200, "the RESET command");
+        bench.model.sessions[size_t(session)].established = false;
+        uint64_t limit = env.cycle() + 4000;
+        while ((bench.apb.read_value(TMB_SESS_BASE(session) + TMB_SREG_STATE) &
+                TMB_SESS_STATE_STATE_MASK) != 0) {
+          if (env.cycle() > limit) env.fail(where + "session not CLOSED after RESET");
+          env.step(16);
+        }
+        bench.open_session(session);
+      }
+      bench.drain();
+      env.step(200);
+    }
+  }
+  kind = -1;
+  bench.port.before_end = nullptr;
+  env.check(strays.strays == 0,
+            format("%llu order frames on the wire without a start", (unsigned long long)strays.strays));
+}
+
+}  // namespace tmb_tb
+
+namespace tmb_tb {
+
+// =============================================================================
+// Fields while a change of template waits
+// =============================================================================
+
+// B (session 0) waits behind a 182-byte frame of session 3 and changes to
+// the in-time template in cycle t. Requests of sessions 1 and 2 in t, t+1
+// and t+2 hold the change out of the admission pipeline until t+3. One field
+// for B lands in t-1, t, t+1, t+2, t+4 or t+5. Fields up to t are discarded,
+// a field while the change waits ends B with TEMPLATE and no wire activity,
+// and later fields are applied with the new field map. A second pass has no
+// request in t, so the change enters at once and a field in t+1 is applied.
+TB_TEST(test_tx_change_fields) {
+  TxBench bench(env);
+  bench.start();
+  for (int s = 0; s < 4; s++) {
+    bench.write_template(s, 0, TxBench::plain_template(128, uint8_t(0x30 * s + 7)));
+    bench.write_template(s, 1, field_template(96, false, uint8_t(0x30 * s + 8)));
+    bench.write_template(s, 2, field_template(120, true, uint8_t(0x30 * s + 9)));
+    bench.open_session(s);
+  }
+  env.step(200);
+  bench.port.slip = false;
+
+  uint8_t tag = 1;
+  int     wrong = 0;
+  for (int pass = 0; pass < 2; pass++) {
+    for (int tpl = 1; tpl <= 2; tpl++) {
+      const std::vector<int> offsets =
+          pass == 0 ? std::vector<int>{-1, 0, 1, 2, 4, 5} : std::vector<int>{1, 2};
+      for (int offset : offsets) {
+        uint64_t  now = env.cycle() + 4;
+        uint64_t  change = now + 10;
+        OrderPlan a = bench.order(tag++, 3, 0, 0, DEC_COMMIT, {Anchor::START, 3});
+        a.request_cycle = now;
+        OrderPlan b = bench.order(tag++, 0, 0, 0, DEC_COMMIT, {Anchor::DECISION_DEADLINE, 0});
+        b.request_cycle = now + 1;
+        b.decisions.insert(b.decisions.begin(),
+                           {DEC_CHANGE, tpl, {Anchor::ABSOLUTE, int64_t(change)}});
+        uint64_t value = random64(env);
+        b.fields = {{0, value, {Anchor::ABSOLUTE, int64_t(change) + offset}}};
+        bench.port.submit(a);
+        size_t index = bench.port.submit(b);
+        if (pass == 0) {
+          for (int i = 0; i < 3; i++) {
+            OrderPlan y = bench.order(tag++, 1 + i % 2, 0, 0, DEC_COMMIT, {Anchor::START, 4});
+            y.request_cycle = change + uint64_t(i);
+            bench.port.submit(y);
+          }
+        }
+        bench.drain();
+        const OrderRecord& r = bench.port.record(index);
+        int  entry = pass == 0 ? 3 : 0;
+        bool waiting = offset > 0 && offset < entry;
+        std::string where = format("pass %d template %d field at t%+d: ", pass, tpl, offset);
+        if (waiting) {
+          if (!(r.end_code == END_TEMPLATE && !r.wire_seen) && wrong++ < 8)
+            env.error(where + "ended " + end_name(r.end_code) + ", expected TEMPLATE with no frame");
+        } else if (r.end_code != END_COMMITTED && wrong++ < 8) {
+          env.error(where + "ended " + end_name(r.end_code) + ", expected COMMITTED");
+        }
+        env.step(100);
+      }
+    }
+  }
+}
+
+// =============================================================================
+// Template access under a request in every cycle
+// =============================================================================
+
+// Requests go out in every cycle for 20,000 cycles over four sessions,
+// while APB reads payload, SUM, IN_USE and CTRL words of the requested
+// templates and rewrites, publishes and retracts template 3 of session 3,
+// which no request names. Every access must complete within 40 wait states
+// and return the expected data and response, and every request is still
+// answered in cycle 2.
+TB_TEST(test_tx_apb_every_cycle) {
+  TxBench bench(env);
+  bench.start();
+  for (int s = 0; s < 4; s++) {
+    bench.write_template(s, 0, TxBench::plain_template(40, uint8_t(0x40 + s)));
+    bench.write_template(s, 1, field_template(64, s % 2 == 1, uint8_t(0x50 + s)));
+    bench.open_session(s);
+  }
+  env.step(200);
+  bench.port.slip = true;
+  bench.apb.set_timeout(4096);
+
+  // Credits and contexts as the design counts them
+  bench.port.admission_slack = [](const OrderRecord&, uint8_t code) {
+    return code == ADM_ACCEPTED || code == ADM_NO_CONTEXT || code == ADM_WINDOW ||
+           code == ADM_RING;
+  };
+
+  TemplateModel spare = TxBench::plain_template(100, 0x77);
+  bool          spare_valid = false;
+  bench.write_template(3, 3, spare);
+  bench.apb.write_ok(TMB_TPL_DESC_BASE(3, 3) + TMB_TREG_CTRL, 0);
+  bench.model.sessions[3].templates[3].valid = false;
+
+  // A request in every cycle
+  const uint64_t run = 20000;
+  uint64_t       first = env.cycle() + 2;
+  uint64_t       last = first + run;
+  unsigned       n = 0;
+  std::vector<size_t> sent;
+  int feeder = env.on_drive([&] {
+    if (env.cycle() + 4 >= last) return;
+    size_t unsent = 0;
+    for (size_t i = sent.size() >= 4 ? sent.size() - 4 : 0; i < sent.size(); i++)
+      if (bench.port.record(sent[i]).request_cycle == 0) unsent++;
+    while (unsent < 3) {
+      int       session = int(n % 4);
+      int       tpl = int((n / 4) % 2);
+      OrderPlan plan = bench.order(uint8_t(n), session, tpl);
+      if (env.chance(0.15)) plan.decisions[0] = {DEC_ABORT, tpl, {Anchor::START, 8}};
+      sent.push_back(bench.port.submit(plan));
+      n++;
+      unsent++;
+    }
+  });
+
+  // APB accesses, each timed from its setup cycle
+  uint64_t accesses = 0;
+  uint64_t worst = 0;
+  int      errors = 0;
+  auto     timed = [&](bool write, uint32_t address, uint32_t data) {
+    uint64_t  setup = env.cycle();
+    ApbResult result = write ? bench.apb.write(address, data) : bench.apb.read(address);
+    uint64_t  waits = result.cycle - setup - 1;
+    worst = std::max(worst, waits);
+    accesses++;
+    if (waits > 40 && errors++ < 5)
+      env.error(format("APB %s of 0x%04x took %llu wait states", write ? "write" : "read", address,
+                       (unsigned long long)waits));
+    return result;
+  };
+  uint32_t      spare_desc = TMB_TPL_DESC_BASE(3, 3);
+  uint32_t      spare_data = TMB_TPL_DATA_BASE(3, 3);
+  env.step(first - env.cycle());
+  while (env.cycle() + 100 < last) {
+    int      pick = int(env.random(0, 9));
+    int      session = int(env.random(0, 3));
+    int      tpl = int(env.random(0, 1));
+    uint32_t word = uint32_t(env.random(0, 31));
+    const TemplateModel& t = bench.model.sessions[size_t(session)].templates[size_t(tpl)];
+    if (pick < 4) {
+      ApbResult r = timed(false, TMB_TPL_DATA_BASE(session, tpl) + 4 * word, 0);
+      uint32_t  expect = 0;
+      for (int i = 0; i < 4; i++) expect |= uint32_t(t.payload[size_t(4 * word + i)]) << (8 * i);
+      if ((r.error || r.data != expect) && errors++ < 5)
+        env.error(format("payload word %u of %d/%d read 0x%08x, expected 0x%08x", word, session,
+                         tpl, r.data, expect));
+    } else if (pick == 4) {
+      ApbResult r = timed(false, TMB_TPL_DESC_BASE(session, tpl) + TMB_TREG_SUM, 0);
+      if ((r.error || (r.data & 0xffff) != t.sum()) && errors++ < 5)
+        env.error(format("SUM of %d/%d read 0x%04x", session, tpl, r.data & 0xffff));
+    } else if (pick == 5) {
+      ApbResult r = timed(false, TMB_TPL_DESC_BASE(session, tpl) + TMB_TREG_IN_USE, 0);
+      if ((r.error || (r.data & TMB_TPL_IN_USE_COUNT_MASK) > 4) && errors++ < 5)
+        env.error(format("IN_USE of %d/%d read 0x%08x", session, tpl, r.data));
+    } else if (pick == 6) {
+      ApbResult r = timed(false, TMB_TPL_DESC_BASE(session, tpl) + TMB_TREG_CTRL, 0);
+      if ((r.error || (r.data & 1) != 1) && errors++ < 5)
+        env.error(format("CTRL of %d/%d read 0x%08x", session, tpl, r.data));
+    } else if (pick == 7) {
+      // Payload write to the spare template, refused while it is published
+      uint32_t  value = uint32_t(env.random(0, 0xffffffffu));
+      ApbResult r = timed(true, spare_data + 4 * word, value);
+      if (r.error != spare_valid && errors++ < 5)
+        env.error(format("payload write to the spare template %s", r.error ? "refused" : "taken"));
+      if (!r.error)
+        for (int i = 0; i < 4; i++) spare.payload[size_t(4 * word + i)] = uint8_t(value >> (8 * i));
+    } else if (pick == 8) {
+      ApbResult r = timed(true, spare_desc + TMB_TREG_LAYOUT,
+                          uint32_t(spare.length) << TMB_TPL_LAYOUT_LEN_SHIFT);
+      if (r.error != spare_valid && errors++ < 5)
+        env.error(format("layout write to the spare template %s", r.error ? "refused" : "taken"));
+    } else {
+      // Publish with its sum, or retract
+      ApbResult r = timed(true, spare_desc + TMB_TREG_CTRL, spare_valid ? 0 : 1);
+      if (r.error && errors++ < 5) env.error("publish or retract of the spare template refused");
+      spare_valid = !spare_valid;
+      if (spare_valid) {
+        ApbResult sum = timed(false, spare_desc + TMB_TREG_SUM, 0);
+        if ((sum.data & 0xffff) != spare.sum() && errors++ < 5)
+          env.error(format("SUM of the spare template 0x%04x, expected 0x%04x", sum.data & 0xffff,
+                           spare.sum()));
+      }
+    }
+  }
+  env.step(last - env.cycle());
+  env.remove_hook(feeder);
+  bench.drain(20000);
+
+  // Every cycle of the run carried a request
+  std::vector<uint64_t> cycles;
+  for (size_t index : sent) {
+    uint64_t c = bench.port.record(index).request_cycle;
+    if (c >= first && c < last - 8) cycles.push_back(c);
+  }
+  std::sort(cycles.begin(), cycles.end());
+  uint64_t holes = 0;
+  for (size_t i = 1; i < cycles.size(); i++) holes += cycles[i] - cycles[i - 1] - 1;
+  env.check(holes == 0 && !cycles.empty(),
+            format("%llu cycles of the run without a request", (unsigned long long)holes));
+  env.note("%llu requests in %llu cycles, %llu committed, %llu refused, %llu answers taken from "
+           "the design",
+           (unsigned long long)cycles.size(), (unsigned long long)run,
+           (unsigned long long)bench.port.committed(), (unsigned long long)bench.port.refused(),
+           (unsigned long long)bench.port.tolerated_admissions());
+  env.target("template_access_wait_states", double(worst), 40, "cycles", true, "test-top");
+  env.note("%llu template accesses, worst %llu wait states", (unsigned long long)accesses,
+           (unsigned long long)worst);
+  env.check(accesses >= 1000, "fewer than 1,000 template accesses in the run");
+}
+
+}  // namespace tmb_tb
