@@ -62,14 +62,59 @@ which are listed in ``dv/tests/cfg.list``.
    * - test_tx_late_field_ts
      - The same deadlines shifted by the 12-byte timestamp option
    * - test_tx_change
-     - On an idle port the frame is offered at once, so a change at S or S+1
-       ends it TEMPLATE with no trace and a change at S+2 or S+3 ends it
-       TEMPLATE with /E/. Behind a streaming frame of the same session the
-       queued order takes a change to a shorter template and commits with
-       the new length, a change to the compensation template discards the
-       field sent before it and keeps the field sent two cycles after it,
-       and a change to a retracted template ends the order TEMPLATE before
-       its start
+     - On an idle port a change at S or S+1 withdraws the frame before /S/,
+       the start is reported a second time and the order commits with the
+       17-byte template, and a change at S+2 or S+3 ends it TEMPLATE with
+       /E/. Behind a streaming frame of the same session the queued order
+       takes a change to a shorter template and commits with the new
+       length, a change to the compensation template discards the field
+       sent before it and keeps the field sent two cycles after it, and a
+       change to a retracted template ends the order TEMPLATE before its
+       start
+   * - test_tx_change_sweep
+     - Untagged, 802.1Q and 802.1ad sessions. A 128-byte order changes to
+       the in-time (96 bytes) or the compensation template (120 bytes) in
+       one cycle from S to S+8 on an idle port, and from its request to
+       about S+10 behind two 182-byte frames, with two fields of the new
+       template at their deadlines. Up to S+1 the change must be taken (a
+       second start when it came at S or later) and the frame must commit
+       with the new template's bytes, lengths and checksums, later it ends
+       TEMPLATE with /E/
+   * - test_tx_change_refused
+     - Changes that fail the second admission: to a 128-byte template
+       against a 100-byte peer window and to a retracted template, from S
+       to S+3 on an idle port and while queued, and while the order's
+       priority is paused by 802.1Qbb. Each ends TEMPLATE, with nothing on
+       the wire up to S+1
+   * - test_tx_change_fields
+     - A queued order changes template in cycle t while requests in t, t+1
+       and t+2 hold the change out of the admission pipeline until t+3,
+       with one field in a cycle from t-1 to t+5, for both checksum modes.
+       Fields up to t are discarded, a field from t+1 to t+3 ends the order
+       TEMPLATE with nothing on the wire, and later fields are applied with
+       a correct checksum. Without the requests, fields in t+1 and t+2 are
+       applied
+   * - test_tx_offer_aborts
+     - Order B waits behind a 182-byte frame. A PFC pause of its priority
+       lasting 800 cycles against a stale bound of 200, a zero window from
+       its peer, or a RESET of its session lands in one cycle around B's
+       grant (pause from 14 cycles before to 1 after, the zero-window ACK
+       from 60 before, RESET from 24 before). B either commits on the wire
+       or ends STALE, WINDOW or CLOSED with nothing on the wire, is never
+       granted while paused or past the stale bound, and a withdrawn grant
+       is allowed only where interface section 3.6 puts it. Then the stale
+       bound is set from four cycles below to exactly B's grant cycle: B
+       commits, is withdrawn at its grant (start reported, nothing on the
+       wire, STALE) or ends STALE before the grant
+   * - test_tx_apb_every_cycle
+     - A request in every cycle for 20,000 cycles over four sessions, while
+       APB reads payload, SUM, IN_USE and CTRL words of the requested
+       templates and rewrites, publishes and retracts a template no request
+       names. Every template access must complete within 40 wait states
+       (target template_access_wait_states) with the expected data and
+       response, every request is answered in cycle 2, and no cycle of the
+       run is without a request. NO_CONTEXT, WINDOW and RING answers that
+       the model does not predict are taken from the design and counted
    * - test_tx_spec_off
      - With speculation off the frame starts at its commit, and an abort
        before the start leaves no trace
@@ -146,6 +191,13 @@ which are listed in ``dv/tests/cfg.list``.
        values whole, and the next order carries the new ones. Writes of
        PEER_IP and PORTS to the open session at the same cycles return
        PSLVERR and change nothing. tshark checks every frame
+   * - cfg_write_queued_order
+     - Order B waits behind a 182-byte frame. A write of VLAN (untagged,
+       802.1Q and 802.1ad in turn), then of PEER_MAC_LO, has its access
+       cycle swept from B's admission to one cycle after its grant. B must
+       carry whole the values in force in the cycle before its grant: tags,
+       destination, length, checksums, its FCS in cycle F and its decision
+       deadline
    * - spec_window_release_edge
      - Peer window of 200 bytes. Order A (100 bytes) commits, and B (128
        bytes, then 101 bytes) is requested in every cycle from A's request to
@@ -214,6 +266,18 @@ fails its test.
      - test_tx_abort_every_beat
    * - Change of template on an idle port and on a queued context
      - test_tx_change
+   * - Change of template in every cycle from S to S+8, both checksum
+       modes, each tag mode
+     - test_tx_change_sweep
+   * - Field in every cycle from t-1 to t+5 of a change that waits
+     - test_tx_change_fields
+   * - STALE, WINDOW and CLOSED around the grant, and the stale bound at
+       the grant cycle
+     - test_tx_offer_aborts
+   * - Template access with a request in every cycle
+     - test_tx_apb_every_cycle
+   * - Configuration write in every cycle while an order waits
+     - cfg_write_queued_order
    * - Abort of a queued frame before, at and after its grant, behind a
        committed frame
      - test_tx_abort_behind
@@ -236,18 +300,26 @@ from 300 cycles after its frame, and the tests leave that much margin. Tests
 that depend on the engine's congestion control or retransmission belong to
 the TCP test plan.
 
-The cycle in which a context is offered to the scheduler is not seen at the
-ports. The model therefore takes a change of template as made while the
-context is queued only when another order frame is still streaming from the
-order source, before its last beat, and as made after the offer when it
-arrives in cycle S or later. A change between these two windows fails the
-test as unplanned.
+A change of template follows interface section 3.5. It is taken when it
+arrives before the order's start is reported or in S+1, and its second
+admission is judged with the credits and pauses the model holds when the
+change enters the admission pipeline, which is the first cycle from its own
+with no request and no other change entering in that cycle or the one
+before. A change in S or S+1 withdraws that grant, and the model expects no
+/S/ for it and a second start. A field in the cycle of the change is
+dropped, and a field from the next cycle to the entry cycle ends the order
+TEMPLATE.
 
 An order takes the session's peer MAC, peer IP, peer port, tag mode, VID and
-S-VID as they stand in the model when its request transfers, and keeps them
-for its whole frame. A test that writes one of them sets the model's copy at
-the start of the write's access cycle, so a request in that cycle or later
-sees the new value.
+S-VID in force in the cycle before its grant, which is the cycle after the
+request on an idle port. A test that writes one of them logs the write in
+the model with its access cycle, and the value is in force from the next
+cycle. An order whose start comes before any logged write keeps the values
+of its admission.
+
+STALE, WINDOW and CLOSED ends are not predicted. A test that causes one
+accepts it, and names the grant cycles at which a start may be reported
+with nothing on the wire.
 
 6 Status
 ========

@@ -303,7 +303,8 @@ TB_TEST(test_tx_change_refused) {
 // zero window from its peer, or a RESET command of its session lands in one
 // cycle from 14 cycles before B's grant to one cycle after it. B either
 // starts and commits, or ends with STALE, WINDOW or CLOSED and never reaches
-// the wire. A paused B must end STALE at the stale bound.
+// the wire. A paused B must end STALE at the stale bound. Last, the stale
+// bound itself is set around B's grant cycle.
 TB_TEST(test_tx_offer_aborts) {
   TxBench bench(env);
   bench.start();
@@ -320,10 +321,15 @@ TB_TEST(test_tx_offer_aborts) {
   // Ends without wire activity that the test allows
   int      kind = -1;   // 0 pause, 1 window, 2 reset
   uint64_t event = 0;   // cycle the event lands
+  uint32_t stale = STALE_BOUND;
   bench.port.before_end = [&](OrderModel& order, uint8_t code) {
-    if (order.started) return;
+    if (order.started && !order.grant_withdrawn) return;
     uint8_t allowed = kind == 0 ? END_STALE : kind == 1 ? END_WINDOW : END_CLOSED;
     if (kind >= 0 && code == allowed) order.forced_end = code;
+  };
+  bench.port.may_withdraw = [&](const OrderModel& order) {
+    if (kind == 0) return order.start == order.request_cycle + stale + 2;
+    return kind > 0;
   };
 
   // Grant of B relative to A's request
@@ -388,13 +394,13 @@ TB_TEST(test_tx_offer_aborts) {
       const OrderRecord& b = bench.port.record(index);
       std::string where = format("%s at grant%+lld: ", kind == 0 ? "pause" : kind == 1 ? "zero window" : "reset",
                                  (long long)k);
-      uint64_t admitted = b.request_cycle + 2;
-      if (b.started) {
+      uint64_t stale_due = b.request_cycle + STALE_BOUND + 1;  // last cycle a grant starts
+      if (b.wire_seen) {
         if (b.end_code != END_COMMITTED && errors++ < 10)
           env.error(where + "started frame ended " + end_name(b.end_code));
-        if (b.start > admitted + STALE_BOUND && errors++ < 10)
-          env.error(where + format("started %llu cycles after admission, past the stale bound",
-                                   (unsigned long long)(b.start - admitted)));
+        if (b.start > stale_due && errors++ < 10)
+          env.error(where + format("granted %llu cycles after its request, past the stale bound",
+                                   (unsigned long long)(b.start - b.request_cycle)));
         if (kind == 0 && b.start > event + 1 && errors++ < 10)
           env.error(where + format("granted in cycle event%+lld while its priority was paused",
                                    (long long)(b.start - event)));
@@ -403,10 +409,13 @@ TB_TEST(test_tx_offer_aborts) {
         if (b.end_code != expected && errors++ < 10)
           env.error(where + "withdrawn order ended " + end_name(b.end_code) + ", expected " +
                     end_name(expected));
-        if (kind == 0 && (b.end_cycle + 4 < admitted + STALE_BOUND ||
-                          b.end_cycle > admitted + STALE_BOUND + 16) && errors++ < 10)
-          env.error(where + format("STALE %llu cycles after admission, bound %u",
-                                   (unsigned long long)(b.end_cycle - admitted), STALE_BOUND));
+        if (kind == 0 && b.starts > 0 && b.start != stale_due + 1 && errors++ < 10)
+          env.error(where + format("grant in cycle R%+lld withdrawn, the stale bound meets only "
+                                   "a grant in R+%u",
+                                   (long long)(b.start - b.request_cycle), STALE_BOUND + 2));
+        if (kind == 0 && b.end_cycle <= stale_due && errors++ < 10)
+          env.error(where + format("STALE end in cycle R+%llu, before the bound",
+                                   (unsigned long long)(b.end_cycle - b.request_cycle)));
       }
       env.note("%sB %s", where.c_str(),
                b.started ? "started" : (std::string("ended ") + end_name(b.end_code)).c_str());
@@ -432,8 +441,38 @@ TB_TEST(test_tx_offer_aborts) {
       env.step(200);
     }
   }
+  // Stale bound against the grant itself: B is granted in R+g with no
+  // event. A bound of g-1 or more starts it, g-2 meets the grant (start
+  // reported, nothing on the wire), and less ends it before the grant.
+  kind = 0;
+  uint64_t g = grant - 1;
+  for (uint32_t bound = uint32_t(g) - 4; bound <= uint32_t(g); bound++) {
+    stale = bound;
+    bench.apb.write_ok(TMB_REG_STALE, bound);
+    env.step(20);
+    uint64_t request = env.cycle() + 8;
+    size_t   index = pair(request, 1);
+    bench.drain();
+    const OrderRecord& b = bench.port.record(index);
+    std::string where = format("stale bound %u, grant at R+%llu: ", bound, (unsigned long long)g);
+    if (bound + 1 >= g) {
+      if (!(b.wire_seen && b.end_code == END_COMMITTED) && errors++ < 10)
+        env.error(where + "ended " + end_name(b.end_code) + ", expected COMMITTED");
+    } else if (bound + 2 == g) {
+      if (!(b.starts == 1 && !b.wire_seen && b.end_code == END_STALE) && errors++ < 10)
+        env.error(where + format("%d starts, %s, ended %s; expected a start, no frame, STALE",
+                                 b.starts, b.wire_seen ? "on the wire" : "no frame",
+                                 end_name(b.end_code)));
+    } else if (!(b.starts == 0 && b.end_code == END_STALE) && errors++ < 10) {
+      env.error(where + format("%d starts, ended %s; expected STALE before the grant", b.starts,
+                               end_name(b.end_code)));
+    }
+    env.note("%s%d starts, ended %s", where.c_str(), b.starts, end_name(b.end_code));
+  }
+  bench.apb.write_ok(TMB_REG_STALE, 0);
   kind = -1;
   bench.port.before_end = nullptr;
+  bench.port.may_withdraw = nullptr;
   env.check(strays.strays == 0,
             format("%llu order frames on the wire without a start", (unsigned long long)strays.strays));
 }
@@ -447,12 +486,13 @@ namespace tmb_tb {
 // =============================================================================
 
 // B (session 0) waits behind a 182-byte frame of session 3 and changes to
-// the in-time template in cycle t. Requests of sessions 1 and 2 in t, t+1
-// and t+2 hold the change out of the admission pipeline until t+3. One field
-// for B lands in t-1, t, t+1, t+2, t+4 or t+5. Fields up to t are discarded,
-// a field while the change waits ends B with TEMPLATE and no wire activity,
-// and later fields are applied with the new field map. A second pass has no
-// request in t, so the change enters at once and a field in t+1 is applied.
+// the in-time or the compensation template in cycle t. Requests of sessions
+// 1 and 2 in t, t+1 and t+2 hold the change out of the admission pipeline
+// until it enters in t+3. One field for B lands in one cycle from t-1 to
+// t+5. Fields up to t are discarded, a field from t+1 to the entry cycle
+// ends B with TEMPLATE and no wire activity, and later fields are applied
+// with the new field map and checksum. A second pass has no request in t, so
+// the change enters at once and fields in t+1 and t+2 are applied.
 TB_TEST(test_tx_change_fields) {
   TxBench bench(env);
   bench.start();
@@ -470,7 +510,7 @@ TB_TEST(test_tx_change_fields) {
   for (int pass = 0; pass < 2; pass++) {
     for (int tpl = 1; tpl <= 2; tpl++) {
       const std::vector<int> offsets =
-          pass == 0 ? std::vector<int>{-1, 0, 1, 2, 4, 5} : std::vector<int>{1, 2};
+          pass == 0 ? std::vector<int>{-1, 0, 1, 2, 3, 4, 5} : std::vector<int>{1, 2};
       for (int offset : offsets) {
         uint64_t  now = env.cycle() + 4;
         uint64_t  change = now + 10;
@@ -494,7 +534,7 @@ TB_TEST(test_tx_change_fields) {
         bench.drain();
         const OrderRecord& r = bench.port.record(index);
         int  entry = pass == 0 ? 3 : 0;
-        bool waiting = offset > 0 && offset < entry;
+        bool waiting = offset > 0 && offset <= entry;
         std::string where = format("pass %d template %d field at t%+d: ", pass, tpl, offset);
         if (waiting) {
           if (!(r.end_code == END_TEMPLATE && !r.wire_seen) && wrong++ < 8)
