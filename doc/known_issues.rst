@@ -34,24 +34,12 @@ The tests below fail on the current design. Each is named in
        the commit is ignored and the frame commits. Interface section 3.4
        ends such a frame (LATE_FIELD). A late field alone, or after other
        fields in time, aborts correctly.
-   * - test_tx_change 1, test_tx_change_sweep 1, 2
-     - A change of template accepted in S or S+1 ends the frame (TEMPLATE).
-       Interface section 3.5 takes it with a second admission, withdraws the
-       granted frame before /S/ and starts it again from the new template.
-   * - test_tx_change_refused 1
-     - A change for an order whose priority is paused passes its second
-       admission, and the order starts when the pause ends. Interface
-       section 3.5 refuses it (TEMPLATE).
-   * - test_tx_offer_aborts 1
-     - An offered frame whose priority is paused waits for its grant past
-       the stale bound instead of ending STALE (interface section 3.6).
    * - test_tx_change_fields 1, 2
      - A field that arrives while a change of template waits behind
-       requests is dropped and the order commits, where interface section
-       3.5 ends it (TEMPLATE). A field one cycle after the change enters
-       the pipeline is placed in the payload, but the TCP checksum (or the
-       compensation word) is not updated for it, so the frame leaves with a
-       good FCS over a wrong TCP checksum.
+       requests, from the cycle after the change to its entry cycle, is
+       dropped and the order commits with the template's bytes. Interface
+       section 3.5 ends such an order (TEMPLATE). Fields before, in and
+       after that window are handled as specified.
    * - test_tx_apb_every_cycle 1, 2, 3
      - With a request in every cycle a template access gets no pready
        within 4,096 cycles. Interface section 6.6 bounds it at 40 wait

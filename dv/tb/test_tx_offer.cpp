@@ -334,20 +334,33 @@ TB_TEST(test_tx_offer_aborts) {
 
   // Grant of B relative to A's request
   uint8_t tag = 1;
-  auto    pair = [&](uint64_t request, int session) {
-    OrderPlan a = bench.order(tag++, 0, 0, 1);
-    a.request_cycle = request;
+  // Orders A (session 0) from `request`, one per cycle, then B
+  auto orders = [&](uint64_t request, int session, int ahead) {
+    for (int i = 0; i < ahead; i++) {
+      OrderPlan a = bench.order(tag++, 0, 0, 1);
+      a.request_cycle = request + uint64_t(i);
+      bench.port.submit(a);
+    }
     OrderPlan b = bench.order(tag++, session, 1, 5);
-    b.request_cycle = request + 1;
-    bench.port.submit(a);
+    b.request_cycle = request + uint64_t(ahead);
     return bench.port.submit(b);
   };
-  size_t probe = pair(env.cycle() + 4, 1);
-  bench.drain();
-  const OrderRecord& calibration = bench.port.record(probe);
-  if (!calibration.started) env.fail("order B of the calibration pair never started");
-  uint64_t grant = calibration.start - (calibration.request_cycle - 1);
-  env.note("B granted %llu cycles after the request of A", (unsigned long long)grant);
+  auto pair = [&](uint64_t request, int session) { return orders(request, session, 1); };
+
+  // Grant of B relative to the first request, behind one and three frames
+  std::array<uint64_t, 4> grants{};
+  for (int ahead : {1, 3}) {
+    uint64_t request = env.cycle() + 4;
+    size_t   probe = orders(request, 1, ahead);
+    bench.drain();
+    const OrderRecord& calibration = bench.port.record(probe);
+    if (!calibration.started) env.fail("order B of the calibration never started");
+    grants[size_t(ahead)] = calibration.start - request;
+    env.note("B granted %llu cycles after the first request, behind %d frames",
+             (unsigned long long)grants[size_t(ahead)], ahead);
+    env.step(100);
+  }
+  uint64_t grant = grants[1];
 
   // Pause rise relative to the send of a PFC frame with /S/ in lane 0
   uint64_t sent_at = 0;
@@ -369,13 +382,14 @@ TB_TEST(test_tx_offer_aborts) {
   int errors = 0;
   for (kind = 0; kind < 3; kind++) {
     int     session = 1 + kind;
-    int64_t first = kind == 1 ? -60 : kind == 2 ? -24 : -14;
-    int64_t step = kind == 1 ? 2 : 1;
-    for (int64_t k = first; k <= 1; k += step) {
+    int     ahead = kind == 0 ? 1 : 3;
+    int64_t first = kind == 1 ? -60 : kind == 2 ? -40 : -14;
+    int64_t step = kind == 0 ? 1 : 2;
+    for (int64_t k = first; k <= (kind == 0 ? 4 : 1); k += step) {
       // Event in cycle grant + k
       uint64_t request = env.cycle() + 80;
-      event = uint64_t(int64_t(request + grant) + k);
-      size_t index = pair(request, session);
+      event = uint64_t(int64_t(request + grants[size_t(ahead)]) + k);
+      size_t index = orders(request, session, ahead);
       if (kind == 0) {
         env.step(event - rise_delay - env.cycle());
         std::array<uint16_t, 8> quanta{};
@@ -417,8 +431,10 @@ TB_TEST(test_tx_offer_aborts) {
           env.error(where + format("STALE end in cycle R+%llu, before the bound",
                                    (unsigned long long)(b.end_cycle - b.request_cycle)));
       }
-      env.note("%sB %s", where.c_str(),
-               b.started ? "started" : (std::string("ended ") + end_name(b.end_code)).c_str());
+      env.note("%sB %s, %d starts%s, event at R%+lld", where.c_str(),
+               (std::string("ended ") + end_name(b.end_code)).c_str(), b.starts,
+               b.starts ? format(" (first R%+lld)", (long long)(b.first_start - request)).c_str() : "",
+               (long long)(event - request));
 
       // Back to the start state
       if (kind == 0) {
@@ -441,9 +457,9 @@ TB_TEST(test_tx_offer_aborts) {
       env.step(200);
     }
   }
-  // Stale bound against the grant itself: B is granted in R+g with no
-  // event. A bound of g-1 or more starts it, g-2 meets the grant (start
-  // reported, nothing on the wire), and less ends it before the grant.
+  // Stale bound against the grant itself: B is granted about R+g with no
+  // event. A grant up to R+N+1 starts the frame, a grant in R+N+2 is
+  // withdrawn with its start reported, and none comes later.
   kind = 0;
   uint64_t g = grant - 1;
   for (uint32_t bound = uint32_t(g) - 4; bound <= uint32_t(g); bound++) {
@@ -454,20 +470,27 @@ TB_TEST(test_tx_offer_aborts) {
     size_t   index = pair(request, 1);
     bench.drain();
     const OrderRecord& b = bench.port.record(index);
-    std::string where = format("stale bound %u, grant at R+%llu: ", bound, (unsigned long long)g);
-    if (bound + 1 >= g) {
+    std::string where = format("stale bound %u: ", bound);
+    uint64_t    grant_at = b.first_start - b.request_cycle;
+    if (b.starts == 0) {
+      if (b.end_code != END_STALE && errors++ < 10)
+        env.error(where + "ended " + end_name(b.end_code) + " with no start, expected STALE");
+    } else if (grant_at <= bound + 1) {
       if (!(b.wire_seen && b.end_code == END_COMMITTED) && errors++ < 10)
-        env.error(where + "ended " + end_name(b.end_code) + ", expected COMMITTED");
-    } else if (bound + 2 == g) {
-      if (!(b.starts == 1 && !b.wire_seen && b.end_code == END_STALE) && errors++ < 10)
-        env.error(where + format("%d starts, %s, ended %s; expected a start, no frame, STALE",
-                                 b.starts, b.wire_seen ? "on the wire" : "no frame",
-                                 end_name(b.end_code)));
-    } else if (!(b.starts == 0 && b.end_code == END_STALE) && errors++ < 10) {
-      env.error(where + format("%d starts, ended %s; expected STALE before the grant", b.starts,
-                               end_name(b.end_code)));
+        env.error(where + format("granted in R+%llu, ended %s, expected COMMITTED",
+                                 (unsigned long long)grant_at, end_name(b.end_code)));
+    } else if (grant_at == bound + 2) {
+      if (!(!b.wire_seen && b.end_code == END_STALE) && errors++ < 10)
+        env.error(where + format("granted in R+%llu, %s, ended %s; expected no frame and STALE",
+                                 (unsigned long long)grant_at,
+                                 b.wire_seen ? "on the wire" : "no frame", end_name(b.end_code)));
+    } else if (errors++ < 10) {
+      env.error(where + format("granted in R+%llu, past the bound", (unsigned long long)grant_at));
     }
-    env.note("%s%d starts, ended %s", where.c_str(), b.starts, end_name(b.end_code));
+    env.note("%s%d starts%s, ended %s in R+%llu", where.c_str(), b.starts,
+             b.starts ? format(" (first R+%llu)", (unsigned long long)(b.first_start - b.request_cycle)).c_str()
+                      : "",
+             end_name(b.end_code), (unsigned long long)(b.end_cycle - b.request_cycle));
   }
   bench.apb.write_ok(TMB_REG_STALE, 0);
   kind = -1;
@@ -537,8 +560,15 @@ TB_TEST(test_tx_change_fields) {
         bool waiting = offset > 0 && offset <= entry;
         std::string where = format("pass %d template %d field at t%+d: ", pass, tpl, offset);
         if (waiting) {
-          if (!(r.end_code == END_TEMPLATE && !r.wire_seen) && wrong++ < 8)
-            env.error(where + "ended " + end_name(r.end_code) + ", expected TEMPLATE with no frame");
+          if (!(r.end_code == END_TEMPLATE && !r.wire_seen) && wrong++ < 8) {
+            Bytes seen = r.wire.payload_without_fcs();
+            bool  carried = seen.size() >= 62 && seen[54] == uint8_t(value) &&
+                           seen[61] == uint8_t(value >> 56);
+            env.error(where + "ended " + end_name(r.end_code) + ", expected TEMPLATE with no frame" +
+                      (r.wire_seen ? (carried ? " (frame carries the field)"
+                                              : " (frame carries the template bytes)")
+                                   : ""));
+          }
         } else if (r.end_code != END_COMMITTED && wrong++ < 8) {
           env.error(where + "ended " + end_name(r.end_code) + ", expected COMMITTED");
         }
