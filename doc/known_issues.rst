@@ -44,12 +44,6 @@ The tests below fail on the current design. Each is named in
      - With a request in every cycle a template access gets no pready
        within 4,096 cycles. Interface section 6.6 bounds it at 40 wait
        states.
-   * - cfg_write_queued_order 1
-     - A VLAN write while an order waits behind another frame gives that
-       frame tags of one configuration and a length of the other. With the
-       write four cycles before the grant the frame ends SILENT with /E/ and
-       its FCS one cycle late. Writes two and three cycles before the grant
-       are not seen by the frame.
    * - tcp_soak 1, 2, 3
      - The late-field failures above, met within the first orders of each
        seed. Seeds 11 to 13 step around them.
@@ -273,15 +267,6 @@ below with their effect.
        and the checksum patch sum from tmb_spec_tx into the scheduler. They
        are timed only in the top-level run with the units' timing models,
        which lacks the five large units.
-   * - Configuration write meeting a queued order
-     - An order frame takes the session's peer and tag fields when it
-       starts. The order model of the testbench takes them when the order is
-       accepted, which is the same cycle only on an idle port, and no test
-       writes the configuration while an order waits to start. Admission
-       takes the tag mode for the frame length at the request, while the
-       frame takes its tag fields at the start, so a VLAN write while an
-       order waits may give that frame a length that does not match its
-       tags. Found by reading the RTL, not by a test.
    * - Three header builders
      - tmb_spec_tx, tmb_retx_buf and tmb_tcp_state each form the Ethernet,
        IPv4 and TCP header of their frames and its checksums in their own

@@ -195,7 +195,7 @@ which are listed in ``dv/tests/cfg.list``.
      - Order B waits behind a 182-byte frame. A write of VLAN (untagged,
        802.1Q and 802.1ad in turn), then of PEER_MAC_LO, has its access
        cycle swept from B's admission to one cycle after its grant. B must
-       carry whole the values in force in the cycle before its grant: tags,
+       carry whole the values in force in the cycle it is offered: tags,
        destination, length, checksums, its FCS in cycle F and its decision
        deadline
    * - spec_window_release_edge
@@ -311,11 +311,13 @@ dropped, and a field from the next cycle to the entry cycle ends the order
 TEMPLATE.
 
 An order takes the session's peer MAC, peer IP, peer port, tag mode, VID and
-S-VID in force in the cycle before its grant, which is the cycle after the
-request on an idle port. A test that writes one of them logs the write in
-the model with its access cycle, and the value is in force from the next
-cycle. An order whose start comes before any logged write keeps the values
-of its admission.
+S-VID in force in the cycle its frame is offered to the scheduler. That is
+the cycle after the request, or the cycle in which the last beat of the
+order frame ahead leaves the unit, or with speculation off the cycle after
+the commit, whichever is latest. A test that writes one of these registers
+logs the write in the model with its access cycle, and the value is in force
+from the next cycle. An order offered before any logged write keeps the
+values of its admission.
 
 STALE, WINDOW and CLOSED ends are not predicted. A test that causes one
 accepts it, and names the grant cycles at which a start may be reported

@@ -192,6 +192,8 @@ void OrderReference::decision(uint8_t tag, DecisionOp op, int tpl, uint64_t cycl
   if (order->started) {
     order->withdrawn_starts.push_back(order->start);
     order->started = false;
+    for (size_t i = 0; i < built_.size(); i++)
+      if (built_[i].first == order->start) built_.erase(built_.begin() + long(i));
   }
 
   // Fields up to this cycle are discarded, a waiting change is replaced
@@ -264,9 +266,15 @@ void OrderReference::started(uint8_t tag, uint64_t start_cycle) {
     }
   }
 
-  // The frame is loaded in the cycle before its grant
+  // Frames built by the unit, for the offer cycle of later orders
+  if (order->started) {
+    built_.push_back({start_cycle, std::max(order->header + order->descriptor.length, 60)});
+    if (built_.size() > 16) built_.erase(built_.begin());
+  }
+
+  // The frame takes the configuration of the cycle it is offered
   SessionConfig config;
-  if (start_cycle > 0 && config_at(order->session, start_cycle - 1, config)) {
+  if (config_at(order->session, offer_cycle(*order), config)) {
     order->peer_mac = config.peer_mac;
     order->peer_ip = config.peer_ip;
     order->peer_port = config.peer_port;
@@ -274,6 +282,26 @@ void OrderReference::started(uint8_t tag, uint64_t start_cycle) {
     order->vid = config.vid;
     order->svid = config.svid;
   }
+}
+
+// The offer comes the cycle after the request, or when the last beat of the
+// frame ahead leaves the unit, or with speculation off the cycle after the
+// commit, whichever is latest
+uint64_t OrderReference::offer_cycle(const OrderModel& order) const {
+  uint64_t offer = order.request_cycle + 1;
+  for (const auto& frame : built_) {
+    if (frame.first >= order.start) continue;
+    uint64_t last_beat = frame.first + uint64_t((frame.second + 7) / 8) - 1;
+    if (last_beat > offer && last_beat < order.start) offer = last_beat;
+  }
+  if (!order.spec) {
+    for (const DecisionEvent& d : order.decisions)
+      if (d.op == DEC_COMMIT) {
+        offer = std::max(offer, d.cycle + 1);
+        break;
+      }
+  }
+  return offer;
 }
 
 void OrderReference::config_written(int session, uint64_t access) {
@@ -569,6 +597,7 @@ void OrderReference::end(uint8_t tag, uint8_t code, uint64_t cycle) {
 
 void OrderReference::reset() {
   live_.clear();
+  built_.clear();
   waiting_changes_.clear();
   for (SessionModel& s : sessions) {
     s.established = false;

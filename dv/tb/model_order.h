@@ -231,8 +231,10 @@ class OrderReference {
   // Logs the session's configuration as written by an APB access in cycle
   // `access`, in force from the next cycle
   void config_written(int session, uint64_t access);
-  // Configuration an order frame loaded in cycle `cycle` takes
+  // Configuration in force in cycle `cycle`
   bool config_at(int session, uint64_t cycle, SessionConfig& config) const;
+  // Cycle in which a started order's frame was offered to the scheduler
+  uint64_t offer_cycle(const OrderModel& order) const;
 
   // Observed start: binds the sequence number of the order.
   void started(uint8_t tag, uint64_t start_cycle);
@@ -284,6 +286,7 @@ class OrderReference {
   std::map<uint8_t, OrderModel> live_;
   std::vector<OrderModel>       history_;
   std::vector<uint8_t>          waiting_changes_;  // tags, oldest first
+  std::vector<std::pair<uint64_t, int>> built_;    // start and untagged length
   uint64_t                      last_request_ = ~0ull;
   uint64_t                      last_entry_ = ~0ull;
 };

@@ -641,8 +641,9 @@ namespace tmb_tb {
 // of VLAN (tag mode cycling through untagged, 802.1Q and 802.1ad), and in a
 // second pass of PEER_MAC_LO, has its access cycle swept from B's admission
 // to one cycle after B's grant. B must carry the values in force in the
-// cycle before its grant, whole: tags, destination, length, checksums,
-// FCS in cycle F and the decision deadline of the frame length it carries.
+// cycle it is offered, which is the cycle the last beat of the frame ahead
+// leaves the unit, and carry them whole: tags, destination, length,
+// checksums, FCS in cycle F and the decision deadline of its own length.
 TB_TEST(cfg_write_queued_order) {
   TxBench bench(env);
   bench.start();
@@ -721,11 +722,16 @@ TB_TEST(cfg_write_queued_order) {
       };
       bool is_new = pass == 0 ? tags_match(new_mode, new_vid, new_svid) : seen.destination == new_mac;
       bool is_old = pass == 0 ? tags_match(old_mode, old_vid, old_svid) : seen.destination == old_mac;
-      bool expect_new = access + 1 <= record.start - 1;
+      uint64_t offer = record.start - 1;
+      for (const OrderModel& order : bench.model.history())
+        if (order.tag == record.plan.tag && order.request_cycle == record.request_cycle)
+          offer = bench.model.offer_cycle(order);
+      bool expect_new = access + 1 <= offer;
       if (is_new) new_seen++;
       if (is_old) old_seen++;
-      env.note("%s access S%+lld: %s values expected, %s seen", pass == 0 ? "VLAN" : "PEER_MAC_LO",
-               (long long)access - (long long)record.start, expect_new ? "new" : "old",
+      env.note("%s access S%+lld, offer S%+lld: %s values expected, %s seen",
+               pass == 0 ? "VLAN" : "PEER_MAC_LO", (long long)access - (long long)record.start,
+               (long long)offer - (long long)record.start, expect_new ? "new" : "old",
                is_new ? "new" : is_old ? "old" : "mixed");
     }
   }
