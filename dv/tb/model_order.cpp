@@ -286,9 +286,12 @@ void OrderReference::started(uint8_t tag, uint64_t start_cycle) {
 
 // The offer comes the cycle after the request, or when the last beat of the
 // frame ahead leaves the unit, or with speculation off the cycle after the
-// commit, whichever is latest
+// commit, whichever is latest. A restarted order is offered again no sooner
+// than the cycle after its change entered the admission pipeline.
 uint64_t OrderReference::offer_cycle(const OrderModel& order) const {
   uint64_t offer = order.request_cycle + 1;
+  for (const DecisionEvent& d : order.decisions)
+    if (d.op == DEC_CHANGE && d.taken) offer = std::max(offer, d.entry + 1);
   for (const auto& frame : built_) {
     if (frame.first >= order.start) continue;
     uint64_t last_beat = frame.first + uint64_t((frame.second + 7) / 8) - 1;
