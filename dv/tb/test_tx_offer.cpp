@@ -601,9 +601,12 @@ TB_TEST(test_tx_apb_every_cycle) {
   bench.apb.set_timeout(4096);
 
   // Credits and contexts as the design counts them
-  bench.port.admission_slack = [](const OrderRecord&, uint8_t code) {
+  auto credit_code = [](uint8_t code) {
     return code == ADM_ACCEPTED || code == ADM_NO_CONTEXT || code == ADM_WINDOW ||
            code == ADM_RING;
+  };
+  bench.port.admission_slack = [&](const OrderRecord& record, uint8_t code) {
+    return credit_code(code) && credit_code(record.expected_admission);
   };
 
   TemplateModel spare = TxBench::plain_template(100, 0x77);
