@@ -93,7 +93,8 @@ which are listed in ``dv/tests/cfg.list``.
        Fields up to t are discarded, a field from t+1 to t+3 ends the order
        TEMPLATE with nothing on the wire, and later fields are applied with
        a correct checksum. Without the requests, fields in t+1 and t+2 are
-       applied
+       applied. A field whose index no map enables ends the waiting order
+       TEMPLATE, and a field with an abort in one cycle ends it ABORT
    * - test_tx_offer_aborts
      - Order B waits behind a 182-byte frame. A PFC pause of its priority
        lasting 800 cycles against a stale bound of 200, a zero window from

@@ -515,7 +515,8 @@ namespace tmb_tb {
 // t+5. Fields up to t are discarded, a field from t+1 to the entry cycle
 // ends B with TEMPLATE and no wire activity, and later fields are applied
 // with the new field map and checksum. A second pass has no request in t, so
-// the change enters at once and fields in t+1 and t+2 are applied.
+// the change enters at once and fields in t+1 and t+2 are applied. Last, a
+// field no map enables, and a field with an abort, meet the waiting change.
 TB_TEST(test_tx_change_fields) {
   TxBench bench(env);
   bench.start();
@@ -575,6 +576,42 @@ TB_TEST(test_tx_change_fields) {
         env.step(100);
       }
     }
+  }
+
+  // From the compensation template to the in-time one while the change
+  // waits: a field whose index neither map enables still ends the order
+  // TEMPLATE, and an abort with a field in one cycle ends it ABORT
+  for (int variant = 0; variant < 2; variant++) {
+    uint64_t  now = env.cycle() + 4;
+    uint64_t  change = now + 10;
+    OrderPlan a = bench.order(tag++, 3, 0, 0, DEC_COMMIT, {Anchor::START, 3});
+    a.request_cycle = now;
+    OrderPlan b = bench.order(tag++, 0, 2, 0, DEC_COMMIT, {Anchor::DECISION_DEADLINE, 0});
+    b.request_cycle = now + 1;
+    b.decisions.insert(b.decisions.begin(), {DEC_CHANGE, 1, {Anchor::ABSOLUTE, int64_t(change)}});
+    if (variant == 0) {
+      b.fields = {{5, random64(env), {Anchor::ABSOLUTE, int64_t(change) + 1}}};
+    } else {
+      b.fields = {{0, random64(env), {Anchor::ABSOLUTE, int64_t(change) + 2}}};
+      b.decisions.insert(b.decisions.begin() + 1,
+                         {DEC_ABORT, 1, {Anchor::ABSOLUTE, int64_t(change) + 2}});
+    }
+    bench.port.submit(a);
+    size_t index = bench.port.submit(b);
+    for (int i = 0; i < 3; i++) {
+      OrderPlan y = bench.order(tag++, 1 + i % 2, 0, 0, DEC_COMMIT, {Anchor::START, 4});
+      y.request_cycle = change + uint64_t(i);
+      bench.port.submit(y);
+    }
+    bench.drain();
+    const OrderRecord& r = bench.port.record(index);
+    uint8_t expected = variant == 0 ? END_TEMPLATE : END_ABORT;
+    if (!(r.end_code == expected && !r.wire_seen) && wrong++ < 8) {
+      env.error(format("%s while the change waits: ended %s (%s), expected %s with no frame",
+                       variant == 0 ? "field 5" : "field 0 with an abort", end_name(r.end_code),
+                       r.wire_seen ? "on the wire" : "no frame", end_name(expected)));
+    }
+    env.step(100);
   }
 }
 
