@@ -106,7 +106,9 @@ which are listed in ``dv/tests/cfg.list``.
        is allowed only where interface section 3.6 puts it. Then the stale
        bound is set from four cycles below to exactly B's grant cycle: B
        commits, is withdrawn at its grant (start reported, nothing on the
-       wire, STALE) or ends STALE before the grant
+       wire, STALE) or ends STALE before the grant. With bounds of 2 to 12
+       cycles, an order on an idle port changes template in S, and its
+       second grant is judged against the bound counted from its request
    * - test_tx_apb_every_cycle
      - A request in every cycle for 20,000 cycles over four sessions, while
        APB reads payload, SUM, IN_USE and CTRL words of the requested
@@ -273,7 +275,7 @@ fails its test.
    * - Field in every cycle from t-1 to t+5 of a change that waits
      - test_tx_change_fields
    * - STALE, WINDOW and CLOSED around the grant, and the stale bound at
-       the grant cycle
+       the grant cycle and at the second grant after a change
      - test_tx_offer_aborts
    * - Template access with a request in every cycle
      - test_tx_apb_every_cycle

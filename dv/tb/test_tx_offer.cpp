@@ -304,7 +304,8 @@ TB_TEST(test_tx_change_refused) {
 // cycle from 14 cycles before B's grant to one cycle after it. B either
 // starts and commits, or ends with STALE, WINDOW or CLOSED and never reaches
 // the wire. A paused B must end STALE at the stale bound. Last, the stale
-// bound itself is set around B's grant cycle.
+// bound itself is set around B's grant cycle, and around the second grant of
+// an order whose change of template in S withdrew its first.
 TB_TEST(test_tx_offer_aborts) {
   TxBench bench(env);
   bench.start();
@@ -491,6 +492,39 @@ TB_TEST(test_tx_offer_aborts) {
              b.starts ? format(" (first R+%llu)", (unsigned long long)(b.first_start - b.request_cycle)).c_str()
                       : "",
              end_name(b.end_code), (unsigned long long)(b.end_cycle - b.request_cycle));
+  }
+  // The age is not restarted by a change that withdraws the grant: an order
+  // on an idle port changes template in S, and its second grant is judged
+  // against the stale bound from its request
+  for (uint32_t bound = 2; bound <= 12; bound++) {
+    stale = bound;
+    bench.apb.write_ok(TMB_REG_STALE, bound);
+    env.step(20);
+    OrderPlan plan = bench.order(tag++, 1, 1, 5);
+    plan.decisions.insert(plan.decisions.begin(), {DEC_CHANGE, 0, {Anchor::REQUEST, 2}});
+    size_t index = bench.port.submit(plan);
+    bench.drain();
+    const OrderRecord& b = bench.port.record(index);
+    std::string where = format("stale bound %u with a change in S: ", bound);
+    uint64_t    regrant = b.start - b.request_cycle;
+    if (b.starts < 2) {
+      if (b.end_code != END_STALE && errors++ < 10)
+        env.error(where + format("%d starts, ended %s, expected STALE", b.starts,
+                                 end_name(b.end_code)));
+    } else if (regrant <= bound + 1) {
+      if (!(b.wire_seen && b.end_code == END_COMMITTED && b.length == 128) && errors++ < 10)
+        env.error(where + format("granted again in R+%llu, ended %s, expected COMMITTED with the "
+                                 "128-byte template",
+                                 (unsigned long long)regrant, end_name(b.end_code)));
+    } else if (regrant == bound + 2) {
+      if (!(!b.wire_seen && b.end_code == END_STALE) && errors++ < 10)
+        env.error(where + format("granted again in R+%llu, ended %s, expected STALE with no frame",
+                                 (unsigned long long)regrant, end_name(b.end_code)));
+    } else if (errors++ < 10) {
+      env.error(where + format("granted again in R+%llu, past the bound", (unsigned long long)regrant));
+    }
+    env.note("%s%d starts, last R+%llu, ended %s", where.c_str(), b.starts,
+             (unsigned long long)(b.starts ? regrant : 0), end_name(b.end_code));
   }
   bench.apb.write_ok(TMB_REG_STALE, 0);
   kind = -1;
