@@ -210,7 +210,8 @@ class Soak {
   std::map<std::string, uint64_t> counts_;
 
   std::deque<std::pair<Bytes, Bytes>> host_expected_;  // untagged-padded and tagged-unpadded forms
-  std::deque<std::pair<Bytes, unsigned>> raw_expected_;
+  std::deque<std::pair<Bytes, unsigned>> raw_on_link_;   // sent, not yet on XGMII RX
+  std::deque<std::pair<Bytes, unsigned>> raw_expected_;  // in XGMII RX order
   std::deque<CtlRequest> ctl_expected_;
   uint64_t ctl_skipped_ = 0;
   uint64_t host_frames_seen_ = 0;
@@ -625,7 +626,7 @@ void Soak::send_raw_to_host() {
     frame.insert(frame.end(), {uint8_t(RAW_TYPE >> 8), uint8_t(RAW_TYPE)});
   }
   while (frame.size() < length) frame.push_back(uint8_t(env_.random(0, 255)));
-  raw_expected_.push_back({frame, unsigned(tags)});
+  raw_on_link_.push_back({frame, unsigned(tags)});
   t_.to_engine.push(env_.cycle(), frame, false);
   counts_["raw frames to host"]++;
 }
@@ -825,6 +826,17 @@ bool Soak::paused_at(int priority, uint64_t cycle) const {
 void Soak::on_rx(const tmb_tb::RxSent& sent) {
   if (sent.bad || sent.bytes.size() < 64) return;
   const Bytes& f = sent.bytes;
+
+  // A change of link delay can reorder frames, so hrx order is wire order
+  for (auto it = raw_on_link_.begin(); it != raw_on_link_.end(); ++it) {
+    const Bytes& raw = it->first;
+    if (f.size() == raw.size() + 4 && std::equal(raw.begin(), raw.end(), f.begin())) {
+      raw_expected_.push_back(*it);
+      raw_on_link_.erase(it);
+      break;
+    }
+  }
+
   if (tmb_tb::get16(f, 12) != 0x8808) return;
   uint16_t opcode = tmb_tb::get16(f, 14);
   bool     x      = opcode == 0x0001 && pause_mode_ == TMB_PAUSE_X;
@@ -1162,8 +1174,9 @@ void Soak::final_checks() {
   // Raw frames and control replies
   uint64_t host_drop = t_.stat(TMB_STAT_RX_HOST_DROP);
   uint64_t ctl_drop  = t_.stat(TMB_STAT_RX_CTL_DROP);
-  env_.check(raw_expected_.size() <= host_drop,
-             text("%zu raw frames never reached hrx, RX_HOST_DROP %llu", raw_expected_.size(),
+  size_t raw_missing = raw_expected_.size() + raw_on_link_.size();
+  env_.check(raw_missing <= host_drop,
+             text("%zu raw frames never reached hrx, RX_HOST_DROP %llu", raw_missing,
                   (unsigned long long)host_drop));
   env_.check(ctl_expected_.size() + ctl_skipped_ <= ctl_drop,
              text("%zu control requests unanswered, RX_CTL_DROP %llu", ctl_expected_.size() + ctl_skipped_,
