@@ -128,7 +128,8 @@ its stimulus at the first error and still drains and runs the final checks.
      - TCP model
    * - Host frames on the wire in order, tagged and rewritten
      - Tagger model of the order model
-   * - Frames on hrx in order with tuser.vlans and fcs_ok
+   * - Frames on hrx in the order they reach XGMII RX, with tuser.vlans
+       and fcs_ok
      - Frames sent
    * - ARP and ICMP replies in arrival order, byte for byte
      - Interface sections 11.3 and 11.4
@@ -137,7 +138,9 @@ its stimulus at the first error and still drains and runs the final checks.
    * - No engine segment beyond the peer's advertised window
      - Peer
    * - STALE only at the stale bound, WINDOW only when the window does not
-       cover the order, no context started past the stale bound
+       cover the order, no context started past the stale bound, a grant
+       withdrawn with nothing on the wire only at the stale bound or with
+       the window lost
      - Stale bound and the TCP model's credit
    * - tshark on both captures
      - Every committed frame decodes with good checksums. On XGMII RX the
@@ -207,9 +210,8 @@ The plusargs of the soak are listed below.
    * - ``+cycles=N``
      - Cycles of random stimulus after the opens (250,000)
    * - ``+known_issues=1``
-     - Step around the known failures: fields 0 to 3 only, a late field in
-       the cycle of a commit ignored as the design does, no stale-bound
-       check on started contexts
+     - Step around the known failures: fields 0 to 3 only, and a late field
+       in the cycle of a commit ignored as the design does
    * - ``+fields=N``
      - Templates use fields 0 to N-1 only
    * - ``+keep_going=1``
@@ -217,9 +219,9 @@ The plusargs of the soak are listed below.
 
 The seeds in ``dv/tests/soak.list`` run in ``make test``. Seeds 1 to 3 use
 every setting above. Seeds 11 to 13 run with ``+known_issues=1``, which steps
-around the three known failures (late fields 4 to 7, a late field in the
-cycle of the commit, contexts started past the stale bound) so that the rest
-of the block stays under the soak while they are open. ``make perf`` runs
+around the two known failures (late fields 4 to 7, a late field in the
+cycle of the commit) so that the rest of the block stays under the soak
+while they are open. ``make perf`` runs
 ``scripts/run_soak.sh`` over more seeds and longer runs.
 
 The results of the last runs are listed below. Wall times are from a

@@ -255,6 +255,14 @@ Soak::Soak(TbEnv& environment)
   t_.on_any_frame = [this](const tmb_tb::TxFrame& frame) { on_frame(frame); };
   t_.on_rx_frame  = [this](const tmb_tb::RxSent& sent) { on_rx(sent); };
   t_.on_sync      = [this](int s) { snapshot(s); };
+
+  // A grant met by the stale bound or a lost window is withdrawn with its
+  // start reported (interface section 3.6)
+  t_.orders->may_withdraw = [this](const tmb_tb::OrderModel& order) {
+    if (order.start == order.request_cycle + STALE_CYCLES + 2) return true;
+    size_t s = size_t(order.session);
+    return zero_until_[s] != 0 || zero_seen_[s] + SETTLE_CYCLES >= env_.cycle();
+  };
   t_.hrx.on_frame = [this](const Bytes& frame, tmb_tb::u128 user) { on_host_rx(frame, user); };
 }
 
@@ -990,7 +998,7 @@ void Soak::ended(uint8_t tag, uint8_t code) {
   tmb_tb::OrderModel* order = t_.order_model->live(tag);
   counts_[std::string("end ") + tmb_tb::end_name(code)]++;
   if (code == tmb_tb::END_COMMITTED) last_commit_end_ = now;
-  if (!order || order->started) return;
+  if (!order || (order->started && !order->grant_withdrawn)) return;
   int s = order->session;
   if (code == tmb_tb::END_STALE) {
     uint64_t due = order->request_cycle + 2 + STALE_CYCLES;
@@ -1185,7 +1193,7 @@ void Soak::final_checks() {
   env_.check(t_.stat(TMB_STAT_HOST_TX_DROP) == 0, "HOST_TX_DROP counted a frame of legal length");
 
   // Contexts never outlive the stale bound
-  for (size_t i = 0; i < t_.orders->records() && !known_issues_; i++) {
+  for (size_t i = 0; i < t_.orders->records(); i++) {
     const tmb_tb::OrderRecord& record = t_.orders->record(i);
     if (record.started && record.start > record.request_cycle + 2 + STALE_CYCLES + 16)
       env_.error(text("order tag %u started %llu cycles after its request, past the stale bound",
