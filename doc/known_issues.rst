@@ -42,8 +42,8 @@ The tests below fail on the current design. Each is named in
        after that window are handled as specified.
    * - test_tx_apb_every_cycle 1, 2, 3
      - With a request in every cycle a template access gets no pready
-       within 4,096 cycles. Interface section 6.6 bounds it at 40 wait
-       states.
+       within 4,096 cycles, because tmb_spec_tx serves it only in a cycle
+       without a request. Interface section 6.6 bounds it at 40 wait states.
    * - tcp_soak 1, 2, 3
      - The late-field failures above, met within the first orders of each
        seed. Seeds 11 to 13 step around them.
