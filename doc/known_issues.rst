@@ -44,6 +44,15 @@ The tests below fail on the current design. Each is named in
      - With a request in every cycle a template access gets no pready
        within 4,096 cycles, because tmb_spec_tx serves it only in a cycle
        without a request. Interface section 6.6 bounds it at 40 wait states.
+   * - test_tx_window_turn 1
+     - With a peer window that exactly covers order A and order B of one
+       session, B ends WINDOW with nothing on the wire when its turn comes
+       16 or 17 cycles after A's request is followed by the request of the
+       frame ahead, and a request of B in one cycle near A's outcome
+       write-back is refused WINDOW. Interface sections 3.2 and 3.6 give
+       WINDOW only when the credit less reservations is negative, and here
+       it is exactly 0. This is the one-cycle double count listed under
+       weaknesses as the window check of a queued order at its turn.
    * - tcp_soak 1, 2, 3
      - The late-field failures above, met within the first orders of each
        seed. Seeds 11 to 13 step around them.

@@ -194,6 +194,13 @@ which are listed in ``dv/tests/cfg.list``.
        values whole, and the next order carries the new ones. Writes of
        PEER_IP and PORTS to the open session at the same cycles return
        PSLVERR and change nothing. tshark checks every frame
+   * - test_tx_window_turn
+     - A peer window of exactly orders A (17 bytes) and B (100 bytes) of one
+       session, acknowledged only between rounds. A commits early, a 17-byte
+       frame of another session follows it and B waits behind that frame,
+       whose request is swept over 48 cycles so that B's turn crosses the
+       write-back of A's outcome. B must never end WINDOW or be refused
+       WINDOW, because the credit left for it is exactly 0
    * - cfg_write_queued_order
      - Order B waits behind a 182-byte frame. A write of VLAN (untagged,
        802.1Q and 802.1ad in turn), then of PEER_MAC_LO, has its access

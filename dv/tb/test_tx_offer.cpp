@@ -804,3 +804,66 @@ TB_TEST(test_tx_apb_every_cycle) {
 }
 
 }  // namespace tmb_tb
+
+namespace tmb_tb {
+
+// =============================================================================
+// Window check at the turn of a queued order
+// =============================================================================
+
+// Session 0 has a peer window of 117 bytes, exactly order A (17 bytes) and
+// order B (100 bytes), and the peer acknowledges only between rounds. A
+// commits early, C (session 1, 17 bytes) follows it on the wire, and B waits
+// behind C, so B's turn comes when C's last beat leaves. C's request is
+// swept over 48 cycles, which moves B's turn across the write-back of A's
+// outcome. With A counted once the credit left for B is exactly 0, never
+// negative, so B must never end WINDOW.
+TB_TEST(test_tx_window_turn) {
+  TxBench bench(env);
+  bench.start();
+  bench.write_template(0, 0, TxBench::plain_template(17, 0x5a));
+  bench.write_template(0, 1, TxBench::plain_template(100, 0x4b));
+  bench.write_template(1, 0, TxBench::plain_template(17, 0x6b));
+  SessionSetup tight;
+  tight.peer_window = 117;
+  bench.open_session(0, tight);
+  bench.open_session(1);
+  env.step(200);
+  bench.port.slip = true;
+  bench.auto_ack = false;
+
+  uint8_t  tag = 1;
+  int      windows = 0;
+  uint64_t earliest = ~0ull;
+  uint64_t latest = 0;
+  for (int delay = 1; delay <= 48; delay++) {
+    uint64_t  now = env.cycle() + 4;
+    OrderPlan a = bench.order(tag++, 0, 0, 0, DEC_COMMIT, {Anchor::START, 2});
+    a.request_cycle = now;
+    OrderPlan c = bench.order(tag++, 1, 0);
+    c.request_cycle = now + uint64_t(delay);
+    OrderPlan b = bench.order(tag++, 0, 1);
+    b.request_cycle = now + uint64_t(delay) + 1;
+    bench.port.submit(a);
+    bench.port.submit(c);
+    size_t index = bench.port.submit(b);
+    bench.drain();
+    const OrderRecord& r = bench.port.record(index);
+    if (r.started) {
+      earliest = std::min(earliest, r.start - now);
+      latest = std::max(latest, r.start - now);
+    }
+    if (r.end_code == END_WINDOW && windows++ < 5) {
+      env.error(format("C requested %d cycles after A: B ended WINDOW with its window covering it",
+                       delay));
+    }
+    bench.send_peer_ack(0);
+    bench.send_peer_ack(1);
+    env.step(400);
+  }
+  env.note("B granted %llu to %llu cycles after A's request", (unsigned long long)earliest,
+           (unsigned long long)latest);
+  env.check(windows == 0 || bench.port.committed() > 0, "no order committed");
+}
+
+}  // namespace tmb_tb
