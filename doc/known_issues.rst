@@ -34,12 +34,6 @@ The tests below fail on the current design. Each is named in
        the commit is ignored and the frame commits. Interface section 3.4
        ends such a frame (LATE_FIELD). A late field alone, or after other
        fields in time, aborts correctly.
-   * - test_tx_change_fields 1, 2
-     - A field that arrives while a change of template waits behind
-       requests, from the cycle after the change to its entry cycle, is
-       dropped and the order commits with the template's bytes. Interface
-       section 3.5 ends such an order (TEMPLATE). Fields before, in and
-       after that window are handled as specified.
    * - test_tx_apb_every_cycle 1, 2, 3
      - With a request in every cycle a template access gets no pready
        within 4,096 cycles, because tmb_spec_tx serves it only in a cycle

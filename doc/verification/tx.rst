@@ -377,9 +377,10 @@ driver).
 
 Of the runs added with the rules of interface sections 3.5 and 3.6,
 test_tx_change, test_tx_change_sweep (seeds 1 and 2), test_tx_change_refused,
-test_tx_offer_aborts and cfg_write_queued_order pass. test_tx_change_fields
-fails on a field sent while a change waits, and test_tx_apb_every_cycle gets
-no pready within 4,096 cycles on the current design. The figure of
+test_tx_offer_aborts, test_tx_change_fields (seeds 1 and 2) and
+cfg_write_queued_order pass. test_tx_apb_every_cycle gets no pready within
+4,096 cycles on the current design, and test_tx_window_turn fails on the
+window double count listed in ``doc/known_issues.rst``. The figure of
 template_access_wait_states was measured with test_tx_apb_every_cycle on the
 tmb_spec_tpl change that bounds the access, which is not yet part of this
 design: 19,992 requests in 19,992 consecutive cycles of each 20,000-cycle run,
