@@ -15,6 +15,19 @@ The tests below fail on the current design. Each is named in
 
    * - Test
      - Reason
+   * - test_tx_apb_every_cycle 1, 2, 3
+     - With a request in every cycle a template access gets no pready
+       within 4,096 cycles, because tmb_spec_tx serves it only in a cycle
+       without a request. Interface section 6.6 bounds it at 40 wait states.
+   * - test_tx_window_turn 1
+     - With a peer window that exactly covers order A and order B of one
+       session, B ends WINDOW with nothing on the wire when its turn comes
+       16 or 17 cycles after A's request is followed by the request of the
+       frame ahead, and a request of B in one cycle near A's outcome
+       write-back is refused WINDOW. Interface sections 3.2 and 3.6 give
+       WINDOW only when the credit less reservations is negative, and here
+       it is exactly 0. This is the one-cycle double count listed under
+       weaknesses as the window check of a queued order at its turn.
    * - tcp_soak 3
      - Session 59 is refused RING for a request in cycle 184,350, 27 cycles
        before its timeout retransmission of 121 bytes leaves, where the
@@ -275,15 +288,6 @@ below with their effect.
        and the checksum patch sum from tmb_spec_tx into the scheduler. They
        are timed only in the top-level run with the units' timing models,
        which lacks the five large units.
-   * - Configuration write meeting a queued order
-     - An order frame takes the session's peer and tag fields when it
-       starts. The order model of the testbench takes them when the order is
-       accepted, which is the same cycle only on an idle port, and no test
-       writes the configuration while an order waits to start. Admission
-       takes the tag mode for the frame length at the request, while the
-       frame takes its tag fields at the start, so a VLAN write while an
-       order waits may give that frame a length that does not match its
-       tags. Found by reading the RTL, not by a test.
    * - Three header builders
      - tmb_spec_tx, tmb_retx_buf and tmb_tcp_state each form the Ethernet,
        IPv4 and TCP header of their frames and its checksums in their own
