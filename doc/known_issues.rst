@@ -103,13 +103,6 @@ is listed below with its best figure.
    * - Gate-level test of the synthesized netlist from X in Icarus
      - Passed on the netlists of the RTL before the table write-back change
        (``make gate``, 140 checks). Not rerun on the current RTL.
-   * - Cover points not hit
-     - ``make coverage`` hits 119 of 121 cover points. c_rto_order_overlap
-       and c_rto_bank_contention are not hit: no capture write meets the
-       reader of a timed-out retransmission, so the requirement's corner
-       case of an RTO and a new order contending for one retransmit bank is
-       not shown. Both are listed as known misses in
-       ``dv/coverage/exclusions.txt``.
    * - Formal proofs not built
      - ``make formal`` proves no property of the reorder slots of
        tmb_tcp_rx or of the order contexts of tmb_spec_tx (one owner per

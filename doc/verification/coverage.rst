@@ -239,24 +239,12 @@ Every unit and the total meet the target. Without the top-level tests the
 branches of ``tcp_state`` were 87.2%. The lines of ``mac`` meet the target
 because the constant functions of ``tmb_crc32_step`` are excluded.
 
-119 of the 121 cover points were hit. The two listed below had no hit and
-are recorded as known misses in ``dv/coverage/exclusions.txt`` and in the
-known issues. They have not been weakened.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Cover point
-     - Reason
-   * - ``c_rto_order_overlap``
-     - tcp_rto_bank_contention runs order frames within 40 cycles of the
-       timed-out retransmission, but no capture write falls in a cycle in
-       which the retransmit reader is active
-   * - ``c_rto_bank_contention``
-     - For the same reason, no capture write holds a bank that the reader
-       of the timed-out range still has to read. The corner case of an RTO
-       contending with a new order for one bank is therefore not shown
+119 of the 121 cover points were hit in that run. The two others,
+``c_rto_order_overlap`` and ``c_rto_bank_contention``, were hit later by
+tcp_rto_bank_sweep (seed 1), which was run alone on the coverage build
+(``c_rto_order_overlap`` 200 times, ``c_rto_bank_contention`` 17 times).
+The figures above come from the full run before that test was added, and
+``make coverage`` has not been rerun since.
 
 4 Running
 =========

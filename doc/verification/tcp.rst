@@ -256,6 +256,17 @@ and tcp_send_wrap_wscale14 are listed in ``dv/tests/cfg.list``.
        unchanged
      - RETX_TIMEOUT, order frames beside the retransmission, resent bytes,
        full recovery
+   * - tcp_rto_bank_sweep
+     - 37 rounds, each losing eight 128-byte orders of one session so that
+       its RTO retransmits 1,024 bytes over every bank. A contending order,
+       of the same session or of another one, is requested at an offset
+       from -56 to +16 cycles of the retransmission start measured in the
+       first round, in steps of 2
+     - RETX_TIMEOUT in every round, a retransmission from snd_una of the
+       whole lost range, the contending frame against the order model, the
+       resent bytes against the first copy and at the peer, every committed
+       byte acknowledged, contenders on both sides of the retransmission
+       start
    * - tcp_zero_window_persist
      - A zero window reaches the engine while an order is in flight; later a
        window update is lost
@@ -345,8 +356,10 @@ prints ``cover NAME`` lines where the point is counted rather than forced.
      - tcp_fin_after_order
    * - Third duplicate ACK behind a full-size segment under backpressure
      - tcp_fast_retransmit_loaded
-   * - Retransmission beside an order frame (``cover rto_order_overlap``)
-     - tcp_rto_bank_contention
+   * - Retransmission after an RTO beside an order capture, and a capture
+       write on a bank still to be read (``cover rto_order_overlap``,
+       ``cover rto_bank_contention``)
+     - tcp_rto_bank_sweep
    * - Zero window during a pending order, persist backoff, lost update
      - tcp_zero_window_persist
    * - Window below one order with nothing waiting, lost update
