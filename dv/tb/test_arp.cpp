@@ -1,0 +1,479 @@
+// =============================================================================
+// test_arp.cpp : next-hop resolution by ARP at the top level
+// =============================================================================
+
+#include "peer_arp.h"
+
+using tmb_tb::TbEnv;
+
+namespace tmb_tcp_tb {
+
+// =============================================================================
+// Setting and bounds
+// =============================================================================
+
+namespace {
+
+constexpr uint32_t SUBNET_16      = 0xFFFF0000u;  // every peer_ip() on the subnet
+constexpr uint32_t SUBNET_24      = 0xFFFFFF00u;  // every peer_ip() off the subnet
+constexpr uint32_t GATEWAY_IP     = 0x0A0000FEu;  // 10.0.0.254
+constexpr uint64_t GATEWAY_MAC    = 0x02AA000000FEull;
+constexpr uint64_t STALE_MAC      = 0x02DEAD0000EEull;
+constexpr uint32_t RETRY_INTERVAL = 20;   // ticks
+constexpr uint32_t RETRY_COUNT    = 3;
+constexpr uint32_t REFRESH_TICKS  = 120;
+constexpr uint32_t LIFETIME_TICKS = 400;
+
+// Interface section 11.3.7, and two cycles from the offer to /S/ on an idle
+// port with one spare
+constexpr uint64_t WIRE_CYCLES    = 4;
+constexpr uint64_t FIRST_REQUEST  = 48;
+constexpr uint64_t OPEN_ON_HIT    = 16;
+constexpr uint64_t OPEN_RESOLVED  = 64;
+constexpr uint64_t FAILED_EVENT   = 48;
+constexpr uint64_t TAKEN_CYCLES   = 32;
+// The SYN follows the OPEN after the LFSR sample and the control-segment
+// build (interface sections 10.2.4 and 10.3); this bound is the testbench's
+constexpr uint64_t SYN_CYCLES     = 160;
+// A frame loaded before a MAC write keeps the old MAC
+constexpr uint64_t CHANGE_GRACE   = 600;
+
+uint64_t host_mac(int index) { return 0x02AA00000100ull + uint64_t(index); }
+
+void arp_globals(TcpEnv& t, uint32_t mask) {
+  t.apb.write_ok(TMB_REG_SUBNET_MASK, mask);
+  t.apb.write_ok(TMB_REG_GATEWAY, GATEWAY_IP);
+  t.apb.write_ok(TMB_REG_ARP_RETRY, RETRY_INTERVAL | RETRY_COUNT << TMB_ARP_RETRY_COUNT_SHIFT);
+  t.apb.write_ok(TMB_REG_ARP_REFRESH, REFRESH_TICKS);
+  t.apb.write_ok(TMB_REG_ARP_LIFETIME, LIFETIME_TICKS);
+  t.apb.write_ok(TMB_REG_IRQ_ENABLE, TMB_IRQ_ARP_FAILED_MASK);
+}
+
+uint32_t mode_value(const SessionSetup& setup, bool arp) {
+  return (setup.spec ? TMB_SESS_MODE_SPEC_EN_MASK : 0) | (setup.offer_ts ? TMB_SESS_MODE_TS_EN_MASK : 0) |
+         (setup.offer_ws ? TMB_SESS_MODE_WS_EN_MASK : 0) | (arp ? TMB_SESS_MODE_ARP_EN_MASK : 0) |
+         (setup.urgency << TMB_SESS_MODE_URGENCY_SHIFT);
+}
+
+// Session in ARP mode with a stale PEER_MAC, then OPEN
+SessionSetup arp_open_command(TcpEnv& t, int s, const SessionSetup& setup) {
+  SessionSetup with_peer = t.begin_open(s, setup);
+  uint32_t     base      = TMB_SESS_BASE(s);
+  t.apb.write_ok(base + TMB_SREG_PEER_MAC_LO, uint32_t(STALE_MAC));
+  t.apb.write_ok(base + TMB_SREG_PEER_MAC_HI, uint32_t(STALE_MAC >> 32));
+  t.apb.write_ok(base + TMB_SREG_MODE, mode_value(with_peer, true));
+  t.command(s, TMB_CMD_OPEN);
+  return with_peer;
+}
+
+void finish_arp_open(TcpEnv& t, int s, const SessionSetup& setup, uint64_t mac) {
+  t.finish_open(s, setup, 60000);
+  if (t.order_model) t.order_model->sessions[size_t(s)].peer_mac = mac_bytes(mac);
+}
+
+uint64_t peer_mac_register(TcpEnv& t, int s) {
+  uint64_t low  = t.session_register(s, TMB_SREG_PEER_MAC_LO);
+  uint64_t high = t.session_register(s, TMB_SREG_PEER_MAC_HI) & 0xFFFF;
+  return high << 32 | low;
+}
+
+uint64_t tick(TcpEnv& t) { return t.tick_cycles; }
+
+// Gap between two requests of one entry: the later one falls due
+// RETRY_INTERVAL whole ticks after the tick of the earlier one
+void check_retry_gap(TcpEnv& t, const ArpSeen& earlier, const ArpSeen& later, const std::string& what) {
+  uint64_t gap  = later.start - earlier.start;
+  uint64_t low  = (RETRY_INTERVAL - 1) * tick(t) - WIRE_CYCLES;
+  uint64_t high = RETRY_INTERVAL * tick(t) + TAKEN_CYCLES + WIRE_CYCLES;
+  t.env.check(gap >= low && gap <= high, what + ": " + std::to_string(gap) + " cycles after the previous request, " +
+                                             "expected " + std::to_string(low) + " to " + std::to_string(high));
+}
+
+void check_first_request(TcpEnv& t, const std::vector<ArpSeen>& requests, uint64_t command, const std::string& what) {
+  if (requests.empty()) t.env.fail(what + ": no ARP request");
+  uint64_t limit = command + FIRST_REQUEST + WIRE_CYCLES;
+  t.env.check(requests[0].start <= limit, what + ": first request at cycle " + std::to_string(requests[0].start) +
+                                              ", bound " + std::to_string(limit));
+}
+
+void check_syn_after(TcpEnv& t, int s, uint64_t from, uint64_t bound, const std::string& what) {
+  if (!t.syns.count(s)) {
+    t.env.error(what + ": no SYN");
+    return;
+  }
+  uint64_t syn = t.syns.at(s).cycle;
+  t.env.check(syn > from && syn <= from + bound + SYN_CYCLES,
+              what + ": SYN at cycle " + std::to_string(syn) + ", expected after " + std::to_string(from) +
+                  " and within " + std::to_string(bound + SYN_CYCLES));
+}
+
+// Orders and peer data on the sessions, then everything acknowledged
+void traffic(TcpEnv& t, const std::vector<int>& sessions, int rounds, uint8_t& tag) {
+  for (int i = 0; i < rounds; i++) {
+    for (int s : sessions) {
+      t.submit_order(tag++, s, 0);
+      t.peer_send(s, Bytes(size_t(200 + 37 * i), uint8_t(0x40 + s + i)));
+    }
+    t.env.step(300);
+  }
+  t.orders->drain(40000);
+  t.run_until_quiet(400000, "traffic acknowledged");
+}
+
+
+}  // namespace
+
+// =============================================================================
+// Open with the peer on the subnet, then a cache hit
+// =============================================================================
+
+TB_TEST(arp_open_subnet) {
+  TcpEnv  t(env);
+  ArpPeer arp(t);
+  t.enable_orders();
+  t.start();
+  arp_globals(t, SUBNET_16);
+
+  int      s   = 2;
+  uint64_t mac = host_mac(2);
+  arp.host(peer_ip(s), mac);
+  arp.expect(s, mac);
+  t.write_template(s, 0, order_template(128, 0x31));
+  SessionSetup setup = arp_open_command(t, s, order_setup(env, s));
+  uint64_t     cmd   = t.command_complete;
+  finish_arp_open(t, s, setup, mac);
+
+  std::vector<ArpSeen> requests = arp.requests_for(peer_ip(s));
+  check_first_request(t, requests, cmd, "open");
+  env.check(requests.size() == 1, std::to_string(requests.size()) + " requests for one answered open");
+  const ArpAnswer* answer = arp.last_answer(peer_ip(s));
+  if (!answer || !answer->end) env.fail("answer not seen on XGMII RX");
+  check_syn_after(t, s, answer->end, OPEN_RESOLVED, "open after the answer");
+  env.check(peer_mac_register(t, s) == mac, "PEER_MAC does not hold the resolved MAC");
+
+  // Second session to the same peer finds the entry resolved
+  int          other       = 6;
+  SessionSetup other_setup = order_setup(env, other);
+  other_setup.peer.ip      = peer_ip(s);
+  other_setup.peer.port    = 6006;
+  arp.expect(other, mac);
+  t.write_template(other, 0, order_template(128, 0x47));
+  SessionSetup hit     = arp_open_command(t, other, other_setup);
+  uint64_t     hit_cmd = t.command_complete;
+  finish_arp_open(t, other, hit, mac);
+  env.check(arp.requests_for(peer_ip(s)).size() == 1, "open on a resolved entry sent a request");
+  check_syn_after(t, other, hit_cmd - 1, OPEN_ON_HIT, "open on a hit");
+  env.check(peer_mac_register(t, other) == mac, "PEER_MAC of the second session");
+
+  uint8_t tag = 1;
+  traffic(t, {s, other}, 6, tag);
+  env.check(arp.session_frames(s, 0) > 6 && arp.session_frames(other, 0) > 6, "too few session frames checked");
+  env.check(arp.requests.size() == 1, std::to_string(arp.requests.size()) + " ARP requests in all");
+  t.final_checks(true);
+}
+
+// =============================================================================
+// Peer off the subnet through the gateway, tagged request
+// =============================================================================
+
+TB_TEST(arp_open_gateway) {
+  TcpEnv  t(env);
+  ArpPeer arp(t);
+  t.enable_orders();
+  t.start();
+  arp_globals(t, SUBNET_24);
+  unsigned urgency = 3;
+  t.apb.write_ok(TMB_REG_CTRL, urgency << TMB_CTRL_CTRL_URGENCY_SHIFT);
+
+  // Off the subnet, on VLAN 100
+  int          far   = 4;
+  SessionSetup setup = order_setup(env, far);
+  setup.tag_mode        = TMB_TAG_CTAG;
+  setup.vid             = 100;
+  setup.peer.mac        = mac_bytes(GATEWAY_MAC);
+  setup.peer.vlan_tpid  = {tmb_tb::TYPE_CTAG};
+  setup.peer.vlan_tci   = {100};
+  arp.host(GATEWAY_IP, GATEWAY_MAC);
+  arp.expect(far, GATEWAY_MAC);
+  arp.expect_tags(GATEWAY_IP, {tmb_tb::TYPE_CTAG}, {uint16_t(urgency << 13 | 100)});
+  t.write_template(far, 0, order_template(128, 0x52));
+  SessionSetup far_setup = arp_open_command(t, far, setup);
+  uint64_t     cmd       = t.command_complete;
+  finish_arp_open(t, far, far_setup, GATEWAY_MAC);
+  check_first_request(t, arp.requests_for(GATEWAY_IP), cmd, "gateway");
+  env.check(arp.requests_for(far_setup.peer.ip).empty(), "request for a peer off the subnet");
+  env.check(peer_mac_register(t, far) == GATEWAY_MAC, "PEER_MAC does not hold the gateway MAC");
+
+  // On the subnet, untagged
+  int          near       = 9;
+  SessionSetup near_setup = order_setup(env, near);
+  near_setup.peer.ip      = 0x0A000009;  // 10.0.0.9
+  arp.host(near_setup.peer.ip, host_mac(9));
+  arp.expect(near, host_mac(9));
+  t.write_template(near, 0, order_template(128, 0x63));
+  SessionSetup near_open = arp_open_command(t, near, near_setup);
+  finish_arp_open(t, near, near_open, host_mac(9));
+  env.check(arp.requests_for(near_setup.peer.ip).size() == 1, "one request for the peer on the subnet");
+  env.check(arp.requests_for(GATEWAY_IP).size() == 1, "one request for the gateway");
+
+  uint8_t tag = 1;
+  traffic(t, {far, near}, 5, tag);
+  env.check(arp.session_frames(far, 0) > 5 && arp.session_frames(near, 0) > 5, "too few session frames checked");
+  t.final_checks(true);
+}
+
+// =============================================================================
+// Lost request, lost answer
+// =============================================================================
+
+static void lost_once(TbEnv& env, bool answer_lost) {
+  TcpEnv  t(env);
+  ArpPeer arp(t);
+  t.enable_orders();
+  t.start();
+  arp_globals(t, SUBNET_16);
+
+  int      s   = 5;
+  uint64_t mac = host_mac(5);
+  arp.host(peer_ip(s), mac);
+  arp.expect(s, mac);
+  if (answer_lost)
+    arp.lose_answers[peer_ip(s)] = 1;
+  else
+    arp.ignore_requests[peer_ip(s)] = 1;
+  t.write_template(s, 0, order_template(128, 0x74));
+  SessionSetup setup = arp_open_command(t, s, order_setup(env, s));
+  uint64_t     cmd   = t.command_complete;
+  finish_arp_open(t, s, setup, mac);
+
+  std::vector<ArpSeen> requests = arp.requests_for(peer_ip(s));
+  check_first_request(t, requests, cmd, "open");
+  if (requests.size() != 2) env.fail(std::to_string(requests.size()) + " requests, expected 2");
+  check_retry_gap(t, requests[0], requests[1], "retry");
+  if (answer_lost) env.check(arp.answers.size() == 2 && arp.answers[0].lost, "first answer not lost");
+  const ArpAnswer* answer = arp.last_answer(peer_ip(s));
+  if (!answer || !answer->end) env.fail("answer not seen on XGMII RX");
+  check_syn_after(t, s, answer->end, OPEN_RESOLVED, "open after the retry's answer");
+
+  uint8_t tag = 1;
+  traffic(t, {s}, 4, tag);
+  env.check(arp.requests.size() == 2, std::to_string(arp.requests.size()) + " ARP requests in all");
+  t.final_checks(true);
+}
+
+TB_TEST(arp_lost_request) { lost_once(env, false); }
+TB_TEST(arp_lost_reply) { lost_once(env, true); }
+
+// =============================================================================
+// Every request lost
+// =============================================================================
+
+TB_TEST(arp_all_lost) {
+  TcpEnv  t(env);
+  ArpPeer arp(t);
+  t.enable_orders();
+  t.start();
+  arp_globals(t, SUBNET_16);
+
+  int s = 14;
+  arp.host(peer_ip(s), host_mac(14));
+  arp.ignore_requests[peer_ip(s)] = 1000;
+  t.write_template(s, 0, order_template(128, 0x85));
+  SessionSetup setup = arp_open_command(t, s, order_setup(env, s));
+  uint64_t     cmd   = t.command_complete;
+
+  uint64_t limit = (RETRY_COUNT + 3) * RETRY_INTERVAL * tick(t) + 2000;
+  env.wait_until([&]() { return !arp.irq_rises.empty(); }, limit, "ARP_FAILED interrupt");
+  uint64_t failed = arp.irq_rises[0];
+
+  std::vector<ArpSeen> requests = arp.requests_for(peer_ip(s));
+  check_first_request(t, requests, cmd, "failed open");
+  env.check(requests.size() == 1 + RETRY_COUNT,
+            std::to_string(requests.size()) + " requests, expected " + std::to_string(1 + RETRY_COUNT));
+  for (size_t i = 1; i < requests.size(); i++)
+    check_retry_gap(t, requests[i - 1], requests[i], "retry " + std::to_string(i));
+  if (!requests.empty()) {
+    uint64_t low  = requests.back().start + (RETRY_INTERVAL - 1) * tick(t) - WIRE_CYCLES;
+    uint64_t high = requests.back().start + RETRY_INTERVAL * tick(t) + FAILED_EVENT + 2;
+    env.check(failed >= low && failed <= high, "ARP_FAILED interrupt at cycle " + std::to_string(failed) +
+                                                   ", expected " + std::to_string(low) + " to " +
+                                                   std::to_string(high));
+  }
+
+  // Event, status and state
+  uint32_t status = t.apb.read_value(TMB_REG_IRQ_STATUS);
+  env.check(status == TMB_IRQ_ARP_FAILED_MASK, "IRQ_STATUS " + std::to_string(status) + " after a failed open");
+  uint32_t event = t.apb.read_value(TMB_REG_SESS_EVENT);
+  env.check(event == (uint32_t(s) | TMB_SESS_EVENT_ARP_FAILED_MASK),
+            "SESS_EVENT " + std::to_string(event) + ", expected session " + std::to_string(s) + " ARP_FAILED");
+  env.check(t.apb.read_value(TMB_REG_SESS_EVENT) == TMB_SESS_EVENT_RESET, "a second event after the failure");
+  env.check(t.state(s) == TMB_TCP_CLOSED, "session not CLOSED after a failed open");
+
+  // Nothing more for the session
+  env.step(2 * RETRY_INTERVAL * tick(t));
+  env.check(!t.syns.count(s) && arp.session_frames(s, 0) == 0, "frames of the session after a failed open");
+  env.check(arp.requests_for(peer_ip(s)).size() == 1 + RETRY_COUNT, "request after the failure");
+
+  // Idle again: a later open with answers succeeds
+  t.apb.write_ok(TMB_REG_IRQ_STATUS, TMB_IRQ_ARP_FAILED_MASK);
+  arp.ignore_requests.clear();
+  arp.expect(s, host_mac(14));
+  uint64_t     again_from = env.cycle();
+  SessionSetup again      = arp_open_command(t, s, setup);
+  finish_arp_open(t, s, again, host_mac(14));
+  env.check(arp.requests_for(peer_ip(s), again_from).size() == 1, "one request for the second open");
+  uint8_t tag = 1;
+  traffic(t, {s}, 3, tag);
+  t.final_checks(true);
+}
+
+// =============================================================================
+// Refresh during traffic, MAC changes
+// =============================================================================
+
+// The entry of session 8 is refreshed twice while orders and peer data run.
+// The first refresh is answered with the same MAC, the second with a new
+// one. A request from the peer side then announces a third MAC. Orders stop
+// around each change so that the order model can take the new MAC, while
+// peer data and the engine's ACKs keep running through it.
+TB_TEST(arp_refresh_traffic) {
+  TcpEnv  t(env);
+  ArpPeer arp(t);
+  t.enable_orders();
+  t.start();
+  arp_globals(t, SUBNET_16);
+
+  int      s    = 8;
+  uint32_t ip   = peer_ip(s);
+  uint64_t mac1 = host_mac(0x81);
+  uint64_t mac2 = host_mac(0x82);
+  uint64_t mac3 = host_mac(0x83);
+  arp.host(ip, mac1);
+  arp.expect(s, mac1);
+  t.write_template(s, 0, order_template(128, 0x96));
+  SessionSetup setup = arp_open_command(t, s, order_setup(env, s));
+  finish_arp_open(t, s, setup, mac1);
+  const ArpAnswer* first = arp.last_answer(ip);
+  if (!first || !first->end) env.fail("answer not seen on XGMII RX");
+  uint64_t confirmed = first->end;
+
+  bool    ordering = true;
+  uint8_t tag      = 1;
+  arp.may_answer   = [&](uint32_t) { return ordering || t.orders->quiet(); };
+  auto run = [&](uint64_t cycles) {
+    uint64_t end = env.cycle() + cycles;
+    while (env.cycle() < end) {
+      if (ordering && t.orders->quiet()) t.submit_order(tag++, s, 0);
+      if (env.cycle() % 700 < 100) t.peer_send(s, Bytes(180, uint8_t(tag)));
+      env.step(100);
+    }
+  };
+  auto refresh_window = [&](uint64_t from) {
+    return std::make_pair(from + (REFRESH_TICKS - 1) * tick(t),
+                          from + REFRESH_TICKS * tick(t) + TAKEN_CYCLES + OPEN_RESOLVED + WIRE_CYCLES);
+  };
+
+  // First refresh, same MAC
+  auto window = refresh_window(confirmed);
+  run(window.second + 200 - env.cycle());
+  std::vector<ArpSeen> refresh = arp.requests_for(ip, confirmed);
+  if (refresh.empty()) env.fail("no refresh request by cycle " + std::to_string(window.second));
+  env.check(refresh[0].start >= window.first && refresh[0].start <= window.second,
+            "first refresh at cycle " + std::to_string(refresh[0].start) + ", expected " +
+                std::to_string(window.first) + " to " + std::to_string(window.second));
+  env.wait_until([&]() { return arp.answers.size() == 2 && arp.answers[1].end; }, 4000, "first refresh answer");
+  confirmed = arp.answers[1].end;
+
+  // Second refresh, new MAC; orders stop while the answer is sent
+  arp.host(ip, mac2);
+  window = refresh_window(confirmed);
+  run(window.first - 400 - env.cycle());
+  ordering = false;
+  env.wait_until([&]() { return arp.answers.size() == 3; }, window.second + 400 - env.cycle(), "second refresh");
+  refresh = arp.requests_for(ip, confirmed);
+  if (!refresh.empty())
+    env.check(refresh[0].start >= window.first && refresh[0].start <= window.second,
+              "second refresh at cycle " + std::to_string(refresh[0].start) + ", expected " +
+                  std::to_string(window.first) + " to " + std::to_string(window.second));
+  arp.change(s, mac2, arp.answers[2].sent, CHANGE_GRACE);
+  run(CHANGE_GRACE + 200);
+  t.order_model->sessions[size_t(s)].peer_mac = mac_bytes(mac2);
+  env.check(peer_mac_register(t, s) == mac2, "PEER_MAC after the changed refresh answer");
+  ordering = true;
+  run(3000);
+
+  // Announcement by the peer side
+  ordering = false;
+  t.orders->drain(20000);
+  arp.announce(ip, mac3);
+  arp.change(s, mac3, env.cycle(), CHANGE_GRACE);
+  run(CHANGE_GRACE + 200);
+  t.order_model->sessions[size_t(s)].peer_mac = mac_bytes(mac3);
+  env.check(arp.replies.size() == 1, std::to_string(arp.replies.size()) + " replies to the announcement");
+  env.check(peer_mac_register(t, s) == mac3, "PEER_MAC after the announcement");
+  ordering = true;
+  run(3000);
+  ordering = false;
+
+  // Requests were the open and the two refreshes only
+  env.check(arp.requests.size() == 3, std::to_string(arp.requests.size()) + " ARP requests, expected 3");
+  std::vector<std::pair<uint64_t, uint64_t>>& macs = arp.session_macs[s];
+  unsigned with[3] = {0, 0, 0};
+  for (const auto& entry : macs) {
+    if (entry.second == mac1) with[0]++;
+    if (entry.second == mac2) with[1]++;
+    if (entry.second == mac3) with[2]++;
+  }
+  env.note("session frames to the three MACs: %u, %u, %u", with[0], with[1], with[2]);
+  env.check(with[0] > 10 && with[1] > 10 && with[2] > 10, "too few frames to one of the MACs");
+  t.orders->drain(20000);
+  t.run_until_quiet(400000, "traffic acknowledged");
+  t.final_checks(true);
+}
+
+// =============================================================================
+// Static MAC beside a resolved session
+// =============================================================================
+
+// Session 10 keeps PEER_MAC as written. Session 12 resolves the same peer IP
+// by ARP, and a later announcement changes its MAC but not session 10's.
+TB_TEST(arp_static_mac) {
+  TcpEnv  t(env);
+  ArpPeer arp(t);
+  t.enable_orders();
+  t.start();
+  arp_globals(t, SUBNET_16);
+
+  int          fixed       = 10;
+  int          resolved    = 12;
+  uint32_t     ip          = peer_ip(resolved);
+  SessionSetup fixed_setup = order_setup(env, fixed);
+  fixed_setup.peer.ip      = ip;
+  fixed_setup.peer.port    = 7010;
+  arp.expect(fixed, PEER_MAC);
+  arp.host(ip, host_mac(12));
+  t.write_template(fixed, 0, order_template(128, 0xA7));
+  t.write_template(resolved, 0, order_template(128, 0xB8));
+  t.open(fixed, fixed_setup);
+  env.check(arp.requests.empty(), "ARP request for a session with ARP_EN at 0");
+
+  arp.expect(resolved, host_mac(12));
+  SessionSetup setup = arp_open_command(t, resolved, order_setup(env, resolved));
+  finish_arp_open(t, resolved, setup, host_mac(12));
+  env.check(arp.requests.size() == 1, "one request for the resolved session");
+
+  uint8_t tag = 1;
+  traffic(t, {fixed, resolved}, 3, tag);
+
+  arp.announce(ip, host_mac(0x12));
+  arp.change(resolved, host_mac(0x12), env.cycle(), CHANGE_GRACE);
+  env.step(CHANGE_GRACE + 200);
+  t.order_model->sessions[size_t(resolved)].peer_mac = mac_bytes(host_mac(0x12));
+  env.check(peer_mac_register(t, resolved) == host_mac(0x12), "PEER_MAC of the resolved session after the announcement");
+  env.check(peer_mac_register(t, fixed) == PEER_MAC, "PEER_MAC of the static session changed");
+  traffic(t, {fixed, resolved}, 3, tag);
+  env.check(arp.requests.size() == 1, std::to_string(arp.requests.size()) + " ARP requests in all");
+  t.final_checks(true);
+}
+
+}  // namespace tmb_tcp_tb
