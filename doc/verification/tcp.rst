@@ -42,6 +42,14 @@ The parts of the environment are listed below.
      - ``model_lfsr.h``
      - The LFSR stream L(t), the 4-microsecond counter C(t) and the port,
        ISN and timestamp offset drawn by an active open
+   * - ARP peer
+     - ``peer_arp.h``
+     - Answers the engine's ARP requests for the hosts it is given (peers
+       and the gateway) with a chosen MAC, ignores a request or loses an
+       answer on command, changes a host's MAC mid-run or announces it by a
+       request of its own, checks every ARP request and reply the engine
+       sends, and checks the destination MAC of every engine TCP frame of a
+       session
    * - Invariant checkers
      - ``checkers.h``
      - Section 3
@@ -147,8 +155,9 @@ more at the end.
 =======
 
 The tests are listed in ``dv/tests/tcp.list`` as name, seed and plusargs, and
-are described below. tcp_keepalive_probes, tcp_open_port_collision_syn_sent
-and tcp_send_wrap_wscale14 are listed in ``dv/tests/cfg.list``.
+are described below. tcp_keepalive_probes, tcp_open_port_collision_syn_sent,
+tcp_send_wrap_wscale14 and the ARP and ICMP tests are listed in
+``dv/tests/cfg.list``.
 
 .. list-table::
    :header-rows: 1
@@ -317,6 +326,66 @@ and tcp_send_wrap_wscale14 are listed in ``dv/tests/cfg.list``.
      - ISN equal to the model's draw, every order committed, sequence space
        contiguous, SND_UNA = SND_MAX = committed end past the wrap, peer
        stream equal to the committed bytes, tshark clean
+   * - arp_open_subnet
+     - Session 2 in ARP mode with a stale PEER_MAC and its peer on the
+       subnet, then session 6 to the same peer IP on another port, then
+       orders and peer data on both
+     - One request, with the layout of interface section 11.3.6, within 48
+       cycles of the CMD access (plus 4 to the wire); the SYN after the
+       answer; PEER_MAC holds the answered MAC; the second open sends no
+       request; every engine frame of both sessions carries the answered MAC
+   * - arp_open_gateway
+     - SUBNET_MASK of 24 bits, session 4 to a peer off the subnet on VLAN
+       100 with CTRL_URGENCY 3, session 9 to a peer on the subnet
+     - The request of session 4 targets GATEWAY and carries the C-tag with
+       PCP 3 and VID 100, no request names the far peer, both sessions'
+       frames carry the MAC of their next hop
+   * - arp_lost_request, arp_lost_reply
+     - The first request is ignored by the peer side, or answered and the
+       answer lost
+     - Two requests, the second RETRY_INTERVAL ticks after the first
+       (between INTERVAL - 1 ticks less 4 cycles and INTERVAL ticks plus 36
+       cycles), the open completes after the second answer, frames carry
+       the answered MAC
+   * - arp_all_lost
+     - Every request ignored, then a second open with answers
+     - Exactly 1 + COUNT requests with the retry spacing, the ARP_FAILED
+       interrupt one interval after the last (plus 48 cycles), IRQ_STATUS
+       and SESS_EVENT showing ARP_FAILED for the session, STATE CLOSED, no
+       SYN or other frame of the session and no further request; the next
+       OPEN is accepted and succeeds
+   * - arp_shared_entry
+     - Three sessions to one peer IP open while the first request is lost,
+       and the third is closed before the retry is answered
+     - One series of two requests, both waiting sessions open after the
+       answer, the closed session sends nothing, stays CLOSED and raises no
+       ARP_FAILED, and its next open finds the entry resolved
+   * - arp_refresh_traffic
+     - Orders and peer data for about 40,000 cycles with ARP_REFRESH of 120
+       ticks. The first refresh is answered with the same MAC, the second
+       with a new MAC, and then the peer side announces a third MAC by a
+       request to the local IP. Orders pause while each change is answered
+     - Each refresh request between REFRESH - 1 ticks and REFRESH ticks plus
+       100 cycles after the confirming answer, no other request, the reply
+       to the announcement, PEER_MAC after each change, frames to the old
+       MAC only up to 600 cycles after the change and to the new one after,
+       every order against the model, every byte delivered and acknowledged
+   * - arp_static_mac
+     - Session 10 with ARP_EN at 0 and session 12 in ARP mode to the same
+       peer IP, then an announcement of a new MAC for that IP
+     - No request for the static session, its frames and PEER_MAC keep the
+       written MAC, session 12 takes the announced MAC
+   * - icmp_echo_options
+     - 14 directed echo requests (no options, NOP and EOL, Record Route,
+       Timestamp, Loose and Strict Source Route, 40 option bytes, C-tag,
+       S-tag and C-tag, a wrong ICMP checksum, returned padding, a bad IP
+       header checksum, a fragment, code 1) and 24 random ones with random
+       option bytes, lengths and tags, one every 320 cycles or more
+     - Every reply byte for byte against the reply built by the test from
+       interface section 11.4 (options zeroed, IHL and length kept, header
+       checksum recomputed, ICMP checksum changed for the type only), in
+       arrival order, no reply to the last three, the fragment on hrx,
+       ICMP_REPLIES, RX_IP_CSUM and no RX_CTL_DROP
 
 5 Cover points
 ==============

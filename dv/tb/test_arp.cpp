@@ -328,6 +328,71 @@ TB_TEST(arp_all_lost) {
 }
 
 // =============================================================================
+// One entry for three sessions, a CLOSE while waiting
+// =============================================================================
+
+// Sessions 20, 21 and 22 reach one peer IP on three ports. All three open
+// while the first request is lost, and session 22 is closed before the
+// retry is answered. One series of requests serves the entry, sessions 20
+// and 21 open, and session 22 stays CLOSED without an ARP_FAILED event and
+// is idle again, so a later open finds the entry resolved.
+TB_TEST(arp_shared_entry) {
+  TcpEnv  t(env);
+  ArpPeer arp(t);
+  t.enable_orders();
+  t.start();
+  arp_globals(t, SUBNET_16);
+
+  std::vector<int> sessions = {20, 21, 22};
+  uint32_t         ip       = peer_ip(20);
+  uint64_t         mac      = host_mac(20);
+  arp.host(ip, mac);
+  arp.ignore_requests[ip] = 1;
+  std::map<int, SessionSetup> setups;
+  for (int s : sessions) {
+    SessionSetup setup = order_setup(env, s);
+    setup.peer.ip      = ip;
+    setup.peer.port    = uint16_t(6000 + s);
+    arp.expect(s, mac);
+    t.write_template(s, 0, order_template(128, uint8_t(0x20 + s)));
+    setups[s] = arp_open_command(t, s, setup);
+  }
+  t.command(22, TMB_CMD_CLOSE);
+  uint64_t closed = t.command_complete;
+
+  finish_arp_open(t, 20, setups[20], mac);
+  finish_arp_open(t, 21, setups[21], mac);
+  std::vector<ArpSeen> requests = arp.requests_for(ip);
+  env.check(requests.size() == 2, std::to_string(requests.size()) + " requests for one entry, expected 2");
+  if (requests.size() >= 2) check_retry_gap(t, requests[0], requests[1], "retry of the shared entry");
+  const ArpAnswer* answer = arp.last_answer(ip);
+  if (!answer || !answer->end) env.fail("answer not seen on XGMII RX");
+  check_syn_after(t, 20, answer->end, OPEN_RESOLVED, "first waiting session");
+  check_syn_after(t, 21, answer->end, OPEN_RESOLVED + 2, "second waiting session");
+  env.check(answer->end > closed, "the answer came before the CLOSE of session 22");
+
+  // Session 22: no open, no event, idle
+  env.step(RETRY_INTERVAL * tick(t));
+  env.check(!t.syns.count(22) && arp.session_frames(22, 0) == 0, "frames of the closed session");
+  env.check(t.state(22) == TMB_TCP_CLOSED, "session 22 not CLOSED");
+  env.check((t.apb.read_value(TMB_REG_IRQ_STATUS) & TMB_IRQ_ARP_FAILED_MASK) == 0, "ARP_FAILED after a CLOSE");
+  for (int i = 0; i < 8; i++) {
+    uint32_t event = t.apb.read_value(TMB_REG_SESS_EVENT);
+    if (event == TMB_SESS_EVENT_RESET) break;
+    env.check((event & TMB_SESS_EVENT_ARP_FAILED_MASK) == 0, "ARP_FAILED event " + std::to_string(event));
+  }
+  SessionSetup again   = arp_open_command(t, 22, setups[22]);
+  uint64_t     hit_cmd = t.command_complete;
+  finish_arp_open(t, 22, again, mac);
+  check_syn_after(t, 22, hit_cmd - 1, OPEN_ON_HIT, "open on the resolved entry");
+  env.check(arp.requests.size() == 2, std::to_string(arp.requests.size()) + " ARP requests in all");
+
+  uint8_t tag = 1;
+  traffic(t, sessions, 3, tag);
+  t.final_checks(true);
+}
+
+// =============================================================================
 // Refresh during traffic, MAC changes
 // =============================================================================
 
