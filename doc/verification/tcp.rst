@@ -386,6 +386,12 @@ tcp_send_wrap_wscale14 and the ARP and ICMP tests are listed in
        checksum recomputed, ICMP checksum changed for the type only), in
        arrival order, no reply to the last three, the fragment on hrx,
        ICMP_REPLIES, RX_IP_CSUM and no RX_CTL_DROP
+   * - icmp_echo_dscp
+     - DSCP_EN set, CTRL_URGENCY 5 with DSCP 46, then 16 echo requests with
+       random options, untagged, C-tagged and S- and C-tagged in turn
+     - Untagged replies carry DSCP 46 with the request's ECN bits and a
+       recomputed header checksum, tagged replies keep the request's TOS
+       and tags, every other byte as in icmp_echo_options
 
 5 Cover points
 ==============

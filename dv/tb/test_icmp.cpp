@@ -135,15 +135,17 @@ bool same_reply(const Bytes& seen, const Bytes& want, std::string& where) {
   size_t icmp = ip + size_t(want[ip] & 15) * 4;
   for (size_t i = 0; i < want.size(); i++) {
     if (seen[i] == want[i]) continue;
-    if (i == icmp + 2 || i == icmp + 3) {
-      uint16_t a = get16(seen, icmp + 2);
-      uint16_t b = get16(want, icmp + 2);
-      if ((a == 0 && b == 0xFFFF) || (a == 0xFFFF && b == 0)) continue;
+    for (size_t field : {icmp + 2, ip + 10}) {
+      if (i != field && i != field + 1) continue;
+      uint16_t a = get16(seen, field);
+      uint16_t b = get16(want, field);
+      if ((a == 0 && b == 0xFFFF) || (a == 0xFFFF && b == 0)) goto next;
     }
     char text[64];
     std::snprintf(text, sizeof(text), "byte %zu is %02x, expected %02x", i, seen[i], want[i]);
     where = text;
     return false;
+  next:;
   }
   return true;
 }
@@ -284,6 +286,66 @@ TB_TEST(icmp_echo_options) {
   env.check(t.stat(TMB_STAT_RX_IP_CSUM) == bad_ip, "RX_IP_CSUM " + std::to_string(t.stat(TMB_STAT_RX_IP_CSUM)));
   env.check(t.raw_frames.size() == raw, std::to_string(t.raw_frames.size()) + " frames on hrx, expected " +
                                             std::to_string(raw) + " (the fragment)");
+  t.final_checks(true);
+}
+
+// =============================================================================
+// DSCP rewrite of replies
+// =============================================================================
+
+// With DSCP_EN set and CTRL_URGENCY 5, an untagged reply takes the DSCP of
+// urgency class 5 with its ECN bits kept, and a tagged reply keeps the
+// request's TOS and tags (interface section 11.5).
+TB_TEST(icmp_echo_dscp) {
+  TcpEnv t(env);
+  t.start();
+  unsigned urgency = 5;
+  unsigned dscp    = 46;
+  t.apb.write_ok(TMB_REG_CTRL, TMB_CTRL_DSCP_EN_MASK | urgency << TMB_CTRL_CTRL_URGENCY_SHIFT);
+  t.apb.write_ok(TMB_REG_URGENCY(urgency), 6u | TMB_URGENCY_DEI_MASK | dscp << TMB_URGENCY_DSCP_SHIFT);
+
+  std::vector<Bytes> replies;
+  t.on_any_frame = [&](const tmb_tb::TxFrame& frame) {
+    Bytes body = frame.payload_without_fcs();
+    if (!frame.fcs_ok || frame.aborted || body.size() < 34) return;
+    size_t ip = ip_offset(body);
+    if (get16(body, ip - 2) == tmb_tb::TYPE_IPV4 && body[ip + 9] == 1) replies.push_back(body);
+  };
+
+  std::vector<Bytes> expected;
+  for (int i = 0; i < 16; i++) {
+    Echo e;
+    e.name = "echo " + std::to_string(i);
+    for (int k = 0; k < 4 * (i % 4); k++) e.options.push_back(uint8_t(env.random(0, 255)));
+    e.data = size_t(env.random(8, 200));
+    if (i % 3 == 1) {
+      e.tpid = {tmb_tb::TYPE_CTAG};
+      e.tci  = {uint16_t(env.random(0, 0xFFFF))};
+    } else if (i % 3 == 2) {
+      e.tpid = {tmb_tb::TYPE_STAG, tmb_tb::TYPE_CTAG};
+      e.tci  = {uint16_t(env.random(0, 0xFFFF)), uint16_t(env.random(0, 0xFFFF))};
+    }
+    Bytes request = echo_request(e, env);
+    Bytes reply   = echo_reply(request);
+    if (e.tpid.empty()) {
+      size_t ip   = ip_offset(reply);
+      size_t hl   = size_t(reply[ip] & 15) * 4;
+      reply[ip + 1] = uint8_t(dscp << 2 | (reply[ip + 1] & 3));
+      put16(reply, ip + 10, 0);
+      put16(reply, ip + 10, tmb_tb::ip_header_checksum(&reply[ip], hl));
+    }
+    expected.push_back(reply);
+    t.inject(request);
+    env.step(REQUEST_GAP);
+  }
+  env.step(2000);
+
+  env.check(replies.size() == expected.size(),
+            std::to_string(replies.size()) + " echo replies, expected " + std::to_string(expected.size()));
+  for (size_t i = 0; i < std::min(replies.size(), expected.size()); i++) {
+    std::string where;
+    if (!same_reply(replies[i], expected[i], where)) env.error("reply " + std::to_string(i) + ": " + where);
+  }
   t.final_checks(true);
 }
 
