@@ -372,9 +372,11 @@ tcp_send_wrap_wscale14 and the ARP and ICMP tests are listed in
        every order against the model, every byte delivered and acknowledged
    * - arp_static_mac
      - Session 10 with ARP_EN at 0 and session 12 in ARP mode to the same
-       peer IP, then an announcement of a new MAC for that IP
+       peer IP, then an announcement of a new MAC for that IP, carried in a
+       request with an S-tag and a C-tag
      - No request for the static session, its frames and PEER_MAC keep the
-       written MAC, session 12 takes the announced MAC
+       written MAC, session 12 takes the announced MAC, the reply has the
+       request's length and tags
    * - icmp_echo_options
      - 14 directed echo requests (no options, NOP and EOL, Record Route,
        Timestamp, Loose and Strict Source Route, 40 option bytes, C-tag,

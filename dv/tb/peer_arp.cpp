@@ -177,10 +177,13 @@ void ArpPeer::frame(const tmb_tb::TxFrame& f) {
     } else if (message.opcode == ARP_REPLY) {
       replies.push_back(seen);
       // Reply to an announcement (interface section 11.3.1)
-      bool matched = false;
+      const ArpAnswer* matched = nullptr;
       for (const ArpAnswer& a : announcements)
-        if (a.ip == message.target_ip && a.mac == message.target_mac) matched = true;
-      if (!matched) t_.env.error(where + "reply to no request of the peer side");
+        if (a.ip == message.target_ip && a.mac == message.target_mac) matched = &a;
+      if (!matched)
+        t_.env.error(where + "reply to no request of the peer side");
+      else if (matched->tpid != message.vlan_tpid || matched->tci != message.vlan_tci)
+        t_.env.error(where + "tags differ from the request's");
       if (message.dst != message.target_mac || message.src != mac_value(mac_bytes(LOCAL_MAC)) ||
           message.sender_mac != mac_value(mac_bytes(LOCAL_MAC)) || message.sender_ip != LOCAL_IP)
         t_.env.error(where + "reply addresses: dst " + mac_text(message.dst) + " src " +
@@ -291,6 +294,8 @@ void ArpPeer::announce(uint32_t ip, uint64_t mac, const std::vector<uint16_t>& t
   record.sent = t_.env.cycle();
   record.ip   = ip;
   record.mac  = mac;
+  record.tpid = tpid;
+  record.tci  = tci;
   announcements.push_back(record);
   hosts_[ip] = mac;
   t_.to_engine.push(t_.env.cycle(), arp_frame(request), false);

@@ -90,6 +90,8 @@ struct ArpAnswer {
   uint32_t ip        = 0;
   uint64_t mac       = 0;
   bool     lost      = false;
+  std::vector<uint16_t> tpid;  // tags of an announcement
+  std::vector<uint16_t> tci;
 };
 
 // =============================================================================

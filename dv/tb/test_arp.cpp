@@ -530,12 +530,13 @@ TB_TEST(arp_static_mac) {
   uint8_t tag = 1;
   traffic(t, {fixed, resolved}, 3, tag);
 
-  arp.announce(ip, host_mac(0x12));
+  arp.announce(ip, host_mac(0x12), {tmb_tb::TYPE_STAG, tmb_tb::TYPE_CTAG}, {0x3005, 0x0123});
   arp.change(resolved, host_mac(0x12), env.cycle(), CHANGE_GRACE);
   env.step(CHANGE_GRACE + 200);
   t.order_model->sessions[size_t(resolved)].peer_mac = mac_bytes(host_mac(0x12));
   env.check(peer_mac_register(t, resolved) == host_mac(0x12), "PEER_MAC of the resolved session after the announcement");
   env.check(peer_mac_register(t, fixed) == PEER_MAC, "PEER_MAC of the static session changed");
+  env.check(arp.replies.size() == 1, std::to_string(arp.replies.size()) + " replies to the tagged announcement");
   traffic(t, {fixed, resolved}, 3, tag);
   env.check(arp.requests.size() == 1, std::to_string(arp.requests.size()) + " ARP requests in all");
   t.final_checks(true);
