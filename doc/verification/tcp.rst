@@ -486,6 +486,13 @@ interface specification sets no limit on unanswered keepalive probes, so
 tcp_keepalive_probes checks that the session stays ESTABLISHED and sends no
 RST while four probes go unanswered.
 
+tcp_rto_bank_sweep passes with seeds 1 to 3 and runs 515,000 cycles. With
+TICK at 128 cycles the retransmission starts 12,829 cycles after the first
+lost request, the contender starts before the retransmission in 27 rounds
+and after it in 10, and on the coverage build seed 1 hits
+``c_rto_order_overlap`` 200 times and ``c_rto_bank_contention`` 17 times.
+icmp_echo_options (seeds 1 and 2) and icmp_echo_dscp (seed 1) pass.
+
 The list runs in ``make test`` with 20,000 frames in rx_rate_64b. The
 200,000-frame run is ``make perf`` (``+frames=200000``), which took about
 eight minutes including the capture check. The figures above come from runs
