@@ -32,9 +32,10 @@ constexpr uint64_t OPEN_ON_HIT    = 16;
 constexpr uint64_t OPEN_RESOLVED  = 64;
 constexpr uint64_t FAILED_EVENT   = 48;
 constexpr uint64_t TAKEN_CYCLES   = 32;
-// The SYN follows the OPEN after the LFSR sample and the control-segment
-// build (interface sections 10.2.4 and 10.3); this bound is the testbench's
-constexpr uint64_t SYN_CYCLES     = 160;
+// The SYN follows the OPEN after its samples, the last of them up to 64 +
+// 128 cycles later (interface section 10.2.4). The 32 cycles for the SYN's
+// build and the wire are the testbench's allowance.
+constexpr uint64_t SYN_CYCLES     = 64 + 128 + 32;
 // A frame loaded before a MAC write keeps the old MAC
 constexpr uint64_t CHANGE_GRACE   = 600;
 
@@ -83,6 +84,7 @@ uint64_t tick(TcpEnv& t) { return t.tick_cycles; }
 // RETRY_INTERVAL whole ticks after the tick of the earlier one
 void check_retry_gap(TcpEnv& t, const ArpSeen& earlier, const ArpSeen& later, const std::string& what) {
   uint64_t gap  = later.start - earlier.start;
+  t.env.note("%s: %llu cycles after the previous request", what.c_str(), (unsigned long long)gap);
   uint64_t low  = (RETRY_INTERVAL - 1) * tick(t) - WIRE_CYCLES;
   uint64_t high = RETRY_INTERVAL * tick(t) + TAKEN_CYCLES + WIRE_CYCLES;
   t.env.check(gap >= low && gap <= high, what + ": " + std::to_string(gap) + " cycles after the previous request, " +
@@ -92,6 +94,8 @@ void check_retry_gap(TcpEnv& t, const ArpSeen& earlier, const ArpSeen& later, co
 void check_first_request(TcpEnv& t, const std::vector<ArpSeen>& requests, uint64_t command, const std::string& what) {
   if (requests.empty()) t.env.fail(what + ": no ARP request");
   uint64_t limit = command + FIRST_REQUEST + WIRE_CYCLES;
+  t.env.note("%s: first request %llu cycles after the CMD access", what.c_str(),
+             (unsigned long long)(requests[0].start - command));
   t.env.check(requests[0].start <= limit, what + ": first request at cycle " + std::to_string(requests[0].start) +
                                               ", bound " + std::to_string(limit));
 }
@@ -102,6 +106,8 @@ void check_syn_after(TcpEnv& t, int s, uint64_t from, uint64_t bound, const std:
     return;
   }
   uint64_t syn = t.syns.at(s).cycle;
+  t.env.note("%s: SYN %llu cycles after cycle %llu", what.c_str(), (unsigned long long)(syn - from),
+             (unsigned long long)from);
   t.env.check(syn > from && syn <= from + bound + SYN_CYCLES,
               what + ": SYN at cycle " + std::to_string(syn) + ", expected after " + std::to_string(from) +
                   " and within " + std::to_string(bound + SYN_CYCLES));
@@ -293,6 +299,8 @@ TB_TEST(arp_all_lost) {
   for (size_t i = 1; i < requests.size(); i++)
     check_retry_gap(t, requests[i - 1], requests[i], "retry " + std::to_string(i));
   if (!requests.empty()) {
+    env.note("ARP_FAILED interrupt %llu cycles after the last request",
+             (unsigned long long)(failed - requests.back().start));
     uint64_t low  = requests.back().start + (RETRY_INTERVAL - 1) * tick(t) - WIRE_CYCLES;
     uint64_t high = requests.back().start + RETRY_INTERVAL * tick(t) + FAILED_EVENT + 2;
     env.check(failed >= low && failed <= high, "ARP_FAILED interrupt at cycle " + std::to_string(failed) +
@@ -368,7 +376,9 @@ TB_TEST(arp_shared_entry) {
   const ArpAnswer* answer = arp.last_answer(ip);
   if (!answer || !answer->end) env.fail("answer not seen on XGMII RX");
   check_syn_after(t, 20, answer->end, OPEN_RESOLVED, "first waiting session");
-  check_syn_after(t, 21, answer->end, OPEN_RESOLVED + 2, "second waiting session");
+  // tmb_tcp_state takes one open at a time (interface section 10.2.4), so
+  // the second session's OPEN transfers only as the first one's ends
+  if (t.syns.count(20)) check_syn_after(t, 21, t.syns.at(20).cycle, OPEN_RESOLVED, "second waiting session");
   env.check(answer->end > closed, "the answer came before the CLOSE of session 22");
 
   // Session 22: no open, no event, idle
@@ -443,6 +453,7 @@ TB_TEST(arp_refresh_traffic) {
   run(window.second + 200 - env.cycle());
   std::vector<ArpSeen> refresh = arp.requests_for(ip, confirmed);
   if (refresh.empty()) env.fail("no refresh request by cycle " + std::to_string(window.second));
+  env.note("first refresh %llu cycles after the confirming answer", (unsigned long long)(refresh[0].start - confirmed));
   env.check(refresh[0].start >= window.first && refresh[0].start <= window.second,
             "first refresh at cycle " + std::to_string(refresh[0].start) + ", expected " +
                 std::to_string(window.first) + " to " + std::to_string(window.second));
