@@ -370,6 +370,22 @@ tcp_send_wrap_wscale14 and the ARP and ICMP tests are listed in
        to the announcement, PEER_MAC after each change, frames to the old
        MAC only up to 600 cycles after the change and to the new one after,
        every order against the model, every byte delivered and acknowledged
+   * - arp_cache_full
+     - Sessions 0 to 15 take the 16 entries with next hops that never
+       answer, then session 16 opens, then again after the failures
+     - Session 16 fails at once (ARP_FAILED within 50 cycles of the CMD
+       access) with no request, each of the sixteen sends 1 + COUNT requests
+       and gets exactly one ARP_FAILED event, no frame to any of them, every
+       session CLOSED, and the freed cache serves the second open of session
+       16
+   * - arp_refresh_unanswered
+     - The next hop stops answering after the open while orders and peer
+       data run past the expiry (ARP_LIFETIME of 400 ticks), then announces
+       another MAC
+     - 1 + COUNT refresh requests with the refresh and retry timing, the
+       session ESTABLISHED with its MAC through the expiry, the announcement
+       answered but PEER_MAC and the frames unchanged, no request after the
+       expiry, every byte acknowledged
    * - arp_static_mac
      - Session 10 with ARP_EN at 0 and session 12 in ARP mode to the same
        peer IP, then an announcement of a new MAC for that IP, carried in a
@@ -492,6 +508,16 @@ lost request, the contender starts before the retransmission in 27 rounds
 and after it in 10, and on the coverage build seed 1 hits
 ``c_rto_order_overlap`` 200 times and ``c_rto_bank_contention`` 17 times.
 icmp_echo_options (seeds 1 and 2) and icmp_echo_dscp (seed 1) pass.
+
+The ARP tests were run against the ARP resolution of tmb_ctl_proto and
+tmb_host as first committed, and pass with seeds 1 to 4 (arp_cache_full and
+arp_refresh_unanswered with seeds 1 to 3). With TICK at 128 cycles and
+ARP_RETRY of 20 ticks, the first request left 19 to 21 cycles after the CMD
+access, retries 2,512 to 2,560 cycles apart, ARP_FAILED rose 2,559 cycles
+after the last request, and an open without a free entry failed 6 cycles
+after its CMD access. The first refresh at 120 ticks left 15,342 cycles
+after the confirming answer. The SYN followed the answer by 176 cycles and a
+CMD on a resolved entry by 154 cycles.
 
 The list runs in ``make test`` with 20,000 frames in rx_rate_64b. The
 200,000-frame run is ``make perf`` (``+frames=200000``), which took about

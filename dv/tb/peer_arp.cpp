@@ -197,6 +197,7 @@ void ArpPeer::frame(const tmb_tb::TxFrame& f) {
   // Destination MAC of session frames
   tmb_tb::ParsedSegment parsed = tmb_tb::parse_segment(body);
   if (!parsed.ok) return;
+  frames_to_[parsed.segment.dst_ip]++;
   int s = t_.peer.find_session(parsed.segment.dst_ip, parsed.segment.dst_port);
   if (s < 0) return;
   uint64_t mac = mac_value(parsed.segment.dst);

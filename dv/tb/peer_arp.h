@@ -143,6 +143,8 @@ class ArpPeer {
   const ArpAnswer*     last_answer(uint32_t ip) const;
   // Engine frames (any kind) of a session from a cycle on
   uint64_t session_frames(int session, uint64_t from) const;
+  // Engine TCP frames by destination IP, sessions known to the peer or not
+  uint64_t frames_to(uint32_t ip) const { return frames_to_.count(ip) ? frames_to_.at(ip) : 0; }
   // Engine TCP frames seen per session by /S/ cycle
   std::map<int, std::vector<std::pair<uint64_t, uint64_t>>> session_macs;
 
@@ -172,6 +174,7 @@ class ArpPeer {
   std::map<int, Expected>                     expected_;
   std::map<uint32_t, std::pair<std::vector<uint16_t>, std::vector<uint16_t>>> tags_;
   std::vector<Pending>                        pending_;
+  std::map<uint32_t, uint64_t>                frames_to_;
   int                                         drive_hook_    = 0;
   int                                         sample_hook_   = 0;
   bool                                        irq_           = false;

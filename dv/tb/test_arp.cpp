@@ -67,6 +67,17 @@ SessionSetup arp_open_command(TcpEnv& t, int s, const SessionSetup& setup) {
   return with_peer;
 }
 
+// As above for a session the peer never answers, which is left out of the
+// peer model so that the final checks expect no stream from it
+void arp_open_unanswered(TcpEnv& t, int s, const SessionSetup& setup) {
+  uint32_t base = TMB_SESS_BASE(s);
+  t.configure_session(s, setup);
+  t.apb.write_ok(base + TMB_SREG_PEER_MAC_LO, uint32_t(STALE_MAC));
+  t.apb.write_ok(base + TMB_SREG_PEER_MAC_HI, uint32_t(STALE_MAC >> 32));
+  t.apb.write_ok(base + TMB_SREG_MODE, mode_value(setup, true));
+  t.command(s, TMB_CMD_OPEN);
+}
+
 void finish_arp_open(TcpEnv& t, int s, const SessionSetup& setup, uint64_t mac) {
   t.finish_open(s, setup, 60000);
   if (t.order_model) t.order_model->sessions[size_t(s)].peer_mac = mac_bytes(mac);
@@ -502,6 +513,138 @@ TB_TEST(arp_refresh_traffic) {
   }
   env.note("session frames to the three MACs: %u, %u, %u", with[0], with[1], with[2]);
   env.check(with[0] > 10 && with[1] > 10 && with[2] > 10, "too few frames to one of the MACs");
+  t.orders->drain(20000);
+  t.run_until_quiet(400000, "traffic acknowledged");
+  t.final_checks(true);
+}
+
+// =============================================================================
+// Full cache
+// =============================================================================
+
+// Sessions 0 to 15 take all 16 entries with next hops that never answer.
+// The open of session 16 then finds no entry and fails at once without a
+// request, and the other sixteen fail when their series end. The entries are
+// free again afterwards, so session 16 opens.
+TB_TEST(arp_cache_full) {
+  TcpEnv  t(env);
+  ArpPeer arp(t);
+  t.enable_orders();
+  t.start();
+  arp_globals(t, SUBNET_16);
+
+  constexpr int WAITING = 16;
+  for (int s = 0; s <= WAITING; s++) arp.ignore_requests[peer_ip(s)] = 1000;
+  for (int s = 0; s < WAITING; s++) arp_open_unanswered(t, s, order_setup(env, s));
+
+  // No entry left
+  arp_open_unanswered(t, WAITING, order_setup(env, WAITING));
+  uint64_t cmd = t.command_complete;
+  env.wait_until([&]() { return !arp.irq_rises.empty(); }, 2000, "ARP_FAILED of the open without an entry");
+  env.note("ARP_FAILED %llu cycles after the CMD access of the open without an entry",
+           (unsigned long long)(arp.irq_rises[0] - cmd));
+  env.check(arp.irq_rises[0] <= cmd + FIRST_REQUEST + 2, "ARP_FAILED of the open without an entry later than " +
+                                                             std::to_string(FIRST_REQUEST + 2) + " cycles");
+  uint32_t event = t.apb.read_value(TMB_REG_SESS_EVENT);
+  env.check(event == (uint32_t(WAITING) | TMB_SESS_EVENT_ARP_FAILED_MASK),
+            "first SESS_EVENT " + std::to_string(event) + ", expected session 16 ARP_FAILED");
+  t.apb.write_ok(TMB_REG_IRQ_STATUS, TMB_IRQ_ARP_FAILED_MASK);
+
+  // The sixteen series end
+  env.step((RETRY_COUNT + 2) * RETRY_INTERVAL * tick(t) + 1000);
+  std::map<int, int> failed;
+  for (int i = 0; i < 64; i++) {
+    event = t.apb.read_value(TMB_REG_SESS_EVENT);
+    if (event == TMB_SESS_EVENT_RESET) break;
+    env.check((event & TMB_SESS_EVENT_ARP_FAILED_MASK) != 0, "SESS_EVENT " + std::to_string(event));
+    failed[int(event & 63)]++;
+  }
+  for (int s = 0; s <= WAITING; s++) {
+    std::string where = "session " + std::to_string(s) + ": ";
+    size_t      want  = s < WAITING ? 1 + RETRY_COUNT : 0;
+    env.check(arp.requests_for(peer_ip(s)).size() == want,
+              where + std::to_string(arp.requests_for(peer_ip(s)).size()) + " requests, expected " +
+                  std::to_string(want));
+    env.check(failed[s] == (s < WAITING ? 1 : 0), where + std::to_string(failed[s]) + " ARP_FAILED events");
+    env.check(arp.frames_to(peer_ip(s)) == 0, where + "frames after a failed open");
+    env.check(t.state(s) == TMB_TCP_CLOSED, where + "not CLOSED");
+  }
+
+  // Entries free again
+  arp.ignore_requests.clear();
+  arp.host(peer_ip(WAITING), host_mac(WAITING));
+  arp.expect(WAITING, host_mac(WAITING));
+  t.write_template(WAITING, 0, order_template(128, 0xC3));
+  SessionSetup again = arp_open_command(t, WAITING, order_setup(env, WAITING));
+  finish_arp_open(t, WAITING, again, host_mac(WAITING));
+  env.check(arp.requests_for(peer_ip(WAITING)).size() == 1, "one request for the open after the failures");
+  uint8_t tag = 1;
+  traffic(t, {WAITING}, 3, tag);
+  t.final_checks(true);
+}
+
+// =============================================================================
+// Refresh unanswered, expiry
+// =============================================================================
+
+// After the open, the next hop of session 3 stops answering. Its refresh
+// sends 1 + COUNT requests and gives up, the entry expires ARP_LIFETIME
+// ticks after its confirmation, and the session keeps its MAC and its
+// traffic throughout. A later announcement of another MAC for the same IP
+// finds no entry and changes nothing, though it is answered.
+TB_TEST(arp_refresh_unanswered) {
+  TcpEnv  t(env);
+  ArpPeer arp(t);
+  t.enable_orders();
+  t.start();
+  arp_globals(t, SUBNET_16);
+
+  int      s   = 3;
+  uint32_t ip  = peer_ip(s);
+  uint64_t mac = host_mac(0x31);
+  arp.host(ip, mac);
+  arp.expect(s, mac);
+  t.write_template(s, 0, order_template(128, 0xD4));
+  SessionSetup setup = arp_open_command(t, s, order_setup(env, s));
+  finish_arp_open(t, s, setup, mac);
+  const ArpAnswer* answer = arp.last_answer(ip);
+  if (!answer || !answer->end) env.fail("answer not seen on XGMII RX");
+  uint64_t confirmed = answer->end;
+  arp.ignore_requests[ip] = 1000;
+
+  // Traffic through the refresh and past the expiry
+  uint8_t  tag     = 1;
+  uint64_t expired = confirmed + LIFETIME_TICKS * tick(t) + TAKEN_CYCLES + OPEN_RESOLVED;
+  while (env.cycle() < expired + 2000) {
+    if (t.orders->quiet()) t.submit_order(tag++, s, 0);
+    if (env.cycle() % 1000 < 100) t.peer_send(s, Bytes(150, uint8_t(tag)));
+    env.step(100);
+  }
+  std::vector<ArpSeen> refresh = arp.requests_for(ip, confirmed);
+  env.check(refresh.size() == 1 + RETRY_COUNT, std::to_string(refresh.size()) + " refresh requests, expected " +
+                                                   std::to_string(1 + RETRY_COUNT));
+  if (!refresh.empty()) {
+    uint64_t low  = confirmed + (REFRESH_TICKS - 1) * tick(t);
+    uint64_t high = confirmed + REFRESH_TICKS * tick(t) + TAKEN_CYCLES + OPEN_RESOLVED + WIRE_CYCLES;
+    env.check(refresh[0].start >= low && refresh[0].start <= high,
+              "refresh at cycle " + std::to_string(refresh[0].start) + ", expected " + std::to_string(low) +
+                  " to " + std::to_string(high));
+  }
+  for (size_t i = 1; i < refresh.size(); i++)
+    check_retry_gap(t, refresh[i - 1], refresh[i], "refresh retry " + std::to_string(i));
+  env.check(t.state(s) == TMB_TCP_ESTABLISHED, "session not ESTABLISHED after the expiry");
+  env.check(peer_mac_register(t, s) == mac, "PEER_MAC changed by the expiry");
+
+  // An announcement after the expiry reaches no entry
+  uint64_t announced = env.cycle();
+  arp.announce(ip, host_mac(0x32));
+  for (int i = 0; i < 10; i++) {
+    if (t.orders->quiet()) t.submit_order(tag++, s, 0);
+    env.step(300);
+  }
+  env.check(arp.replies.size() == 1, std::to_string(arp.replies.size()) + " replies to the announcement");
+  env.check(peer_mac_register(t, s) == mac, "PEER_MAC changed by an announcement after the expiry");
+  env.check(arp.requests_for(ip, announced).empty(), "request after the expiry");
   t.orders->drain(20000);
   t.run_until_quiet(400000, "traffic acknowledged");
   t.final_checks(true);
