@@ -386,6 +386,16 @@ tcp_send_wrap_wscale14 and the ARP and ICMP tests are listed in
        session ESTABLISHED with its MAC through the expiry, the announcement
        answered but PEER_MAC and the frames unchanged, no request after the
        expiry, every byte acknowledged
+   * - arp_unlearned_answers
+     - An unsolicited reply from an unknown host, then, while session 5
+       waits, replies that break one rule each (hardware type, protocol
+       type, address length, opcode, bad FCS, another target IP, another
+       sender IP), then the retry's answer. Session 7 is reset while it
+       waits
+     - No broken reply resolves the entry or writes PEER_MAC, the reply to
+       another target IP reaches hrx, the retry's answer opens the session,
+       the open toward the unknown host sends a request, and the reset
+       session sends nothing, raises no ARP_FAILED and is idle
    * - arp_static_mac
      - Session 10 with ARP_EN at 0 and session 12 in ARP mode to the same
        peer IP, then an announcement of a new MAC for that IP, carried in a

@@ -5,6 +5,7 @@
 #include "peer_arp.h"
 
 using tmb_tb::TbEnv;
+using tmb_tb::put16;
 
 namespace tmb_tcp_tb {
 
@@ -647,6 +648,117 @@ TB_TEST(arp_refresh_unanswered) {
   env.check(arp.requests_for(ip, announced).empty(), "request after the expiry");
   t.orders->drain(20000);
   t.run_until_quiet(400000, "traffic acknowledged");
+  t.final_checks(true);
+}
+
+// =============================================================================
+// Answers that must not be learned, RESET while waiting
+// =============================================================================
+
+// While session 5 waits on its entry, the peer side sends replies with its
+// sender IP that break one rule each of interface section 11.3.3 (hardware
+// type, protocol type, address length, opcode, bad FCS, a target IP other
+// than the local one, another sender IP), each with a MAC of its own. None
+// may resolve the entry, and the retry's proper answer does. A reply from a
+// host the block never asked creates no entry, so the later open toward it
+// still sends a request. Session 7 is reset while it waits and must stay
+// silent and CLOSED, with no ARP_FAILED event.
+TB_TEST(arp_unlearned_answers) {
+  TcpEnv  t(env);
+  ArpPeer arp(t);
+  t.enable_orders();
+  t.start();
+  arp_globals(t, SUBNET_16);
+
+  int      s        = 5;
+  uint32_t ip       = peer_ip(s);
+  int      stranger = 6;
+  arp.host(ip, host_mac(5));
+  arp.host(peer_ip(stranger), host_mac(6));
+  arp.expect(s, host_mac(5));
+  arp.expect(stranger, host_mac(6));
+  arp.ignore_requests[ip] = 1;
+
+  auto reply = [&](uint32_t sender_ip, uint64_t mac) {
+    ArpMessage m;
+    m.dst        = mac_value(mac_bytes(LOCAL_MAC));
+    m.src        = mac;
+    m.opcode     = ARP_REPLY;
+    m.sender_mac = mac;
+    m.sender_ip  = sender_ip;
+    m.target_mac = m.dst;
+    m.target_ip  = LOCAL_IP;
+    return m;
+  };
+
+  // Unsolicited reply before any lookup
+  t.inject(arp_frame(reply(peer_ip(stranger), host_mac(0x66))));
+  env.step(200);
+
+  t.write_template(s, 0, order_template(128, 0xE5));
+  SessionSetup setup = arp_open_command(t, s, order_setup(env, s));
+  env.wait_until([&]() { return !arp.requests_for(ip).empty(); }, 200, "first request");
+
+  // One broken rule each
+  std::vector<std::pair<std::string, Bytes>> broken;
+  Bytes frame = arp_frame(reply(ip, host_mac(0x51)));
+  put16(frame, 14, 2);
+  broken.push_back({"hardware type 2", frame});
+  frame = arp_frame(reply(ip, host_mac(0x52)));
+  put16(frame, 16, 0x86DD);
+  broken.push_back({"protocol type 0x86DD", frame});
+  frame     = arp_frame(reply(ip, host_mac(0x53)));
+  frame[18] = 8;
+  broken.push_back({"hardware length 8", frame});
+  frame = arp_frame(reply(ip, host_mac(0x54)));
+  put16(frame, 20, 3);
+  broken.push_back({"opcode 3", frame});
+  ArpMessage other = reply(ip, host_mac(0x55));
+  other.target_ip  = LOCAL_IP + 1;
+  broken.push_back({"target IP not local", arp_frame(other)});
+  broken.push_back({"other sender IP", arp_frame(reply(ip + 0x100, host_mac(0x56)))});
+  for (const auto& entry : broken) {
+    t.inject(entry.second);
+    env.step(100);
+  }
+  tmb_tb::RxOptions bad;
+  bad.bad_fcs = true;
+  bad.comment = "error bad FCS";
+  t.inject(arp_frame(reply(ip, host_mac(0x57))), bad);
+  env.step(300);
+  env.check(!t.syns.count(s), "open proceeded on a reply that breaks a rule");
+  env.check(peer_mac_register(t, s) == STALE_MAC, "PEER_MAC written from a reply that breaks a rule");
+
+  // The retry's answer
+  finish_arp_open(t, s, setup, host_mac(5));
+  std::vector<ArpSeen> requests = arp.requests_for(ip);
+  env.check(requests.size() == 2, std::to_string(requests.size()) + " requests, expected 2");
+  if (requests.size() >= 2) check_retry_gap(t, requests[0], requests[1], "retry after the broken replies");
+  env.check(peer_mac_register(t, s) == host_mac(5), "PEER_MAC after the proper answer");
+  env.check(t.raw_frames.size() == 1, std::to_string(t.raw_frames.size()) +
+                                          " frames on hrx, expected the reply with another target IP");
+
+  // No entry from the unsolicited reply
+  t.write_template(stranger, 0, order_template(128, 0xE6));
+  SessionSetup stranger_setup = arp_open_command(t, stranger, order_setup(env, stranger));
+  finish_arp_open(t, stranger, stranger_setup, host_mac(6));
+  env.check(arp.requests_for(peer_ip(stranger)).size() == 1, "open toward the unsolicited host sent no request");
+
+  // RESET while waiting
+  int reset = 7;
+  arp.ignore_requests[peer_ip(reset)] = 1000;
+  arp_open_unanswered(t, reset, order_setup(env, reset));
+  env.step(100);
+  t.command(reset, TMB_CMD_RESET);
+  env.step((RETRY_COUNT + 2) * RETRY_INTERVAL * tick(t));
+  env.check(arp.irq_rises.empty(), "ARP_FAILED after a RESET ended the wait");
+  env.check(arp.frames_to(peer_ip(reset)) == 0, "frames toward the reset session");
+  env.check(t.state(reset) == TMB_TCP_CLOSED, "reset session not CLOSED");
+  // PEER_IP and PORTS take writes only when the session is idle
+  t.configure_session(reset, order_setup(env, reset));
+
+  uint8_t tag = 1;
+  traffic(t, {s, stranger}, 3, tag);
   t.final_checks(true);
 }
 
