@@ -396,6 +396,16 @@ tcp_send_wrap_wscale14 and the ARP and ICMP tests are listed in
        another target IP reaches hrx, the retry's answer opens the session,
        the open toward the unknown host sends a request, and the reset
        session sends nothing, raises no ARP_FAILED and is idle
+   * - arp_reset_pending
+     - Reset asserted while a resolved session receives data and another
+       session waits on an entry that never answers, then an open of a new
+       session to the first one's next hop
+     - A read of ARP_RETRY in the first cycle after reset with its reset
+       value, the reset values of the other ARP registers, IRQ_STATUS,
+       SESS_EVENT, MODE and PEER_MAC, no ARP frame and no ARP_FAILED after
+       the reset, both sessions CLOSED, and a new request for the known next
+       hop. This test does not run the final checks, because the peer's
+       stream of the reset session is cut
    * - arp_static_mac
      - Session 10 with ARP_EN at 0 and session 12 in ARP mode to the same
        peer IP, then an announcement of a new MAC for that IP, carried in a
@@ -521,7 +531,8 @@ icmp_echo_options (seeds 1 and 2) and icmp_echo_dscp (seed 1) pass.
 
 The ARP tests were run against the ARP resolution of tmb_ctl_proto and
 tmb_host as first committed, and pass with seeds 1 to 4 (arp_cache_full and
-arp_refresh_unanswered with seeds 1 to 3). With TICK at 128 cycles and
+arp_refresh_unanswered, arp_unlearned_answers and arp_reset_pending with
+seeds 1 to 3). With TICK at 128 cycles and
 ARP_RETRY of 20 ticks, the first request left 19 to 21 cycles after the CMD
 access, retries 2,512 to 2,560 cycles apart, ARP_FAILED rose 2,559 cycles
 after the last request, and an open without a free entry failed 6 cycles

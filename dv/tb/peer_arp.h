@@ -13,39 +13,6 @@
 
 #include "tcp_env.h"
 
-// =============================================================================
-// ARP registers
-// =============================================================================
-
-// Fallbacks until the register header carries the ARP registers
-#ifndef TMB_REG_SUBNET_MASK
-#define TMB_REG_SUBNET_MASK 0x00B0u
-#endif
-#ifndef TMB_REG_GATEWAY
-#define TMB_REG_GATEWAY 0x00B4u
-#endif
-#ifndef TMB_REG_ARP_RETRY
-#define TMB_REG_ARP_RETRY 0x00B8u
-#endif
-#ifndef TMB_REG_ARP_LIFETIME
-#define TMB_REG_ARP_LIFETIME 0x00BCu
-#endif
-#ifndef TMB_REG_ARP_REFRESH
-#define TMB_REG_ARP_REFRESH 0x00C0u
-#endif
-#ifndef TMB_ARP_RETRY_COUNT_SHIFT
-#define TMB_ARP_RETRY_COUNT_SHIFT 16u
-#endif
-#ifndef TMB_IRQ_ARP_FAILED_MASK
-#define TMB_IRQ_ARP_FAILED_MASK 0x00000020u
-#endif
-#ifndef TMB_SESS_EVENT_ARP_FAILED_MASK
-#define TMB_SESS_EVENT_ARP_FAILED_MASK 0x00001000u
-#endif
-#ifndef TMB_SESS_MODE_ARP_EN_MASK
-#define TMB_SESS_MODE_ARP_EN_MASK 0x00000010u
-#endif
-
 namespace tmb_tcp_tb {
 
 // =============================================================================

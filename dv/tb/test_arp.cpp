@@ -4,6 +4,8 @@
 
 #include "peer_arp.h"
 
+#include <algorithm>
+
 using tmb_tb::TbEnv;
 using tmb_tb::put16;
 
@@ -760,6 +762,92 @@ TB_TEST(arp_unlearned_answers) {
   uint8_t tag = 1;
   traffic(t, {s, stranger}, 3, tag);
   t.final_checks(true);
+}
+
+// =============================================================================
+// Reset with an entry pending
+// =============================================================================
+
+// Reset is asserted while session 2, resolved, receives data and session 5
+// waits on an entry that never answers. The first cycle after reset takes a
+// read of ARP_RETRY, every ARP register and the session MODE read their
+// reset values, no ARP frame follows the reset, and an open to the next hop
+// of session 2 sends a request again because the cache was emptied.
+TB_TEST(arp_reset_pending) {
+  TcpEnv  t(env);
+  ArpPeer arp(t);
+  t.start();
+  arp_globals(t, SUBNET_16);
+
+  int resolved = 2;
+  int waiting  = 5;
+  arp.host(peer_ip(resolved), host_mac(2));
+  arp.expect(resolved, host_mac(2));
+  SessionSetup setup = arp_open_command(t, resolved, order_setup(env, resolved));
+  finish_arp_open(t, resolved, setup, host_mac(2));
+  t.peer_send(resolved, Bytes(30000, 0x5A));
+  arp.ignore_requests[peer_ip(waiting)] = 1000;
+  arp_open_unanswered(t, waiting, order_setup(env, waiting));
+  env.wait_until([&]() { return !arp.requests_for(peer_ip(waiting)).empty(); }, 200, "request of session 5");
+  env.step(env.random(100, 1500));
+  env.check(!t.delivered(resolved).empty(), "no data delivered before the reset");
+
+  // Reset in mid-traffic
+  env.set_reset(true);
+  env.step(env.random(200, 240));
+  t.to_engine.clear();
+  t.to_peer.clear();
+  t.peer.session(resolved).state = PeerState::CLOSED;
+  env.set_reset(false);
+  env.step(t.reset_end() - env.cycle());
+  uint64_t release = env.cycle();
+
+  // First cycle after reset, then the reset values of interface section 6
+  tmb_tb::ApbResult retry;
+  bool              done = false;
+  t.apb.post(false, TMB_REG_ARP_RETRY, 0, [&](const tmb_tb::ApbResult& result) {
+    retry = result;
+    done  = true;
+  });
+  env.wait_until([&]() { return done; }, 100, "ARP_RETRY read after reset");
+  env.check(retry.cycle == release + 1 && !retry.error && retry.data == 0x00030064u,
+            "ARP_RETRY read in the first cycle after reset returned " + std::to_string(retry.data));
+  const std::pair<uint32_t, uint32_t> resets[] = {
+      {TMB_REG_SUBNET_MASK, 0},           {TMB_REG_GATEWAY, 0},
+      {TMB_REG_ARP_LIFETIME, 0x005B8D80u}, {TMB_REG_ARP_REFRESH, 0x004C4B40u},
+      {TMB_REG_IRQ_STATUS, 0},            {TMB_REG_SESS_EVENT, 0x80000000u},
+      {TMB_SESS_BASE(waiting) + TMB_SREG_MODE, 0x00000007u},
+      {TMB_SESS_BASE(resolved) + TMB_SREG_PEER_MAC_LO, 0}};
+  for (const auto& entry : resets) {
+    uint32_t value = t.apb.read_value(entry.first);
+    env.check(value == entry.second, "register " + std::to_string(entry.first) + " reads " +
+                                         std::to_string(value) + " after reset, expected " +
+                                         std::to_string(entry.second));
+  }
+
+  // Nothing pending survives
+  t.configure_globals();
+  arp_globals(t, SUBNET_16);
+  env.step((RETRY_COUNT + 2) * RETRY_INTERVAL * tick(t));
+  for (const ArpSeen& seen : arp.requests)
+    env.check(seen.start < release, "ARP request at cycle " + std::to_string(seen.start) + " after the reset");
+  env.check(arp.irq_rises.empty() || arp.irq_rises.back() < release, "ARP_FAILED after the reset");
+  env.check(t.state(waiting) == TMB_TCP_CLOSED && t.state(resolved) == TMB_TCP_CLOSED, "session not CLOSED");
+
+  // Cache emptied: the same next hop is asked again
+  int          again       = 3;
+  SessionSetup again_setup = order_setup(env, again);
+  again_setup.peer.ip      = peer_ip(resolved);
+  arp.expect(again, host_mac(2));
+  uint64_t     from   = env.cycle();
+  SessionSetup opened = arp_open_command(t, again, again_setup);
+  finish_arp_open(t, again, opened, host_mac(2));
+  env.check(arp.requests_for(peer_ip(resolved), from).size() == 1, "no request for a next hop known before reset");
+  t.peer_send(again, Bytes(4000, 0xC4));
+  t.run_until_quiet(200000, "data after reset");
+  const Bytes& after = t.delivered(again);
+  env.check(after.size() == 4000 && std::all_of(after.begin(), after.end(), [](uint8_t b) { return b == 0xC4; }),
+            "data after reset not delivered");
 }
 
 // =============================================================================
