@@ -116,13 +116,6 @@ is listed below with its best figure.
    * - Gate-level test of the synthesized netlist from X in Icarus
      - Passed on the netlists of the RTL before the table write-back change
        (``make gate``, 140 checks). Not rerun on the current RTL.
-   * - Cover points not hit
-     - ``make coverage`` hits 119 of 121 cover points. c_rto_order_overlap
-       and c_rto_bank_contention are not hit: no capture write meets the
-       reader of a timed-out retransmission, so the requirement's corner
-       case of an RTO and a new order contending for one retransmit bank is
-       not shown. Both are listed as known misses in
-       ``dv/coverage/exclusions.txt``.
    * - Progress of the reorder slots
      - ``make formal`` proves that no reorder slot of tmb_tcp_rx is lost or
        handed out twice, but not that an owned slot is drained within a

@@ -42,6 +42,14 @@ The parts of the environment are listed below.
      - ``model_lfsr.h``
      - The LFSR stream L(t), the 4-microsecond counter C(t) and the port,
        ISN and timestamp offset drawn by an active open
+   * - ARP peer
+     - ``peer_arp.h``
+     - Answers the engine's ARP requests for the hosts it is given (peers
+       and the gateway) with a chosen MAC, ignores a request or loses an
+       answer on command, changes a host's MAC mid-run or announces it by a
+       request of its own, checks every ARP request and reply the engine
+       sends, and checks the destination MAC of every engine TCP frame of a
+       session
    * - Invariant checkers
      - ``checkers.h``
      - Section 3
@@ -147,8 +155,9 @@ more at the end.
 =======
 
 The tests are listed in ``dv/tests/tcp.list`` as name, seed and plusargs, and
-are described below. tcp_keepalive_probes, tcp_open_port_collision_syn_sent
-and tcp_send_wrap_wscale14 are listed in ``dv/tests/cfg.list``.
+are described below. tcp_keepalive_probes, tcp_open_port_collision_syn_sent,
+tcp_send_wrap_wscale14 and the ARP and ICMP tests are listed in
+``dv/tests/cfg.list``.
 
 .. list-table::
    :header-rows: 1
@@ -256,6 +265,17 @@ and tcp_send_wrap_wscale14 are listed in ``dv/tests/cfg.list``.
        unchanged
      - RETX_TIMEOUT, order frames beside the retransmission, resent bytes,
        full recovery
+   * - tcp_rto_bank_sweep
+     - 37 rounds, each losing eight 128-byte orders of one session so that
+       its RTO retransmits 1,024 bytes over every bank. A contending order,
+       of the same session or of another one, is requested at an offset
+       from -56 to +16 cycles of the retransmission start measured in the
+       first round, in steps of 2
+     - RETX_TIMEOUT in every round, a retransmission from snd_una of the
+       whole lost range, the contending frame against the order model, the
+       resent bytes against the first copy and at the peer, every committed
+       byte acknowledged, contenders on both sides of the retransmission
+       start
    * - tcp_zero_window_persist
      - A zero window reaches the engine while an order is in flight; later a
        window update is lost
@@ -306,6 +326,110 @@ and tcp_send_wrap_wscale14 are listed in ``dv/tests/cfg.list``.
      - ISN equal to the model's draw, every order committed, sequence space
        contiguous, SND_UNA = SND_MAX = committed end past the wrap, peer
        stream equal to the committed bytes, tshark clean
+   * - arp_open_subnet
+     - Session 2 in ARP mode with a stale PEER_MAC and its peer on the
+       subnet, then session 6 to the same peer IP on another port, then
+       orders and peer data on both
+     - One request, with the layout of interface section 11.3.6, within 48
+       cycles of the CMD access (plus 4 to the wire); the SYN after the
+       answer; PEER_MAC holds the answered MAC; the second open sends no
+       request; every engine frame of both sessions carries the answered MAC
+   * - arp_open_gateway
+     - SUBNET_MASK of 24 bits, session 4 to a peer off the subnet on VLAN
+       100 with CTRL_URGENCY 3, session 9 to a peer on the subnet
+     - The request of session 4 targets GATEWAY and carries the C-tag with
+       PCP 3 and VID 100, no request names the far peer, both sessions'
+       frames carry the MAC of their next hop
+   * - arp_lost_request, arp_lost_reply
+     - The first request is ignored by the peer side, or answered and the
+       answer lost
+     - Two requests, the second RETRY_INTERVAL ticks after the first
+       (between INTERVAL - 1 ticks less 4 cycles and INTERVAL ticks plus 36
+       cycles), the open completes after the second answer, frames carry
+       the answered MAC
+   * - arp_all_lost
+     - Every request ignored, then a second open with answers
+     - Exactly 1 + COUNT requests with the retry spacing, the ARP_FAILED
+       interrupt one interval after the last (plus 48 cycles), IRQ_STATUS
+       and SESS_EVENT showing ARP_FAILED for the session, STATE CLOSED, no
+       SYN or other frame of the session and no further request; the next
+       OPEN is accepted and succeeds
+   * - arp_shared_entry
+     - Three sessions to one peer IP open while the first request is lost,
+       and the third is closed before the retry is answered
+     - One series of two requests, both waiting sessions open after the
+       answer, the closed session sends nothing, stays CLOSED and raises no
+       ARP_FAILED, and its next open finds the entry resolved
+   * - arp_refresh_traffic
+     - Orders and peer data for about 40,000 cycles with ARP_REFRESH of 120
+       ticks. The first refresh is answered with the same MAC, the second
+       with a new MAC, and then the peer side announces a third MAC by a
+       request to the local IP. Orders pause while each change is answered
+     - Each refresh request between REFRESH - 1 ticks and REFRESH ticks plus
+       100 cycles after the confirming answer, no other request, the reply
+       to the announcement, PEER_MAC after each change, frames to the old
+       MAC only up to 600 cycles after the change and to the new one after,
+       every order against the model, every byte delivered and acknowledged
+   * - arp_cache_full
+     - Sessions 0 to 15 take the 16 entries with next hops that never
+       answer, then session 16 opens, then again after the failures
+     - Session 16 fails at once (ARP_FAILED within 50 cycles of the CMD
+       access) with no request, each of the sixteen sends 1 + COUNT requests
+       and gets exactly one ARP_FAILED event, no frame to any of them, every
+       session CLOSED, and the freed cache serves the second open of session
+       16
+   * - arp_refresh_unanswered
+     - The next hop stops answering after the open while orders and peer
+       data run past the expiry (ARP_LIFETIME of 400 ticks), then announces
+       another MAC
+     - 1 + COUNT refresh requests with the refresh and retry timing, the
+       session ESTABLISHED with its MAC through the expiry, the announcement
+       answered but PEER_MAC and the frames unchanged, no request after the
+       expiry, every byte acknowledged
+   * - arp_unlearned_answers
+     - An unsolicited reply from an unknown host, then, while session 5
+       waits, replies that break one rule each (hardware type, protocol
+       type, address length, opcode, bad FCS, another target IP, another
+       sender IP), then the retry's answer. Session 7 is reset while it
+       waits
+     - No broken reply resolves the entry or writes PEER_MAC, the reply to
+       another target IP reaches hrx, the retry's answer opens the session,
+       the open toward the unknown host sends a request, and the reset
+       session sends nothing, raises no ARP_FAILED and is idle
+   * - arp_reset_pending
+     - Reset asserted while a resolved session receives data and another
+       session waits on an entry that never answers, then an open of a new
+       session to the first one's next hop
+     - A read of ARP_RETRY in the first cycle after reset with its reset
+       value, the reset values of the other ARP registers, IRQ_STATUS,
+       SESS_EVENT, MODE and PEER_MAC, no ARP frame and no ARP_FAILED after
+       the reset, both sessions CLOSED, and a new request for the known next
+       hop. This test does not run the final checks, because the peer's
+       stream of the reset session is cut
+   * - arp_static_mac
+     - Session 10 with ARP_EN at 0 and session 12 in ARP mode to the same
+       peer IP, then an announcement of a new MAC for that IP, carried in a
+       request with an S-tag and a C-tag
+     - No request for the static session, its frames and PEER_MAC keep the
+       written MAC, session 12 takes the announced MAC, the reply has the
+       request's length and tags
+   * - icmp_echo_options
+     - 14 directed echo requests (no options, NOP and EOL, Record Route,
+       Timestamp, Loose and Strict Source Route, 40 option bytes, C-tag,
+       S-tag and C-tag, a wrong ICMP checksum, returned padding, a bad IP
+       header checksum, a fragment, code 1) and 24 random ones with random
+       option bytes, lengths and tags, one every 320 cycles or more
+     - Every reply byte for byte against the reply built by the test from
+       interface section 11.4 (options zeroed, IHL and length kept, header
+       checksum recomputed, ICMP checksum changed for the type only), in
+       arrival order, no reply to the last three, the fragment on hrx,
+       ICMP_REPLIES, RX_IP_CSUM and no RX_CTL_DROP
+   * - icmp_echo_dscp
+     - DSCP_EN set, CTRL_URGENCY 5 with DSCP 46, then 16 echo requests with
+       random options, untagged, C-tagged and S- and C-tagged in turn
+     - Untagged replies carry DSCP 46 with the request's ECN bits and a
+       recomputed header checksum, tagged replies keep the request's TOS
+       and tags, every other byte as in icmp_echo_options
 
 5 Cover points
 ==============
@@ -345,8 +469,10 @@ prints ``cover NAME`` lines where the point is counted rather than forced.
      - tcp_fin_after_order
    * - Third duplicate ACK behind a full-size segment under backpressure
      - tcp_fast_retransmit_loaded
-   * - Retransmission beside an order frame (``cover rto_order_overlap``)
-     - tcp_rto_bank_contention
+   * - Retransmission after an RTO beside an order capture, and a capture
+       write on a bank still to be read (``cover rto_order_overlap``,
+       ``cover rto_bank_contention``)
+     - tcp_rto_bank_sweep
    * - Zero window during a pending order, persist backoff, lost update
      - tcp_zero_window_persist
    * - Window below one order with nothing waiting, lost update
@@ -395,6 +521,24 @@ tcp_send_wrap_wscale14 (``dv/tests/cfg.list``) pass with seeds 1 to 3. The
 interface specification sets no limit on unanswered keepalive probes, so
 tcp_keepalive_probes checks that the session stays ESTABLISHED and sends no
 RST while four probes go unanswered.
+
+tcp_rto_bank_sweep passes with seeds 1 to 3 and runs 515,000 cycles. With
+TICK at 128 cycles the retransmission starts 12,829 cycles after the first
+lost request, the contender starts before the retransmission in 27 rounds
+and after it in 10, and on the coverage build seed 1 hits
+``c_rto_order_overlap`` 200 times and ``c_rto_bank_contention`` 17 times.
+icmp_echo_options (seeds 1 and 2) and icmp_echo_dscp (seed 1) pass.
+
+The ARP tests were run against the ARP resolution of tmb_ctl_proto and
+tmb_host as first committed, and pass with seeds 1 to 4 (arp_cache_full and
+arp_refresh_unanswered, arp_unlearned_answers and arp_reset_pending with
+seeds 1 to 3). With TICK at 128 cycles and
+ARP_RETRY of 20 ticks, the first request left 19 to 21 cycles after the CMD
+access, retries 2,512 to 2,560 cycles apart, ARP_FAILED rose 2,559 cycles
+after the last request, and an open without a free entry failed 6 cycles
+after its CMD access. The first refresh at 120 ticks left 15,342 cycles
+after the confirming answer. The SYN followed the answer by 176 cycles and a
+CMD on a resolved entry by 154 cycles.
 
 The list runs in ``make test`` with 20,000 frames in rx_rate_64b. The
 200,000-frame run is ``make perf`` (``+frames=200000``), which took about
