@@ -213,6 +213,12 @@ XGMII TX two cycles later (doc/interface.rst section 3.3).
 3.6 Frame stream
 ----------------
 
+The header bytes 0 to 53 are placed by ``hdr_place`` of tmb_hdr_pkg, the
+function that tmb_tcp_ctrl_build uses for control frames, and the timestamp
+option follows at bytes 54 to 65. The IP header sum starts from
+``IP_FIXED_SUM`` of the same package. Both are wiring and constants only, so
+they add no logic to the header stages.
+
 The beat register holds beat 0 until ``retx_ready``. From then on the next
 beat is formed every cycle from the header bytes of the sampled values and
 from the FIFO window, rotated by a signed window pointer

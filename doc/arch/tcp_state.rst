@@ -54,7 +54,8 @@ The sub-modules are listed below.
      - Per-session control segment requests, delayed ACK counting, session
        pick and field gather
    * - tmb_tcp_ctrl_build
-     - Control frame header, options, checksums and beats
+     - Control frame header (placed by ``hdr_place`` of tmb_hdr_pkg, shared
+       with tmb_retx_buf), options, checksums and beats
    * - tmb_tcp_open
      - Active open sequencer: port draw, 4-tuple compare, ISN and offset
    * - tmb_tcp_lfsr

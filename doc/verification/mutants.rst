@@ -181,7 +181,9 @@ so those rows left the table, and M010 and M011 are waived.
 The merge of the per-session table copies and the split of tmb_tcp_state
 moved the lines of 16 rows, which were followed to their new places, two of
 them into new files (M010 into ``tmb_tcp_retx_req.sv``, M020 into
-``tmb_tcp_ctrl_build.sv``). No row left the table. A second draw with the
+``tmb_tcp_ctrl_build.sv``). No row left the table. The header placement
+shared by tmb_retx_builder and tmb_tcp_ctrl_build later moved M022 into
+``tmb_hdr_pkg.sv``, where retx_buf still catches it. A second draw with the
 seed ``tombolo-mutants-2`` then added M031 (tx_sched, control) and M032
 (spec_tx, data), so the table holds 30 rows, every unit enabled.
 

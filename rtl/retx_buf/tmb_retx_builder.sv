@@ -57,7 +57,6 @@ module tmb_retx_builder
   localparam int CNT_W = 12;  // signed byte counters
   localparam int PTR_W = 7;  // signed window offset
   localparam int CSUM_BEAT = 6;
-  localparam logic [15:0] IP_CONST = 16'hC506;  // 0x4500 + 0x4000 + 0x4006
   localparam logic [15:0] TCP_CONST_PLAIN = 16'h501E;  // 0x0006 + 0x5018
   localparam logic [15:0] TCP_CONST_TS = 16'h8929;  // 0x0006 + 0x8018 + 0x0101 + 0x080A
 
@@ -264,7 +263,7 @@ module tmb_retx_builder
     tsv_lo = snap.ts_ok ? tsval[15:0] : 16'h0000;
     tse_hi = snap.ts_ok ? snap.ts_recent[31:16] : 16'h0000;
     tse_lo = snap.ts_ok ? snap.ts_recent[15:0] : 16'h0000;
-    ip_part_a <= (18'(IP_CONST) + 18'(ip_len)) +
+    ip_part_a <= (18'(tmb_hdr_pkg::IP_FIXED_SUM) + 18'(ip_len)) +
                  (18'(snap.local_ip[31:16]) + 18'(snap.local_ip[15:0]));
     ip_part_b <= 17'(snap.peer_ip[31:16]) + 17'(snap.peer_ip[15:0]);
     tcp_part[0] <= (18'(snap.ts_ok ? TCP_CONST_TS : TCP_CONST_PLAIN) + 18'(tcp_len)) +
@@ -358,36 +357,23 @@ module tmb_retx_builder
   assign tcp_csum = ~oc_wrap(sum_fold);
 
   always_comb begin
-    hdr = '0;
-    for (int i = 0; i < 6; i++) begin
-      hdr[i]   = snap.peer_mac[8*(5-i)+:8];
-      hdr[6+i] = snap.local_mac[8*(5-i)+:8];
-    end
-    hdr[12] = 8'h08;
-    hdr[14] = 8'h45;
-    hdr[16] = ip_len[15:8];
-    hdr[17] = ip_len[7:0];
-    hdr[20] = 8'h40;
-    hdr[22] = 8'd64;
-    hdr[23] = 8'd6;
-    hdr[24] = ip_csum[15:8];
-    hdr[25] = ip_csum[7:0];
-    for (int i = 0; i < 4; i++) begin
-      hdr[26+i] = snap.local_ip[8*(3-i)+:8];
-      hdr[30+i] = snap.peer_ip[8*(3-i)+:8];
-      hdr[38+i] = pin.start[8*(3-i)+:8];
-      hdr[42+i] = snap.rcv_nxt[8*(3-i)+:8];
-    end
-    hdr[34] = snap.local_port[15:8];
-    hdr[35] = snap.local_port[7:0];
-    hdr[36] = snap.peer_port[15:8];
-    hdr[37] = snap.peer_port[7:0];
-    hdr[46] = snap.ts_ok ? 8'h80 : 8'h50;
-    hdr[47] = 8'h18;
-    hdr[48] = snap.window[15:8];
-    hdr[49] = snap.window[7:0];
-    hdr[50] = tcp_csum[15:8];
-    hdr[51] = tcp_csum[7:0];
+    tmb_hdr_pkg::tmb_hdr_t fields;
+    fields.peer_mac                      = snap.peer_mac;
+    fields.local_mac                     = snap.local_mac;
+    fields.ip_len                        = ip_len;
+    fields.ip_csum                       = ip_csum;
+    fields.local_ip                      = snap.local_ip;
+    fields.peer_ip                       = snap.peer_ip;
+    fields.local_port                    = snap.local_port;
+    fields.peer_port                     = snap.peer_port;
+    fields.seq                           = pin.start;
+    fields.ack                           = snap.rcv_nxt;
+    fields.doff                          = snap.ts_ok ? 4'd8 : 4'd5;
+    fields.flags                         = 8'h18;
+    fields.window                        = snap.window;
+    fields.tcp_csum                      = tcp_csum;
+    hdr                                  = '0;
+    hdr[tmb_hdr_pkg::HDR_BASE_BYTES-1:0] = tmb_hdr_pkg::hdr_place(fields);
     if (snap.ts_ok) begin
       hdr[54] = 8'h01;
       hdr[55] = 8'h01;

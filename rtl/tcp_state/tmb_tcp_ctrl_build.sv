@@ -31,7 +31,7 @@ module tmb_tcp_ctrl_build
   localparam int BEAT_W = 4;
   localparam int MIN_LEN = 60;
   localparam int TCP_WORDS = 26;
-  localparam int IP_WORDS = 10;
+  localparam int IP_WORDS = 6;
 
   // ===========================================================================
   // Builder pipeline
@@ -222,16 +222,12 @@ module tmb_tcp_ctrl_build
       w[14] = '0;
       w[15] = '0;
       for (int i = 0; i < OPT_BYTES / 2; i++) w[16+i] = {p3_q.opts[2*i], p3_q.opts[2*i+1]};
-      iw[0] = 16'h4500;
+      iw[0] = tmb_hdr_pkg::IP_FIXED_SUM;
       iw[1] = p3_q.ip_len;
-      iw[2] = 16'h0000;
-      iw[3] = 16'h4000;
-      iw[4] = 16'h4006;
-      iw[5] = 16'h0000;
-      iw[6] = p3_q.src_ip[31:16];
-      iw[7] = p3_q.src_ip[15:0];
-      iw[8] = p3_q.dst_ip[31:16];
-      iw[9] = p3_q.dst_ip[15:0];
+      iw[2] = p3_q.src_ip[31:16];
+      iw[3] = p3_q.src_ip[15:0];
+      iw[4] = p3_q.dst_ip[31:16];
+      iw[5] = p3_q.dst_ip[15:0];
       for (int g = 0; g < 4; g++) begin
         logic [18:0] acc;
         acc = '0;
@@ -289,38 +285,23 @@ module tmb_tcp_ctrl_build
   logic [FRAME_BYTES-1:0][7:0] bytes;
 
   always_comb begin
-    bytes = '0;
-    for (int i = 0; i < 6; i++) begin
-      bytes[i]   = out_q.dst_mac[8*(5-i)+:8];
-      bytes[6+i] = out_q.src_mac[8*(5-i)+:8];
-    end
-    bytes[12] = 8'h08;
-    bytes[13] = 8'h00;
-    bytes[14] = 8'h45;
-    bytes[15] = 8'h00;
-    bytes[16] = out_q.ip_len[15:8];
-    bytes[17] = out_q.ip_len[7:0];
-    bytes[20] = 8'h40;
-    bytes[22] = 8'd64;
-    bytes[23] = 8'd6;
-    bytes[24] = out_q.ip_csum[15:8];
-    bytes[25] = out_q.ip_csum[7:0];
-    for (int i = 0; i < 4; i++) begin
-      bytes[26+i] = out_q.src_ip[8*(3-i)+:8];
-      bytes[30+i] = out_q.dst_ip[8*(3-i)+:8];
-      bytes[38+i] = out_q.seq[8*(3-i)+:8];
-      bytes[42+i] = out_q.ack[8*(3-i)+:8];
-    end
-    bytes[34] = out_q.src_port[15:8];
-    bytes[35] = out_q.src_port[7:0];
-    bytes[36] = out_q.dst_port[15:8];
-    bytes[37] = out_q.dst_port[7:0];
-    bytes[46] = {out_q.doff, 4'd0};
-    bytes[47] = out_q.flags;
-    bytes[48] = out_q.window[15:8];
-    bytes[49] = out_q.window[7:0];
-    bytes[50] = out_q.tcp_csum[15:8];
-    bytes[51] = out_q.tcp_csum[7:0];
+    tmb_hdr_pkg::tmb_hdr_t fields;
+    fields.peer_mac                        = out_q.dst_mac;
+    fields.local_mac                       = out_q.src_mac;
+    fields.ip_len                          = out_q.ip_len;
+    fields.ip_csum                         = out_q.ip_csum;
+    fields.local_ip                        = out_q.src_ip;
+    fields.peer_ip                         = out_q.dst_ip;
+    fields.local_port                      = out_q.src_port;
+    fields.peer_port                       = out_q.dst_port;
+    fields.seq                             = out_q.seq;
+    fields.ack                             = out_q.ack;
+    fields.doff                            = out_q.doff;
+    fields.flags                           = out_q.flags;
+    fields.window                          = out_q.window;
+    fields.tcp_csum                        = out_q.tcp_csum;
+    bytes                                  = '0;
+    bytes[tmb_hdr_pkg::HDR_BASE_BYTES-1:0] = tmb_hdr_pkg::hdr_place(fields);
     for (int i = 0; i < OPT_BYTES; i++) bytes[54+i] = out_q.opts[i];
   end
 
