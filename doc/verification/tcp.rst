@@ -335,11 +335,14 @@ tcp_send_wrap_wscale14 and the ARP and ICMP tests are listed in
        answer; PEER_MAC holds the answered MAC; the second open sends no
        request; every engine frame of both sessions carries the answered MAC
    * - arp_open_gateway
-     - SUBNET_MASK of 24 bits, session 4 to a peer off the subnet on VLAN
-       100 with CTRL_URGENCY 3, session 9 to a peer on the subnet
-     - The request of session 4 targets GATEWAY and carries the C-tag with
-       PCP 3 and VID 100, no request names the far peer, both sessions'
-       frames carry the MAC of their next hop
+     - SUBNET_MASK of 24 bits, CTRL_URGENCY 3 with DEI set, session 4 to a
+       peer off the subnet on C-tag VID 100, session 9 to a peer on the
+       subnet with S-tag VID 200 and C-tag VID 300, then traffic until both
+       entries are refreshed
+     - The requests of session 4 target GATEWAY and carry its C-tag, those
+       of session 9 carry both tags, all with PCP 3 and DEI 1, refreshes
+       included. No request names the far peer, and both sessions' frames
+       carry the MAC of their next hop
    * - arp_lost_request, arp_lost_reply
      - The first request is ignored by the peer side, or answered and the
        answer lost
@@ -533,7 +536,7 @@ The ARP tests were run against the ARP resolution of tmb_ctl_proto and
 tmb_host as first committed, and pass with seeds 1 to 4 (arp_cache_full and
 arp_refresh_unanswered, arp_unlearned_answers and arp_reset_pending with
 seeds 1 to 3). With TICK at 128 cycles and
-ARP_RETRY of 20 ticks, the first request left 19 to 21 cycles after the CMD
+ARP_RETRY of 20 ticks, the first request left 17 to 21 cycles after the CMD
 access, retries 2,512 to 2,560 cycles apart, ARP_FAILED rose 2,559 cycles
 after the last request, and an open without a free entry failed 6 cycles
 after its CMD access. The first refresh at 120 ticks left 15,342 cycles

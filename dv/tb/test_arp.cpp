@@ -204,6 +204,8 @@ TB_TEST(arp_open_gateway) {
   arp_globals(t, SUBNET_24);
   unsigned urgency = 3;
   t.apb.write_ok(TMB_REG_CTRL, urgency << TMB_CTRL_CTRL_URGENCY_SHIFT);
+  t.apb.write_ok(TMB_REG_URGENCY(urgency), urgency | TMB_URGENCY_DEI_MASK);
+  uint16_t priority = uint16_t(urgency << 13 | 1 << 12);
 
   // Off the subnet, on VLAN 100
   int          far   = 4;
@@ -215,7 +217,7 @@ TB_TEST(arp_open_gateway) {
   setup.peer.vlan_tci   = {100};
   arp.host(GATEWAY_IP, GATEWAY_MAC);
   arp.expect(far, GATEWAY_MAC);
-  arp.expect_tags(GATEWAY_IP, {tmb_tb::TYPE_CTAG}, {uint16_t(urgency << 13 | 100)});
+  arp.expect_tags(GATEWAY_IP, {tmb_tb::TYPE_CTAG}, {uint16_t(priority | 100)});
   t.write_template(far, 0, order_template(128, 0x52));
   SessionSetup far_setup = arp_open_command(t, far, setup);
   uint64_t     cmd       = t.command_complete;
@@ -224,10 +226,17 @@ TB_TEST(arp_open_gateway) {
   env.check(arp.requests_for(far_setup.peer.ip).empty(), "request for a peer off the subnet");
   env.check(peer_mac_register(t, far) == GATEWAY_MAC, "PEER_MAC does not hold the gateway MAC");
 
-  // On the subnet, untagged
+  // On the subnet, S-tag and C-tag
   int          near       = 9;
   SessionSetup near_setup = order_setup(env, near);
   near_setup.peer.ip      = 0x0A000009;  // 10.0.0.9
+  near_setup.tag_mode     = TMB_TAG_STAG;
+  near_setup.svid         = 200;
+  near_setup.vid          = 300;
+  near_setup.peer.vlan_tpid = {tmb_tb::TYPE_STAG, tmb_tb::TYPE_CTAG};
+  near_setup.peer.vlan_tci  = {200, 300};
+  arp.expect_tags(near_setup.peer.ip, {tmb_tb::TYPE_STAG, tmb_tb::TYPE_CTAG},
+                  {uint16_t(priority | 200), uint16_t(priority | 300)});
   arp.host(near_setup.peer.ip, host_mac(9));
   arp.expect(near, host_mac(9));
   t.write_template(near, 0, order_template(128, 0x63));
@@ -239,6 +248,14 @@ TB_TEST(arp_open_gateway) {
   uint8_t tag = 1;
   traffic(t, {far, near}, 5, tag);
   env.check(arp.session_frames(far, 0) > 5 && arp.session_frames(near, 0) > 5, "too few session frames checked");
+
+  // Refreshes carry the tags of the opening sessions
+  const ArpAnswer* answer = arp.last_answer(GATEWAY_IP);
+  if (!answer || !answer->end) env.fail("gateway answer not seen on XGMII RX");
+  uint64_t deadline = answer->end + REFRESH_TICKS * tick(t) + 2000;
+  env.wait_until([&]() { return arp.requests_for(GATEWAY_IP).size() >= 2 && arp.requests_for(near_setup.peer.ip).size() >= 2; },
+                 deadline - env.cycle(), "refresh of both entries");
+  t.run_until_quiet(100000, "refresh answered");
   t.final_checks(true);
 }
 
