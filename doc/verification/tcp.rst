@@ -350,6 +350,12 @@ tcp_send_wrap_wscale14 and the ARP and ICMP tests are listed in
        (between INTERVAL - 1 ticks less 4 cycles and INTERVAL ticks plus 36
        cycles), the open completes after the second answer, frames carry
        the answered MAC
+   * - arp_request_resolves
+     - The first request is ignored and the peer side sends its own request
+       for the local IP 300 cycles later
+     - The peer's request resolves the pending entry: the SYN follows it
+       within the bound of an answer, no retry is sent, the request is
+       answered, and frames carry the MAC it gave
    * - arp_all_lost
      - Every request ignored, then a second open with answers
      - Exactly 1 + COUNT requests with the retry spacing, the ARP_FAILED

@@ -302,6 +302,43 @@ TB_TEST(arp_lost_request) { lost_once(env, false); }
 TB_TEST(arp_lost_reply) { lost_once(env, true); }
 
 // =============================================================================
+// Pending entry resolved by a request of the peer
+// =============================================================================
+
+// The first request of session 11 goes unanswered, and the peer side sends
+// its own request for the local IP a little later. That request resolves the
+// pending entry, so the open proceeds before any retry.
+TB_TEST(arp_request_resolves) {
+  TcpEnv  t(env);
+  ArpPeer arp(t);
+  t.enable_orders();
+  t.start();
+  arp_globals(t, SUBNET_16);
+
+  int      s   = 11;
+  uint32_t ip  = peer_ip(s);
+  uint64_t mac = host_mac(11);
+  arp.ignore_requests[ip] = 1;
+  arp.expect(s, mac);
+  t.write_template(s, 0, order_template(128, 0xF1));
+  SessionSetup setup = arp_open_command(t, s, order_setup(env, s));
+  env.wait_until([&]() { return !arp.requests_for(ip).empty(); }, 200, "first request");
+  env.step(300);
+  arp.announce(ip, mac);
+  finish_arp_open(t, s, setup, mac);
+
+  const ArpAnswer& announcement = arp.announcements.at(0);
+  if (!announcement.end) env.fail("announcement not seen on XGMII RX");
+  check_syn_after(t, s, announcement.end, OPEN_RESOLVED, "open after the peer's request");
+  env.check(arp.requests_for(ip).size() == 1, "retry although the peer's request resolved the entry");
+  env.check(arp.replies.size() == 1, std::to_string(arp.replies.size()) + " replies to the peer's request");
+  uint8_t tag = 1;
+  traffic(t, {s}, 3, tag);
+  env.check(arp.requests.size() == 1, std::to_string(arp.requests.size()) + " ARP requests in all");
+  t.final_checks(true);
+}
+
+// =============================================================================
 // Every request lost
 // =============================================================================
 
