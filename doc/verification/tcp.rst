@@ -545,9 +545,9 @@ version. With TICK at 128 cycles and ARP_RETRY of 20 ticks, the first
 request left 17 to 21 cycles after the CMD access, retries 2,448 to 2,560
 cycles apart, ARP_FAILED rose 2,559 cycles after the last request, and an
 open without a free entry failed 6 cycles after its CMD access. The first
-refresh at 120 ticks left 15,342 to 15,358 cycles after the confirming answer. The SYN
-followed the answer by 176 cycles and a CMD on a resolved entry by 154
-cycles.
+refresh at 120 ticks left 15,342 to 15,358 cycles after the confirming
+answer. The SYN followed the answer by 176 cycles and a CMD on a resolved
+entry by 154 cycles.
 
 The list runs in ``make test`` with 20,000 frames in rx_rate_64b. The
 200,000-frame run is ``make perf`` (``+frames=200000``), which took about
