@@ -335,11 +335,14 @@ tcp_send_wrap_wscale14 and the ARP and ICMP tests are listed in
        answer; PEER_MAC holds the answered MAC; the second open sends no
        request; every engine frame of both sessions carries the answered MAC
    * - arp_open_gateway
-     - SUBNET_MASK of 24 bits, session 4 to a peer off the subnet on VLAN
-       100 with CTRL_URGENCY 3, session 9 to a peer on the subnet
-     - The request of session 4 targets GATEWAY and carries the C-tag with
-       PCP 3 and VID 100, no request names the far peer, both sessions'
-       frames carry the MAC of their next hop
+     - SUBNET_MASK of 24 bits, CTRL_URGENCY 3 with DEI set, session 4 to a
+       peer off the subnet on C-tag VID 100, session 9 to a peer on the
+       subnet with S-tag VID 200 and C-tag VID 300, then traffic until both
+       entries are refreshed
+     - The requests of session 4 target GATEWAY and carry its C-tag, those
+       of session 9 carry both tags, all with PCP 3 and DEI 1, refreshes
+       included. No request names the far peer, and both sessions' frames
+       carry the MAC of their next hop
    * - arp_lost_request, arp_lost_reply
      - The first request is ignored by the peer side, or answered and the
        answer lost
@@ -347,6 +350,12 @@ tcp_send_wrap_wscale14 and the ARP and ICMP tests are listed in
        (between INTERVAL - 1 ticks less 4 cycles and INTERVAL ticks plus 36
        cycles), the open completes after the second answer, frames carry
        the answered MAC
+   * - arp_request_resolves
+     - The first request is ignored and the peer side sends its own request
+       for the local IP 300 cycles later
+     - The peer's request resolves the pending entry: the SYN follows it
+       within the bound of an answer, no retry is sent, the request is
+       answered, and frames carry the MAC it gave
    * - arp_all_lost
      - Every request ignored, then a second open with answers
      - Exactly 1 + COUNT requests with the retry spacing, the ARP_FAILED
@@ -529,16 +538,16 @@ and after it in 10, and on the coverage build seed 1 hits
 ``c_rto_order_overlap`` 200 times and ``c_rto_bank_contention`` 17 times.
 icmp_echo_options (seeds 1 and 2) and icmp_echo_dscp (seed 1) pass.
 
-The ARP tests were run against the ARP resolution of tmb_ctl_proto and
-tmb_host as first committed, and pass with seeds 1 to 4 (arp_cache_full and
-arp_refresh_unanswered, arp_unlearned_answers and arp_reset_pending with
-seeds 1 to 3). With TICK at 128 cycles and
-ARP_RETRY of 20 ticks, the first request left 19 to 21 cycles after the CMD
-access, retries 2,512 to 2,560 cycles apart, ARP_FAILED rose 2,559 cycles
-after the last request, and an open without a free entry failed 6 cycles
-after its CMD access. The first refresh at 120 ticks left 15,342 cycles
-after the confirming answer. The SYN followed the answer by 176 cycles and a
-CMD on a resolved entry by 154 cycles.
+The 13 ARP tests pass with seeds 1 to 4 against the ARP resolution of
+tmb_ctl_proto and tmb_host after the rework of its cache comparators and
+session search. The eight first written also passed against its first
+version. With TICK at 128 cycles and ARP_RETRY of 20 ticks, the first
+request left 17 to 21 cycles after the CMD access, retries 2,448 to 2,560
+cycles apart, ARP_FAILED rose 2,559 cycles after the last request, and an
+open without a free entry failed 6 cycles after its CMD access. The first
+refresh at 120 ticks left 15,342 to 15,358 cycles after the confirming
+answer. The SYN followed the answer by 176 cycles and a CMD on a resolved
+entry by 154 cycles.
 
 The list runs in ``make test`` with 20,000 frames in rx_rate_64b. The
 200,000-frame run is ``make perf`` (``+frames=200000``), which took about
