@@ -21,12 +21,19 @@ The tests below fail on the current design. Each is named in
        order model expects ACCEPTED. This is the refusal at a pin move
        listed under weaknesses.
    * - tcp_soak 12 ``+known_issues=1``
-     - Two raw frames for the host reach hrx in the order in which they
+     - Order tag 253 (session 34) is granted in cycle 170,791 in the cycle in
+       which it meets STALE, so its start is reported and nothing reaches
+       XGMII, as interface section 3.6 states. The soak's order model does
+       not follow section 3.6 yet and expects /S/ and TEMPLATE. Later in
+       the run, two raw host frames reach hrx in the order in which they
        arrived on XGMII RX (cycles 314,968 and 315,017), which interface
        section 12.3.2 requires, but the soak expects them in the order in
-       which it queued them on its link. A change of the link delay
-       between the two frames let the second one arrive first, so the
-       soak's expectation is wrong.
+       which it queued them on its link. A change of the link delay between
+       the two frames let the second one arrive first.
+   * - tcp_soak 13 ``+known_issues=1``
+     - Order tag 93 (session 13) meets STALE in its grant cycle 234,759 and
+       ends STALE with no wire activity, as interface section 3.6 states.
+       The soak's order model expects /S/ and COMMITTED.
 
 2 Missed or unmeasured targets
 ==============================

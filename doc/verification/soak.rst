@@ -240,15 +240,16 @@ and the rest of the top-level list was not run with them.
        184,350)
      - 212,000
      - about 8 s
-   * - tcp_soak 11, 13 with ``+known_issues=1`` (``make test``)
+   * - tcp_soak 11 with ``+known_issues=1`` (``make test``)
      - Pass
-     - 380,000 to 405,000
-     - about 15 s each
-   * - tcp_soak 12 with ``+known_issues=1`` (``make test``)
-     - Known failure: two raw host frames expected in the order the soak
-       queued them, not in their order on XGMII RX (cycle 314,968)
-     - 333,000
-     - about 14 s
+     - 384,000
+     - about 16 s
+   * - tcp_soak 12, 13 with ``+known_issues=1`` (``make test``)
+     - Known failures: a frame that meets STALE in its grant cycle is
+       withdrawn as interface section 3.6 states, which the order model
+       does not follow (cycles 170,791 and 234,759)
+     - 200,000 to 251,000
+     - about 11 s each
    * - tcp_soak 101, 102 with ``+known_issues=1 +cycles=60000``
        (``scripts/run_soak.sh``)
      - Passed on an earlier design, not run again
