@@ -1572,14 +1572,20 @@ A write to PEER_IP or PORTS of a session that is not idle returns PSLVERR,
 because the 4-tuple of an open session must not change. PEER_MAC, VLAN and
 MODE can be written at any time. A configuration write takes effect at the
 clock edge that ends its access cycle. An order frame uses the values in
-force in the cycle its frame is loaded for the start. On an idle port that is
-the cycle after the request, so an order whose request transfers in the
-access cycle or later uses the new values, and an earlier order the old ones.
-An order that waits behind another frame, or for its commit with speculation
-off, uses the values in force when it starts, and an order whose frame was
-withdrawn by a change of template uses those in force when its new frame is
-loaded. The tag mode of a frame sets both the tags inserted and the decision
-deadline D (section 3.3). A retransmitted or control frame uses the values of the cycle in which
+force in the cycle O in which its frame is offered to the scheduler, and
+keeps them whole for its tags, header, length, checksums and decision
+deadline D. On an idle port O is the cycle after the request, so an order
+whose request transfers in the access cycle or later uses the new values, and
+an earlier order the old ones. An order that waits behind another order frame
+is offered in the cycle in which the last beat of that frame leaves the unit
+(cycle S' + ceil(L' / 8) - 1, where S' is the grant and L' the length before
+tagging of the frame ahead, at least 60), or in the first later cycle in which
+it is the oldest eligible order (section 3.4). An order with speculation off
+is offered at the earliest in the cycle after its commit. Between O and the
+grant the frame can wait for a frame of another class or for a pause, and
+writes in that time do not reach it. An order whose frame was withdrawn by a
+change of template uses the values in force when its new frame is offered.
+A retransmitted or control frame uses the values of the cycle in which
 its build starts. Every frame carries one configuration throughout. SPEC_EN is
 taken by an order at its admission. TS_EN and WS_EN are used when the SYN is built, so
 a change applies at the next open.

@@ -271,7 +271,9 @@ and loads the new field map into tmb_spec_fld, which clears the stored
 fields and the delta accumulator. A failure aborts the context (TEMPLATE).
 A field in the load cycle is checked against the new map and takes its byte
 enables and word order from it. A field that names a context whose change is
-still pending cannot be mapped, so it aborts the context (TEMPLATE). The
+still pending cannot be mapped, so it aborts the context (TEMPLATE) whatever
+its index, through the tag match fld_hit of tmb_spec_fld. Only a decision
+abort in the same cycle takes precedence. The
 pending change is cleared whenever the context leaves the queue for any
 reason, so a stale pending bit never delays another change.
 
@@ -471,7 +473,12 @@ must end CLOSED with nothing on the wire. The waiting-change case sends a
 change in the cycle of a request, so it waits one cycle, and a field for the
 order in that cycle must end it TEMPLATE. A field one cycle later, and a field
 in the cycle after a change that was not delayed, must be merged under the
-new field map, and a field in the cycle of the change must be ignored.
+new field map, and a field in the cycle of the change must be ignored. A
+field whose index no map enables, and a field with a commit in the same
+cycle, must also end a waiting change's order TEMPLATE.
+A tag mode written while an order waits behind a held frame must give the
+tagged length in spec_desc and a deadline that takes a commit at
+S + 2 + floor(L / 8) with the C-tag counted.
 
 The release case holds four live orders with cap_done twelve cycles after the
 last capture beat. A request one cycle before an end event is refused with

@@ -530,8 +530,12 @@ module tmb_spec_ctx
         end else if (late_wire[c]) begin
           aborted_q[c] <= 1'b1;
           code_q[c]    <= END_LATE_FIELD;
-        end else if (fld_hit[c] && chg_pend_q[c] && !aborted_q[c]) begin
-          // The field map of a waiting change is not known yet
+        end
+
+        // The field map of a waiting change is not known yet, so a field for
+        // the order ends it rather than being dropped
+        if (fld_hit[c] && chg_pend_q[c] && !aborted_q[c] &&
+            !(dec_hit[c] && (ord_dec_tdata.op == DEC_ABORT))) begin
           aborted_q[c] <= 1'b1;
           code_q[c]    <= END_TEMPLATE;
         end

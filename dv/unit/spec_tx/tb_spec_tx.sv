@@ -1864,6 +1864,38 @@ module tb_spec_tx;
     expect_end(b, END_COMMITTED, "request that met the change");
     wait_idle();
 
+    // A field whose index no map enables ends it too, and so does a field
+    // with a commit in the cycle the change enters
+    sched_hold = 1'b1;
+    a = new_tag();
+    send_req(a, 0, 1, 0, c0);
+    t = c0 + 4;
+    at_cycle(t - 1);
+    b = new_tag();
+    send_dec(a, DEC_CHANGE, 0, t);
+    send_fld(a, 5, 64'h0055_6677, t + 1, 0);
+    send_req(b, 1, 0, 0, c0);
+    expect_end(a, END_TEMPLATE, "unmapped field while the change waits");
+    sched_hold = 1'b0;
+    send_dec(b, DEC_COMMIT, 0, cyc + 2);
+    expect_end(b, END_COMMITTED, "request that met the change, unmapped field");
+    wait_idle();
+    sched_hold = 1'b1;
+    a = new_tag();
+    send_req(a, 0, 1, 0, c0);
+    t = c0 + 4;
+    at_cycle(t - 1);
+    b = new_tag();
+    send_dec(a, DEC_CHANGE, 0, t);
+    send_fld(a, 0, 64'h0102_0304_0506_0708, t + 1, 0);
+    send_dec(a, DEC_COMMIT, 0, t + 1);
+    send_req(b, 1, 0, 0, c0);
+    expect_end(a, END_TEMPLATE, "field with a commit while the change waits");
+    sched_hold = 1'b0;
+    send_dec(b, DEC_COMMIT, 0, cyc + 2);
+    expect_end(b, END_COMMITTED, "request that met the change, field with commit");
+    wait_idle();
+
     // The same waiting change with its field one cycle later is applied
     sched_hold = 1'b1;
     a = new_tag();
