@@ -508,8 +508,12 @@ module tmb_spec_ctx
         if ((queued[c] || offered[c]) && (age_q[c] != '1)) age_q[c] <= age_q[c] + 1'b1;
         if (started[c] && (pos_q[c] != '1)) pos_q[c] <= pos_q[c] + 1'b1;
 
-        // Decisions, first commit and first abort count
-        if (dec_hit[c]) begin
+        // Decisions, first commit and first abort count. A late field
+        // beside a commit still aborts, so it is taken ahead of the commit.
+        if (late_wire[c]) begin
+          aborted_q[c] <= 1'b1;
+          code_q[c]    <= END_LATE_FIELD;
+        end else if (dec_hit[c]) begin
           case (ord_dec_tdata.op)
             DEC_COMMIT: commit_q[c] <= 1'b1;
             DEC_CHANGE: begin
@@ -527,9 +531,6 @@ module tmb_spec_ctx
               code_q[c]    <= END_ABORT;
             end
           endcase
-        end else if (late_wire[c]) begin
-          aborted_q[c] <= 1'b1;
-          code_q[c]    <= END_LATE_FIELD;
         end
 
         // The field map of a waiting change is not known yet, so a field for

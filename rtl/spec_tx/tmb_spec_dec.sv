@@ -49,7 +49,7 @@ module tmb_spec_dec
     for (int c = 0; c < CONTEXTS; c++) begin
       dec_hit[c]   = ord_dec_tvalid && rst_n && ctx_open[c] && (ctx_tag[c] == ord_dec_tdata.tag);
       dec_wire[c]  = dec_hit[c] && ctx_on_wire[c] && (ord_dec_tdata.op != DEC_COMMIT);
-      late_wire[c] = late_valid && (late_ctx == CTX_W'(unsigned'(c))) && !dec_hit[c];
+      late_wire[c] = late_valid && (late_ctx == CTX_W'(unsigned'(c))) && !dec_wire[c];
     end
     wire_cand = dec_wire | late_wire | wire_pend_q;
     wire_sel  = '0;
