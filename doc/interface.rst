@@ -533,8 +533,9 @@ withdrawn from the scheduler when it had already been offered.
      - The session has left ESTABLISHED
    * - WINDOW
      - The session's window credit less the bytes reserved by its live
-       contexts is negative in two consecutive cycles, or is negative when
-       the order's turn comes
+       contexts is negative in two consecutive cycles, while the frame is
+       offered or in the cycle the order's turn comes and the cycle before.
+       An order whose turn comes in a single negative cycle waits one cycle
 
 When the condition is first met in the cycle of the grant, the abort wins.
 The start is reported in S+1, nothing reaches XGMII, and the order ends with

@@ -158,12 +158,12 @@ below with their effect.
        next cycle without a request, so a request on every cycle holds it
        without bound. A field for the order while it waits ends the order
        (TEMPLATE), as interface section 3.5 states.
-   * - Window check of a queued order at its turn
-     - A commit's snd_max write-back reaches the unit one cycle before its
-       commit_wb, so a session's window credit less reservations can read
-       negative for one cycle. A queued order of that session whose turn
-       comes in that cycle ends WINDOW although its window covers it.
-       Offered orders need two negative cycles and are not affected.
+   * - Window credit at a commit write-back
+     - A commit's snd_max write-back reaches tmb_spec_tx one cycle before its
+       commit_wb, so a session's window credit less reservations reads the
+       committed bytes twice for one cycle. A request in that cycle can be
+       refused WINDOW although its window covers it. Waiting orders are not
+       ended by it, because WINDOW needs two negative cycles.
    * - Slack of the soak's model
      - The specification gives no cycle count from a peer segment on XGMII
        RX to the admission credit or to the ACK and TSecr of an order

@@ -241,8 +241,9 @@ frame is never stalled.
 A queued or offered context is aborted without wire activity in the
 following cases: its age reaches glb_cfg.stale_cycles (STALE, 0 disables),
 its session leaves ESTABLISHED (CLOSED), or its session's window credit less
-reservations (win_neg) is negative when it would be offered, or in two
-consecutive cycles while it is offered (WINDOW). The age counts from the
+reservations (win_neg) is negative at its turn and in the cycle before, or in
+two consecutive cycles while it is offered (WINDOW). A queued context whose
+turn comes in a single negative cycle is not offered in that cycle. The age counts from the
 allocation while the context is queued or offered, and a change of template
 does not clear it. Each condition is formed from registers and sets the
 abort flag at the next edge. For an offered context the same edge sets its
@@ -250,7 +251,7 @@ wire-pending bit, so spec_abort names the context one cycle after the
 condition, or two when a decision abort or a late field for the frame ahead
 takes that cycle. A grant in the cycle of the condition or later therefore
 meets spec_abort in S or S+1, and the MAC cancels it before /S/. The filter
-on win_neg for offered contexts is needed because a commit's snd_max
+on win_neg is needed because a commit's snd_max
 write-back comes one cycle before its commit_wb, so a session's credit less
 reservations can be negative for one cycle with nothing lost.
 

@@ -302,7 +302,7 @@ module tmb_spec_ctx
   logic [CONTEXTS-1:0] quiet_abort;
   logic                pick_any;
   logic [   CTX_W-1:0] pick_ctx;
-  logic                pick_window;
+  logic                window_lost;
 
   tmb_spec_pick #(
       .req_t(req_t)
@@ -339,7 +339,7 @@ module tmb_spec_ctx
       .can_load    (can_load),
       .pick_any    (pick_any),
       .pick_ctx    (pick_ctx),
-      .pick_window (pick_window),
+      .window_lost (window_lost),
       .load_valid  (load_valid),
       .load        (load)
   );
@@ -580,7 +580,7 @@ module tmb_spec_ctx
       end
 
       // Window lost at the head of the queue
-      if (can_load && pick_any && pick_window && !dec_hit[pick_ctx]) begin
+      if (can_load && pick_any && window_lost && !dec_hit[pick_ctx]) begin
         aborted_q[pick_ctx] <= 1'b1;
         code_q[pick_ctx]    <= END_WINDOW;
       end

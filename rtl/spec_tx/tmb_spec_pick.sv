@@ -50,7 +50,7 @@ module tmb_spec_pick
     input  logic                                         can_load,
     output logic                                         pick_any,
     output logic           [   CTX_W-1:0]                pick_ctx,
-    output logic                                         pick_window,
+    output logic                                         window_lost,
     output logic                                         load_valid,
     output tmb_spec_load_t                               load
 );
@@ -59,8 +59,8 @@ module tmb_spec_pick
   // Internal aborts of queued and offered contexts
   // ===========================================================================
 
-  // An offered frame needs the window lost in two cycles in a row, because
-  // the snd_max write-back of a commit comes one cycle before its release
+  // The window counts as lost only in two cycles in a row, because the
+  // snd_max write-back of a commit comes one cycle before its release
   logic [CONTEXTS-1:0] win_seen_q;
   logic [CONTEXTS-1:0] waiting;
 
@@ -79,7 +79,7 @@ module tmb_spec_pick
       win_seen_q <= '0;
     end else begin
       for (int c = 0; c < CONTEXTS; c++) begin
-        win_seen_q[c] <= ctx_offered[c] && win_neg[ctx_session[c]];
+        win_seen_q[c] <= waiting[c] && win_neg[ctx_session[c]];
       end
     end
   end
@@ -90,6 +90,7 @@ module tmb_spec_pick
 
   logic [CONTEXTS-1:0] elig;
   logic                new_elig;
+  logic                pick_window;
   logic                load_old;
   logic                load_new;
 
@@ -121,6 +122,7 @@ module tmb_spec_pick
       end
     end
     pick_window = win_neg[ctx_session[pick_ctx]];
+    window_lost = pick_window && win_seen_q[pick_ctx];
 
     new_elig = a1_accept && adm_scfg.spec_en;
     for (int c = 0; c < CONTEXTS; c++) begin
