@@ -242,8 +242,9 @@ frame is never stalled.
 A queued or offered context is aborted without wire activity in the
 following cases: its age reaches glb_cfg.stale_cycles (STALE, 0 disables),
 its session leaves ESTABLISHED (CLOSED), or its session's window credit less
-reservations (win_neg) is negative when it would be offered, or in two
-consecutive cycles while it is offered (WINDOW). The age counts from the
+reservations (win_neg) is negative at its turn and in the cycle before, or in
+two consecutive cycles while it is offered (WINDOW). A queued context whose
+turn comes in a single negative cycle is not offered in that cycle. The age counts from the
 allocation while the context is queued or offered, and a change of template
 does not clear it. Each condition is formed from registers and sets the
 abort flag at the next edge. For an offered context the same edge sets its
@@ -251,7 +252,7 @@ wire-pending bit, so spec_abort names the context one cycle after the
 condition, or two when a decision abort or a late field for the frame ahead
 takes that cycle. A grant in the cycle of the condition or later therefore
 meets spec_abort in S or S+1, and the MAC cancels it before /S/. The filter
-on win_neg for offered contexts is needed because a commit's snd_max
+on win_neg is needed because a commit's snd_max
 write-back comes one cycle before its commit_wb, so a session's credit less
 reservations can be negative for one cycle with nothing lost.
 
@@ -272,7 +273,9 @@ and loads the new field map into tmb_spec_fld, which clears the stored
 fields and the delta accumulator. A failure aborts the context (TEMPLATE).
 A field in the load cycle is checked against the new map and takes its byte
 enables and word order from it. A field that names a context whose change is
-still pending cannot be mapped, so it aborts the context (TEMPLATE). The
+still pending cannot be mapped, so it aborts the context (TEMPLATE) whatever
+its index, through the tag match fld_hit of tmb_spec_fld. Only a decision
+abort in the same cycle takes precedence. The
 pending change is cleared whenever the context leaves the queue for any
 reason, so a stale pending bit never delays another change.
 
@@ -539,7 +542,12 @@ must end CLOSED with nothing on the wire. The waiting-change case sends a
 change in the cycle of a request, so it waits one cycle, and a field for the
 order in that cycle must end it TEMPLATE. A field one cycle later, and a field
 in the cycle after a change that was not delayed, must be merged under the
-new field map, and a field in the cycle of the change must be ignored.
+new field map, and a field in the cycle of the change must be ignored. A
+field whose index no map enables, and a field with a commit in the same
+cycle, must also end a waiting change's order TEMPLATE.
+A tag mode written while an order waits behind a held frame must give the
+tagged length in spec_desc and a deadline that takes a commit at
+S + 2 + floor(L / 8) with the C-tag counted.
 
 The release case holds four live orders with cap_done twelve cycles after the
 last capture beat. A request one cycle before an end event is refused with

@@ -302,7 +302,7 @@ module tmb_spec_ctx
   logic [CONTEXTS-1:0] quiet_abort;
   logic                pick_any;
   logic [   CTX_W-1:0] pick_ctx;
-  logic                pick_window;
+  logic                window_lost;
 
   tmb_spec_pick #(
       .req_t(req_t)
@@ -339,7 +339,7 @@ module tmb_spec_ctx
       .can_load    (can_load),
       .pick_any    (pick_any),
       .pick_ctx    (pick_ctx),
-      .pick_window (pick_window),
+      .window_lost (window_lost),
       .load_valid  (load_valid),
       .load        (load)
   );
@@ -531,8 +531,12 @@ module tmb_spec_ctx
               code_q[c]    <= END_ABORT;
             end
           endcase
-        end else if (fld_hit[c] && chg_pend_q[c] && !aborted_q[c]) begin
-          // The field map of a waiting change is not known yet
+        end
+
+        // The field map of a waiting change is not known yet, so a field for
+        // the order ends it rather than being dropped
+        if (fld_hit[c] && chg_pend_q[c] && !aborted_q[c] &&
+            !(dec_hit[c] && (ord_dec_tdata.op == DEC_ABORT))) begin
           aborted_q[c] <= 1'b1;
           code_q[c]    <= END_TEMPLATE;
         end
@@ -576,7 +580,7 @@ module tmb_spec_ctx
       end
 
       // Window lost at the head of the queue
-      if (can_load && pick_any && pick_window && !dec_hit[pick_ctx]) begin
+      if (can_load && pick_any && window_lost && !dec_hit[pick_ctx]) begin
         aborted_q[pick_ctx] <= 1'b1;
         code_q[pick_ctx]    <= END_WINDOW;
       end
