@@ -34,7 +34,11 @@ The tests below fail on the current design. Each is named in
        order model expects ACCEPTED. This is the refusal at a pin move
        listed under weaknesses.
    * - tcp_soak 12 ``+known_issues=1``
-     - Two raw frames for the host reach hrx in the order in which they
+     - Order tag 253 (session 34) is granted in cycle 170,791 in the cycle in
+       which it meets STALE, so its start is reported and nothing reaches
+       XGMII, as interface section 3.6 states. The soak's order model does
+       not follow section 3.6 yet and expects /S/ and TEMPLATE. Later in
+       the run, two raw host frames reach hrx in the order in which they
        arrived on XGMII RX (cycles 314,968 and 315,017), which interface
        section 12.3.2 requires, but the soak expects them in the order in
        which it queued them on its link. A change of the link delay
@@ -62,6 +66,12 @@ The tests below fail on the current design. Each is named in
    * - tcp_soak 1, 2, 3
      - The late-field failures above, met within the first orders of each
        seed. Seeds 11 to 13 step around them.
+       which it queued them on its link. A change of the link delay between
+       the two frames let the second one arrive first.
+   * - tcp_soak 13 ``+known_issues=1``
+     - Order tag 93 (session 13) meets STALE in its grant cycle 234,759 and
+       ends STALE with no wire activity, as interface section 3.6 states.
+       The soak's order model expects /S/ and COMMITTED.
 
 2 Missed or unmeasured targets
 ==============================
@@ -167,12 +177,12 @@ below with their effect.
        next cycle without a request, so a request on every cycle holds it
        without bound. A field for the order while it waits ends the order
        (TEMPLATE), as interface section 3.5 states.
-   * - Window check of a queued order at its turn
-     - A commit's snd_max write-back reaches the unit one cycle before its
-       commit_wb, so a session's window credit less reservations can read
-       negative for one cycle. A queued order of that session whose turn
-       comes in that cycle ends WINDOW although its window covers it.
-       Offered orders need two negative cycles and are not affected.
+   * - Window credit at a commit write-back
+     - A commit's snd_max write-back reaches tmb_spec_tx one cycle before its
+       commit_wb, so a session's window credit less reservations reads the
+       committed bytes twice for one cycle. A request in that cycle can be
+       refused WINDOW although its window covers it. Waiting orders are not
+       ended by it, because WINDOW needs two negative cycles.
    * - Slack of the soak's model
      - The specification gives no cycle count from a peer segment on XGMII
        RX to the admission credit or to the ACK and TSecr of an order
