@@ -50,7 +50,7 @@ TIMEOUT, or a missing result, fails the run.
 
 The following table lists every proof. Times were measured with
 ``make formal`` (``scripts/run_formal.sh``) running two proofs at a time,
-and the whole run took 90 s on the
+and the whole run took 85 s on the
 shared build machine. The simulation form of each runs in
 ``make test-unit``.
 
@@ -70,7 +70,7 @@ shared build machine. The simulation form of each runs in
      - ``tmb_fifo``, 3 entries
      - unbounded
      - abc pdr
-     - 1 s
+     - 2 s
      - PASS
      - ``make formal``
    * - tmb_fifo_depth4
@@ -78,7 +78,7 @@ shared build machine. The simulation form of each runs in
      - ``tmb_fifo``, 4 entries
      - unbounded
      - abc pdr
-     - 3 s
+     - 4 s
      - PASS
      - ``make formal``
    * - tmb_skid
@@ -94,7 +94,7 @@ shared build machine. The simulation form of each runs in
      - ``tmb_rst_sync``, 2 stages
      - unbounded
      - abc pdr
-     - 0 s
+     - 1 s
      - PASS
      - ``make formal``
    * - tmb_rst_sync_stages3
@@ -134,7 +134,7 @@ shared build machine. The simulation form of each runs in
      - ``tmb_tx_sched``, frames of up to 192 beats
      - unbounded
      - abc pdr
-     - 47 s
+     - 36 s
      - PASS
      - ``make formal``
    * - tmb_timer_tick6
@@ -142,7 +142,7 @@ shared build machine. The simulation form of each runs in
      - ``tmb_timer``, 2 slots, tick 6, 2 sessions
      - 20
      - abc bmc3
-     - 11 s
+     - 14 s
      - PASS
      - ``make formal``
    * - tmb_timer_tick2
@@ -158,7 +158,7 @@ shared build machine. The simulation form of each runs in
      - tick base of ``tmb_timer``, full size
      - unbounded (k = 4)
      - smtbmc yices
-     - 2 s
+     - 1 s
      - PASS
      - ``make formal``
    * - tmb_crc32_step_basis
@@ -166,7 +166,7 @@ shared build machine. The simulation form of each runs in
      - ``tmb_crc32_step``, full size
      - combinational
      - smtbmc yices
-     - 5 s
+     - 7 s
      - PASS
      - ``make formal``
    * - tmb_crc32_step_one_byte
@@ -182,7 +182,7 @@ shared build machine. The simulation form of each runs in
      - ingress buffer of ``tmb_rx_parse``, full size
      - unbounded (k = 3)
      - smtbmc bitwuzla
-     - 16 s
+     - 18 s
      - PASS
      - ``make formal``
    * - tmb_tcp_rx_slots
@@ -198,7 +198,7 @@ shared build machine. The simulation form of each runs in
      - ``tmb_spec_ctx`` and ``tmb_spec_sess``, 4 contexts, 2 sessions
      - unbounded (k = 4)
      - smtbmc bitwuzla
-     - 27 s
+     - 30 s
      - PASS
      - ``make formal``
 
