@@ -15,10 +15,6 @@ The tests below fail on the current design. Each is named in
 
    * - Test
      - Reason
-   * - test_tx_apb_every_cycle 1, 2, 3
-     - With a request in every cycle a template access gets no pready
-       within 4,096 cycles, because tmb_spec_tx serves it only in a cycle
-       without a request. Interface section 6.6 bounds it at 40 wait states.
    * - test_tx_window_turn 1
      - With a peer window that exactly covers order A and order B of one
        session, B ends WINDOW with nothing on the wire when its turn comes

@@ -337,11 +337,10 @@ with nothing on the wire.
 ========
 
 The tests are built with ``make build/top/Vtmb_top`` and run by
-``make test-top``. On the current design the first 20 runs in
-``dv/tests/tx.list`` pass, and test_tx_template_layouts, test_tx_field_map
-and test_tx_late_field_with_commit fail and are listed in
+``make test-top``. On the current design every run in ``dv/tests/tx.list``
+passes except test_tx_window_turn, which is listed in
 ``doc/known_issues.rst``. While the order model was being written, every tx
-test also ran with seeds 2 to 8 and 12. The measured targets are listed
+test of the first 20 runs also ran with seeds 2 to 8 and 12. The measured targets are listed
 below, with the template access bound of interface section 6.6.
 
 .. list-table::
@@ -366,25 +365,21 @@ below, with the template access bound of interface section 6.6.
      - 33 cycles, worst of 2,416 to 2,464 accesses per run (seeds 1 to 3)
      - at most 40 cycles
 
-The eight runs of ``dv/tests/cfg.list`` pass, and each of its tests also
-passed with seeds 2 and 3. The whole list takes about 50 seconds of one
-core. apb_sess_read_timing checks that every read of a session word agrees
+The nine runs of ``dv/tests/cfg.list`` pass. Each of the first eight also
+passed with seeds 2 and 3 when it was written. The tx and cfg lists together
+take about 90 seconds with two jobs. apb_sess_read_timing checks that every read of a session word agrees
 with one setup cycle at which a write-back becomes visible, but not that
 cycle itself, because no port shows when a commit or an ACK is written back
 to the mirror. It prints the cycle it found (setup 40 cycles after the
 request of a 182-byte order, 33 cycles after an ACK is handed to the XGMII
 driver).
 
-Of the runs added with the rules of interface sections 3.5 and 3.6,
-test_tx_change, test_tx_change_sweep (seeds 1 and 2), test_tx_change_refused,
-test_tx_offer_aborts, test_tx_change_fields (seeds 1 and 2) and
-cfg_write_queued_order pass. test_tx_apb_every_cycle gets no pready within
-4,096 cycles on the current design, and test_tx_window_turn fails on the
-window double count listed in ``doc/known_issues.rst``. The figure of
-template_access_wait_states was measured with test_tx_apb_every_cycle on the
-tmb_spec_tpl change that bounds the access, which is not yet part of this
-design: 19,992 requests in 19,992 consecutive cycles of each 20,000-cycle run,
-every answer in cycle 2 and as the model predicts. In test_tx_offer_aborts a
+Of the runs added with the rules of interface sections 3.5, 3.6 and 6.6,
+every run passes except test_tx_window_turn, which fails on the window
+double count listed in ``doc/known_issues.rst``. In each 20,000-cycle run of
+test_tx_apb_every_cycle, 19,992 requests came in 19,992 consecutive cycles,
+each answered in cycle 2 as the model predicts, while 2,416 to 2,464
+template accesses completed with at most 33 wait states. In test_tx_offer_aborts a
 PFC pause stopped B's grant when its pause_prio rise, computed from interface
 section 5.3.2, came up to one cycle after the grant B had without the pause.
 The specification gives no cycle from pause_prio to the scheduler, so the
