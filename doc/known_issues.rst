@@ -17,9 +17,9 @@ The tests below fail on the current design. Each is named in
      - Reason
    * - test_tx_window_turn 1
      - With a peer window that exactly covers order A and order B of one
-       session, B ends WINDOW with nothing on the wire when its turn comes
-       16 or 17 cycles after A's request is followed by the request of the
-       frame ahead, and a request of B in one cycle near A's outcome
+       session, B ends WINDOW with nothing on the wire when the frame ahead
+       of it is requested 16 or 17 cycles after A, so that B's turn meets
+       the write-back of A's outcome. A request of B in one cycle near that
        write-back is refused WINDOW. Interface sections 3.2 and 3.6 give
        WINDOW only when the credit less reservations is negative, and here
        it is exactly 0. This is the one-cycle double count listed under
@@ -29,13 +29,6 @@ The tests below fail on the current design. Each is named in
        before its timeout retransmission of 121 bytes leaves, where the
        order model expects ACCEPTED. This is the refusal at a pin move
        listed under weaknesses.
-   * - tcp_soak 12 ``+known_issues=1``
-     - Two raw frames for the host reach hrx in the order in which they
-       arrived on XGMII RX (cycles 314,968 and 315,017), which interface
-       section 12.3.2 requires, but the soak expects them in the order in
-       which it queued them on its link. A change of the link delay
-       between the two frames let the second one arrive first, so the
-       soak's expectation is wrong.
 
 2 Missed or unmeasured targets
 ==============================
@@ -146,7 +139,9 @@ below with their effect.
        commit_wb, so a session's window credit less reservations can read
        negative for one cycle. A queued order of that session whose turn
        comes in that cycle ends WINDOW although its window covers it.
-       Offered orders need two negative cycles and are not affected.
+       Offered orders need two negative cycles and are not affected. A
+       request of the session in that cycle is refused WINDOW the same way.
+       test_tx_window_turn shows both (section 1).
    * - Slack of the soak's model
      - The specification gives no cycle count from a peer segment on XGMII
        RX to the admission credit or to the ACK and TSecr of an order
