@@ -237,22 +237,18 @@ and the rest of the top-level list was not run with them.
    * - tcp_soak 1, 2 (``make test``)
      - Pass
      - 380,000 to 393,000
-     - about 13 s each
+     - about 16 s each
    * - tcp_soak 3 (``make test``)
      - Known failure: RING answered as a retransmit pin is set (cycle
        184,350)
      - 212,000
-     - about 8 s
-   * - tcp_soak 11 with ``+known_issues=1`` (``make test``)
-     - Pass
-     - 384,000
-     - about 16 s
-   * - tcp_soak 12, 13 with ``+known_issues=1`` (``make test``)
-     - Known failures: a frame that meets STALE in its grant cycle is
-       withdrawn as interface section 3.6 states, which the order model
-       does not follow (cycles 170,791 and 234,759)
-     - 200,000 to 251,000
-     - about 11 s each
+     - about 11 s
+   * - tcp_soak 11, 12, 13 with ``+known_issues=1`` (``make test``)
+     - Pass, with the soak accepting a grant withdrawn by the stale bound
+       or a lost window (interface section 3.6) and expecting raw host
+       frames in their order on XGMII RX
+     - 383,000 to 418,000
+     - 16 to 22 s each
    * - tcp_soak 101, 102 with ``+known_issues=1 +cycles=60000``
        (``scripts/run_soak.sh``)
      - Passed on an earlier design, not run again

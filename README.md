@@ -99,8 +99,8 @@ named in the last column.
 | Average inter-frame gap | 12 bytes | 12.000 bytes | `make test` (test_tx_saturation) |
 | Fast retransmit after the third duplicate ACK | at most 32 cycles | 31 cycles, idle and behind a full-size segment | `make test` (tcp_fast_retransmit, tcp_fast_retransmit_loaded) |
 | Receive of 64-byte segments over 64 sessions | 37.2 Mpps, 200,000 frames, no drop | 37.20 Mpps, no drop | `make perf` (20,000 frames in `make test`) |
-| Random soak over 64 sessions and an impaired link | | seeds 1, 2 and 11 pass, and seed 11 also at 600,000 cycles; seeds 3 and 12 are known failures; seed 13 fails because the soak's order model does not yet withdraw a frame that meets STALE in its grant cycle (interface section 3.6) | `make test` (tcp_soak) |
-| APB template access under a request in every cycle | at most 40 wait states (interface section 6.6) | 33 wait states, 156 rounds of every access kind under 12,000 requests | `make test` (unit spec_tx) |
+| Random soak over 64 sessions and an impaired link | | seeds 1, 2, 11, 12 and 13 pass, and seed 11 also at 600,000 cycles; seed 3 is a known failure | `make test` (tcp_soak) |
+| APB template access under a request in every cycle | at most 40 wait states (interface section 6.6) | 33 wait states, 156 rounds of every access kind under 12,000 requests (unit); 33 wait states over 2,416 to 2,464 accesses in each of three 20,000-cycle top-level runs | `make test` (unit spec_tx, test_tx_apb_every_cycle) |
 | Line and branch coverage, unit and top-level tests merged | 90% per unit | 98.3% of lines, 97.9% of branches, every unit at least 92.3%; 119 of 121 cover points hit, 2 listed as known misses | `make coverage` |
 | Formal proofs | | 15 of 15 pass (13 unbounded, 2 bounded at 20 and 17 cycles) | `make formal` |
 | Mutants | 30, at most 2 waived | 28 of 30 rows killed, 2 waived (equivalent by argument, not proved) | `make mutants` |
