@@ -15,15 +15,11 @@ The tests below fail on the current design. Each is named in
 
    * - Test
      - Reason
-   * - test_tx_apb_every_cycle 1, 2, 3
-     - With a request in every cycle a template access gets no pready
-       within 4,096 cycles, because tmb_spec_tx serves it only in a cycle
-       without a request. Interface section 6.6 bounds it at 40 wait states.
    * - test_tx_window_turn 1
      - With a peer window that exactly covers order A and order B of one
-       session, B ends WINDOW with nothing on the wire when its turn comes
-       16 or 17 cycles after A's request is followed by the request of the
-       frame ahead, and a request of B in one cycle near A's outcome
+       session, B ends WINDOW with nothing on the wire when the frame ahead
+       of it is requested 16 or 17 cycles after A, so that B's turn meets
+       the write-back of A's outcome. A request of B in one cycle near that
        write-back is refused WINDOW. Interface sections 3.2 and 3.6 give
        WINDOW only when the credit less reservations is negative, and here
        it is exactly 0. This is the one-cycle double count listed under
@@ -33,45 +29,6 @@ The tests below fail on the current design. Each is named in
        before its timeout retransmission of 121 bytes leaves, where the
        order model expects ACCEPTED. This is the refusal at a pin move
        listed under weaknesses.
-   * - tcp_soak 12 ``+known_issues=1``
-     - Order tag 253 (session 34) is granted in cycle 170,791 in the cycle in
-       which it meets STALE, so its start is reported and nothing reaches
-       XGMII, as interface section 3.6 states. The soak's order model does
-       not follow section 3.6 yet and expects /S/ and TEMPLATE. Later in
-       the run, two raw host frames reach hrx in the order in which they
-       arrived on XGMII RX (cycles 314,968 and 315,017), which interface
-       section 12.3.2 requires, but the soak expects them in the order in
-       which it queued them on its link. A change of the link delay
-       between the two frames let the second one arrive first, so the
-       soak's expectation is wrong.
-   * - test_tx_template_layouts 1
-     - Publishing checks the layout against the rules of interface section
-       6.6 wrongly once five or more fields are enabled. Good layouts are
-       refused with PSLVERR (for example LEN 94, in-time, fields 0:0+6,
-       1:17+1, 3:22+1, 5:30+2, 6:38+8, 7:50+3) and layouts whose fields
-       overlap are published (LEN 103, fields 5:42+7 and 6:44+3 share bytes
-       44 to 46). With at most four fields all 200 layouts of the run are
-       answered correctly.
-   * - test_tx_field_map 1
-     - A late field with index 4 to 7 is merged at another field's offset.
-       Template LEN 51, in-time, fields 0:1+5, 1:6+4, 2:11+2, 3:23+1,
-       4:26+5: field 4 alone, sent with the request, does not land at
-       payload bytes 26 to 30. Field indexes 0 to 3 land correctly on every
-       layout of the run.
-   * - test_tx_late_field_with_commit 1
-     - A field accepted one cycle after its deadline in the same cycle as
-       the commit is ignored and the frame commits. Interface section 3.4
-       ends such a frame (LATE_FIELD). A late field alone, or after other
-       fields in time, aborts correctly.
-   * - tcp_soak 1, 2, 3
-     - The late-field failures above, met within the first orders of each
-       seed. Seeds 11 to 13 step around them.
-       which it queued them on its link. A change of the link delay between
-       the two frames let the second one arrive first.
-   * - tcp_soak 13 ``+known_issues=1``
-     - Order tag 93 (session 13) meets STALE in its grant cycle 234,759 and
-       ends STALE with no wire activity, as interface section 3.6 states.
-       The soak's order model expects /S/ and COMMITTED.
 
 2 Missed or unmeasured targets
 ==============================
@@ -177,12 +134,14 @@ below with their effect.
        next cycle without a request, so a request on every cycle holds it
        without bound. A field for the order while it waits ends the order
        (TEMPLATE), as interface section 3.5 states.
-   * - Window credit at a commit write-back
-     - A commit's snd_max write-back reaches tmb_spec_tx one cycle before its
-       commit_wb, so a session's window credit less reservations reads the
-       committed bytes twice for one cycle. A request in that cycle can be
-       refused WINDOW although its window covers it. Waiting orders are not
-       ended by it, because WINDOW needs two negative cycles.
+   * - Window check of a queued order at its turn
+     - A commit's snd_max write-back reaches the unit one cycle before its
+       commit_wb, so a session's window credit less reservations can read
+       negative for one cycle. A queued order of that session whose turn
+       comes in that cycle ends WINDOW although its window covers it.
+       Offered orders need two negative cycles and are not affected. A
+       request of the session in that cycle is refused WINDOW the same way.
+       test_tx_window_turn shows both (section 1).
    * - Slack of the soak's model
      - The specification gives no cycle count from a peer segment on XGMII
        RX to the admission credit or to the ACK and TSecr of an order

@@ -242,8 +242,19 @@ and the rest of the top-level list was not run with them.
      - about 10 s each
    * - tcp_soak 11, 12, 13 with ``+known_issues=1`` (``make test``)
      - Pass
-     - 370,000 to 420,000
-     - about 18 s each
+     - 380,000 to 393,000
+     - about 16 s each
+   * - tcp_soak 3 (``make test``)
+     - Known failure: RING answered as a retransmit pin is set (cycle
+       184,350)
+     - 212,000
+     - about 11 s
+   * - tcp_soak 11, 12, 13 with ``+known_issues=1`` (``make test``)
+     - Pass, with the soak accepting a grant withdrawn by the stale bound
+       or a lost window (interface section 3.6) and expecting raw host
+       frames in their order on XGMII RX
+     - 383,000 to 418,000
+     - 16 to 22 s each
    * - tcp_soak 101, 102 with ``+known_issues=1 +cycles=60000``
        (``scripts/run_soak.sh``)
      - Passed on an earlier design, not run again
