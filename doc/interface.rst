@@ -1819,6 +1819,14 @@ their order is free.
    * - A MAC change or refresh while frames of a bound session are in flight
      - The rules of section 6.5 for configuration writes apply. No frame is
        cut or changed after it was loaded
+   * - An OPEN in ARP mode and the failure or expiry of the entry of its
+       next hop
+     - A lookup made before the entry is freed leaves the session waiting
+       on the entry or bound to it, and the failure or expiry then reaches
+       the session with the others. A lookup made after finds no entry and
+       takes one as a new pending entry for the same address, with a new
+       series of requests. No session is left waiting on, or bound to, a
+       freed entry
    * - An answer for a pending entry in the cycle in which the entry fails
      - The answer is learned first. The entry is resolved and no open
        fails. An answer learned after the failure finds no entry and
@@ -2442,8 +2450,10 @@ changes nothing in the cache, so no entry is created by a frame the block
 did not ask for. A request is still answered as in section 11.3.1, and a
 reply is never answered.
 
-A lookup that misses the cache takes the lowest free entry, or when there is
-none, the lowest resolved entry that is not in use. The entry becomes
+The cache is keyed by the next-hop address alone, so sessions that reach one
+address over different VLANs share its entry. A lookup that misses the cache
+takes the lowest free entry, or when there is none, the lowest resolved
+entry that is not in use. The entry becomes
 pending with its first request due at once. When every entry is pending or
 in use, the lookup fails at once and no request is sent.
 
@@ -2490,8 +2500,8 @@ event is queued.
 
 A CLOSE or RESET taken while a session waits on an entry, or before its OPEN
 has been passed to tmb_tcp_state, ends the wait. No OPEN is passed, no
-ARP_FAILED event is raised, and the session is idle from the cycle after the
-command is taken. The command itself is passed to tmb_tcp_state, which
+ARP_FAILED event is raised, and the session is idle by the time the
+command's APB write completes. The command itself is passed to tmb_tcp_state, which
 ignores it in CLOSED. The entry keeps resolving for any other session.
 
 A session stays bound to its entry until it becomes idle again, whatever
@@ -2587,16 +2597,18 @@ listed below.
    * - First request of a new entry
      - Offered to the scheduler within 48 cycles of the CMD write's access
        cycle, or of the end of a reply then being sent
-   * - OPEN passed on a hit
-     - Passed to tmb_tcp_state within 16 cycles of the CMD write's access
+   * - OPEN presented on a hit
+     - Presented to tmb_tcp_state within 16 cycles of the CMD write's access
        cycle
-   * - OPEN passed after a resolution
+   * - OPEN presented after a resolution
      - Within 64 cycles of the answer's last beat on XGMII RX, plus one
        cycle per session resolved before it
    * - Failed open
      - ARP_FAILED is queued within 48 cycles of the tick in which the entry
        fails, plus one cycle per session failed before it
 
+A presented OPEN is taken when tmb_tcp_state takes commands, so while an
+open is in progress (section 10.2.4) the next one waits for it.
 ARP_RETRY.INTERVAL of 0 acts as 1.
 
 11.4 ICMP echo

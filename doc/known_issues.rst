@@ -208,7 +208,10 @@ below with their effect.
      - Only the answer to a request of the block, or a frame from a next hop
        already in the cache, fills an entry. A request from an unknown host
        adds nothing, so a peer that asks first still costs the block one
-       request of its own.
+       request of its own. A gratuitous ARP (target IP equal to the sender
+       IP) goes to the host by the dispatch rule of interface section
+       12.3.2, so a next hop that announces a new MAC that way is learned
+       only at the next refresh (ARP_REFRESH).
    * - ARP requests on one VLAN
      - The cache is keyed by next-hop address alone. Its requests carry the
        tags of the session that took the entry, so two sessions that reach

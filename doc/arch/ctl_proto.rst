@@ -207,10 +207,11 @@ urgency class CTRL_URGENCY and the entry's tags for tmb_tag to insert.
 4.3 Output
 ----------
 
-Replies and requests take turns by frame. A source is locked from the cycle
-its first beat is shown until its last beat transfers, because a shown beat
-must not change before it is taken. When both wait, the one that did not
-send last goes first.
+Replies and requests take turns by frame. The owner of the output is chosen
+in the cycle before its first beat is shown and held until its last beat
+transfers, so the output mux selects from a flop and a shown beat never
+changes before it is taken. Each frame gives up that one cycle. When both
+wait, the one that did not send last goes first.
 
 5 Capacity
 ==========
@@ -265,4 +266,9 @@ entry pending or in use, and the reuse of a resolved entry once it leaves
 use. A sweep of 16 offsets starts a lookup at every cycle around the learn
 of the answer to its pending entry, and checks that each gives either a hit
 after the entry was resolved or a wait ended by exactly one RESOLVED event
-(the run reaches both). The run ends with ``PASS``.
+(the run reaches both). A second sweep starts a lookup at every cycle
+across the failure of its pending entry, and across the expiry of its
+resolved entry, and checks that every WAIT is ended by a later event of its
+entry and that no HIT names an entry that had already expired (the run sees
+ten lookups within four cycles of the scan freeing the entry). The run ends
+with ``PASS``.

@@ -184,10 +184,14 @@ index of its next hop. Every lookup result and entry event is applied to all
 64 sessions in parallel by a 4-bit compare of the entry index. Three
 bitmaps hold the work that follows: MAC writes due, OPENs due and failure
 events due. Each has a one-entry slot fed by a lowest-first pick from its
-bitmap, so one item of each kind moves per cycle. A session's OPEN becomes
+bitmap, refilled in the cycle it empties, so one item of each kind moves per
+cycle. The pick is a two-level search over eight groups of eight sessions,
+so no carry chain runs across the 64 bits. A session's OPEN becomes
 due only when its MAC write has been applied, so the SYN is built with the
-resolved MAC. The MAC is read from the cache's entry when the write is
-made, so a second answer in between is not lost.
+resolved MAC. The MAC is read from the cache's entry when the session is
+picked and held in the slot, so the write leaves tmb_host from flops. An
+answer that changes the entry after the pick makes the write due again, so
+the last MAC written is always the entry's.
 
 One lookup is outstanding at a time. A new ARP-mode OPEN waits for the
 result of the previous one, which comes three to eight cycles after the
@@ -196,9 +200,11 @@ share the command port. A command of the APB slave goes first unless the
 resolver's OPEN is already shown, which keeps a shown command stable until
 it is taken.
 
-A CLOSE or RESET taken by the APB slave for a session whose OPEN has not yet
-been passed clears its link, its due OPEN and its pending-open flag, and is
-then passed on as usual. An ARP_FAILED event waits for a cycle in which
+A CLOSE or RESET of the APB slave for a session whose OPEN has not yet been
+passed clears its link, its due OPEN and its pending-open flag in the first
+cycle it waits for the command port, from the slave's command register, and
+is then passed on as usual. No OPEN enters the slot while such a command
+waits, so a cancel never misses a session that is just being picked. An ARP_FAILED event waits for a cycle in which
 tmb_tcp_state reports no event, and it releases the pending-open flag only
 if the session has not been opened again meanwhile. The entries in use,
 which the cache must neither refresh without need nor reallocate, are the

@@ -618,8 +618,10 @@ module tmb_ctl_proto
   // Output: replies and requests take turns by frame
   // ===========================================================================
 
-  // A source is locked from the cycle its first beat is shown until its last
-  // beat transfers, because a shown beat must stay until it is taken.
+  // The owner is chosen a cycle before its first beat is shown and held until
+  // its last beat transfers, so the output mux selects from a flop and a
+  // shown beat stays until it is taken. Each frame loses one cycle to the
+  // choice, which neither replies nor requests notice.
   typedef enum logic [1:0] {
     OWNER_NONE    = 2'd0,
     OWNER_REPLY   = 2'd1,
@@ -627,32 +629,27 @@ module tmb_ctl_proto
   } owner_e;
 
   owner_e owner_q;
-  owner_e owner;
   logic   request_turn_q;
+  logic   frame_end;
 
-  always_comb begin
-    owner = owner_q;
-    if (owner_q == OWNER_NONE) begin
-      if (request_valid && (request_turn_q || !reply_valid)) owner = OWNER_REQUEST;
-      else if (reply_valid) owner = OWNER_REPLY;
-    end
-  end
-
-  assign arp_valid     = (owner == OWNER_REPLY) ? reply_valid :
-      (owner == OWNER_REQUEST) ? request_valid : 1'b0;
-  assign arp_desc = (owner == OWNER_REQUEST) ? request_desc : reply_desc;
-  assign arp_beat = (owner == OWNER_REQUEST) ? request_beat : reply_beat;
-  assign reply_ready = arp_ready && (owner == OWNER_REPLY);
-  assign request_ready = arp_ready && (owner == OWNER_REQUEST);
+  assign arp_valid = (owner_q == OWNER_REPLY) ? reply_valid :
+      (owner_q == OWNER_REQUEST) ? request_valid : 1'b0;
+  assign arp_desc = (owner_q == OWNER_REQUEST) ? request_desc : reply_desc;
+  assign arp_beat = (owner_q == OWNER_REQUEST) ? request_beat : reply_beat;
+  assign reply_ready = arp_ready && (owner_q == OWNER_REPLY);
+  assign request_ready = arp_ready && (owner_q == OWNER_REQUEST);
+  assign frame_end = arp_valid && arp_ready && arp_beat.last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owner_q        <= OWNER_NONE;
       request_turn_q <= 1'b0;
-    end else begin
-      if (arp_valid && arp_ready && arp_beat.last) owner_q <= OWNER_NONE;
-      else owner_q <= owner;
-      if (arp_valid && arp_ready && arp_beat.last) request_turn_q <= (owner == OWNER_REPLY);
+    end else if (frame_end) begin
+      owner_q        <= OWNER_NONE;
+      request_turn_q <= (owner_q == OWNER_REPLY);
+    end else if (owner_q == OWNER_NONE) begin
+      if (request_valid && (request_turn_q || !reply_valid)) owner_q <= OWNER_REQUEST;
+      else if (reply_valid) owner_q <= OWNER_REPLY;
     end
   end
 
@@ -722,7 +719,7 @@ module tmb_ctl_proto
 
   a_owner_shown :
   assert property (@(posedge clk) disable iff (!rst_n) (owner_q != OWNER_NONE) |-> arp_valid)
-  else $error("tmb_ctl_proto: locked source shows no beat");
+  else $error("tmb_ctl_proto: chosen source shows no beat");
 
   a_reply_min_length :
   assert property (@(posedge clk) disable iff (!rst_n) offer |-> 32'(slot_len[head]) >= 60)

@@ -16,8 +16,8 @@ module tmb_host_arp
     input  logic                                  open_valid,
     output logic                                  open_ready,
     input  logic          [  SESSION_W-1:0]       open_session,
-    input  logic                                  cmd_taken,
-    input  CMD_T                                  cmd_taken_cmd,
+    input  logic                                  host_cmd_valid,
+    input  CMD_T                                  host_cmd,
     input  logic          [   SESSIONS-1:0]       idle,
     input  tmb_sess_cfg_t [   SESSIONS-1:0]       cfg_entries,
     output logic                                  lookup_valid,
@@ -133,12 +133,12 @@ module tmb_host_arp
   // Writes of the resolved MAC
   // ===========================================================================
 
-  logic                   wr_valid_q;
-  logic [  SESSION_W-1:0] wr_session_q;
-  logic [ARP_INDEX_W-1:0] wr_entry_q;
-  logic                   wr_pick;
-  logic [  SESSION_W-1:0] wr_pick_session;
-  logic                   wr_done;
+  logic                 wr_valid_q;
+  logic [SESSION_W-1:0] wr_session_q;
+  logic [         47:0] wr_mac_q;
+  logic                 wr_pick;
+  logic [SESSION_W-1:0] wr_pick_session;
+  logic                 wr_done;
 
   assign wr_pick         = (!wr_valid_q || wr_done) && (write_due_q != '0);
   assign wr_pick_session = lowest_session(write_due_q);
@@ -148,36 +148,36 @@ module tmb_host_arp
     if (!rst_n) begin
       wr_valid_q   <= 1'b0;
       wr_session_q <= '0;
-      wr_entry_q   <= '0;
+      wr_mac_q     <= '0;
     end else if (wr_pick) begin
       wr_valid_q   <= 1'b1;
       wr_session_q <= wr_pick_session;
-      wr_entry_q   <= entry_q[wr_pick_session];
+      wr_mac_q     <= entry_mac[entry_q[wr_pick_session]];
     end else if (wr_done) begin
       wr_valid_q <= 1'b0;
     end
   end
 
-  // The MAC is read from the entry when it is written, so the latest answer
-  // is the one written
+  // The MAC is taken from the entry at the pick, so the write leaves from
+  // flops. A change after the pick makes the write due again.
   assign mac_wr_valid   = wr_valid_q;
   assign mac_wr_session = wr_session_q;
-  assign mac_wr_mac     = entry_mac[wr_entry_q];
+  assign mac_wr_mac     = wr_mac_q;
 
   // ===========================================================================
   // OPEN commands after the write
   // ===========================================================================
 
-  logic                 stop_taken;
+  logic                 stop_pending;
   logic                 oc_valid_q;
   logic [SESSION_W-1:0] oc_session_q;
   logic                 oc_pick;
   logic [SESSION_W-1:0] oc_pick_session;
   logic                 oc_done;
 
-  // No OPEN is picked in the cycle a CLOSE or RESET is taken, so a cancel
-  // never meets a session entering the slot
-  assign oc_pick          = (!oc_valid_q || oc_done) && (open_due_q != '0) && !stop_taken;
+  // No OPEN is picked while a CLOSE or RESET of the APB slave waits, so a
+  // cancel never misses a session that is just being picked
+  assign oc_pick          = (!oc_valid_q || oc_done) && (open_due_q != '0) && !stop_pending;
   assign oc_pick_session  = lowest_session(open_due_q);
   assign oc_done          = open_cmd_valid && open_cmd_ready;
   assign open_cmd_valid   = oc_valid_q;
@@ -215,19 +215,20 @@ module tmb_host_arp
   // Cancel by CLOSE or RESET
   // ===========================================================================
 
-  // A command ends the wait while the OPEN has not reached tmb_tcp_state. An
-  // OPEN taken in the same cycle has reached it and the command then
-  // follows it as for any open session.
+  // A CLOSE or RESET of the APB slave ends the wait while the OPEN has not
+  // reached tmb_tcp_state. It is seen while it waits for the command port,
+  // before it reaches tmb_tcp_state. An OPEN taken in the same cycle has
+  // reached it, and the command then follows it as for any open session.
   logic                 cancel;
   logic [SESSION_W-1:0] cancel_session;
   logic                 cancel_waiting;
 
-  assign cancel_session = cmd_taken_cmd.session;
+  assign cancel_session = host_cmd.session;
   assign cancel_waiting = (link_q[cancel_session] == LINK_LOOKUP) ||
       (link_q[cancel_session] == LINK_WAIT) || open_after_q[cancel_session] ||
       open_due_q[cancel_session] || (oc_valid_q && (oc_session_q == cancel_session));
-  assign stop_taken = cmd_taken && (cmd_taken_cmd.op != CMD_OPEN);
-  assign cancel = stop_taken && cancel_waiting && !(oc_done && (oc_session_q == cancel_session));
+  assign stop_pending = host_cmd_valid && (host_cmd.op != CMD_OPEN);
+  assign cancel = stop_pending && cancel_waiting && !(oc_done && (oc_session_q == cancel_session));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

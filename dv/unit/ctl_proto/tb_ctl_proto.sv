@@ -332,6 +332,8 @@ module tb_ctl_proto;
       for (int l = 0; l < 8; l++) if (arp_beat.keep[l]) got.push_back(arp_beat.data[8*l+:8]);
       if (arp_beat.last && is_own_request(got)) begin
         requests_q.push_back(got);
+        $display("cycle %0d request for %02x%02x%02x%02x", cycle, got[38], got[39], got[40],
+                 got[41]);
         request_desc_q.push_back(arp_desc);
         request_cycle_q.push_back(cycle);
         got.delete();
@@ -520,6 +522,30 @@ module tb_ctl_proto;
            ));
     end
     void'(events_q.pop_front());
+    void'(event_cycle_q.pop_front());
+  endtask
+
+
+  // Events of other entries may come first when ages meet
+  task automatic wait_event_of(input tmb_arp_event_e kind, input int entry, input int limit);
+    int waited;
+    waited = 0;
+    forever begin
+      for (int i = 0; i < events_q.size(); i++) begin
+        if (int'(events_q[i].entry) == entry) begin
+          if (events_q[i].kind != kind) begin
+            fail($sformatf(
+                 "event %s of entry %0d, expected %s", events_q[i].kind.name(), entry, kind.name()
+                 ));
+          end
+          events_q.delete(i);
+          event_cycle_q.delete(i);
+          return;
+        end
+      end
+      @(negedge clk);
+      if (++waited > limit) fail($sformatf("event %s of entry %0d missing", kind.name(), entry));
+    end
   endtask
 
   // ===========================================================================
@@ -802,7 +828,7 @@ module tb_ctl_proto;
       check_request(IP_A, ctag);
       check_request(IP_D, none);
       send(arp_answer(IP_A, 48'h0A0C_0000_00A2, 16'd2), 1'b0);
-      wait_event(ARP_EV_CHANGED, entry_a, 20);
+      wait_event_of(ARP_EV_CHANGED, entry_a, 20);
       if (entry_mac[entry_a] != 48'h0A0C_0000_00A2) fail("entry MAC after the change");
       // A request to us from the next hop teaches the cache and is answered
       begin
@@ -813,18 +839,38 @@ module tb_ctl_proto;
         send(q, 1'b0);
         drain();
       end
-      wait_event(ARP_EV_CHANGED, entry_d, 20);
-      wait_event(ARP_EV_EXPIRED, entry_b, 80 * 10);
+      wait_event_of(ARP_EV_CHANGED, entry_d, 20);
+      wait_event_of(ARP_EV_EXPIRED, entry_b, 80 * 10);
       $display("refresh, change and expiry checked");
 
       // Refresh unanswered: retries end and the entry expires in use. Entry
       // D leaves use and expires on its own, later than A.
+      // Retries of either refresh may have left while the answers were sent,
+      // the last one queued before the answer was learned
+      repeat (20) @(negedge clk);
+      while (requests_q.size() != 0) begin
+        bytes_t r;
+        r = requests_q.pop_front();
+        void'(request_desc_q.pop_front());
+        void'(request_cycle_q.pop_front());
+        if ({r[38], r[39], r[40], r[41]} != IP_A && {r[38], r[39], r[40], r[41]} != IP_D) begin
+          fail("request for another address during the refresh");
+        end
+      end
       entry_in_use[entry_d] = 1'b0;
       wait_requests(3, 80 * 10 + 200);
       for (int k = 0; k < 3; k++) check_request(IP_A, ctag);
-      wait_event(ARP_EV_EXPIRED, entry_a, 80 * 10);
-      wait_event(ARP_EV_EXPIRED, entry_d, 80 * 10);
-      if (requests_q.size() != 0) fail("request after the refresh retries");
+      wait_event_of(ARP_EV_EXPIRED, entry_a, 80 * 10);
+      wait_event_of(ARP_EV_EXPIRED, entry_d, 80 * 10);
+      if (requests_q.size() != 0) begin
+        fail($sformatf(
+             "request for %02x%02x%02x%02x after the refresh retries",
+             requests_q[0][38],
+             requests_q[0][39],
+             requests_q[0][40],
+             requests_q[0][41]
+             ));
+      end
       $display("refresh retries and expiry in use checked");
     end
 
@@ -921,6 +967,73 @@ module tb_ctl_proto;
     requests_q.delete();
     events_q.delete();
     event_cycle_q.delete();
+
+    // Lookups around a failure and around an expiry of their entry: every
+    // WAIT is ended by a later event of its entry, and every HIT comes
+    // before any expiry of its entry, so no session is left on a freed entry
+    glb_cfg.arp_interval = 16'd3;
+    glb_cfg.arp_retries  = 4'd0;
+    glb_cfg.arp_lifetime = TICK_W'(20);
+    glb_cfg.arp_refresh  = TICK_W'(1000);
+    entry_in_use         = '0;
+    begin
+      int outcomes[tmb_arp_result_e];
+      int close_calls;
+      close_calls = 0;
+      for (int pass = 0; pass < 2; pass++) begin
+        for (int k = 0; k < 48; k++) begin
+          tmb_arp_result_t        first;
+          tmb_arp_result_t        r;
+          logic            [31:0] ip;
+          longint                 started;
+          longint                 seen_at;
+          int                     ended;
+          ip = 32'h0D00_0000 + 32'(pass * 256 + k);
+          requests_q.delete();
+          request_desc_q.delete();
+          request_cycle_q.delete();
+          events_q.delete();
+          event_cycle_q.delete();
+          do_lookup(40, ip, '0, first);
+          wait_requests(1, 100);
+          if (pass == 1) begin
+            send(arp_answer(ip, 48'h0A0C_0000_0D00 | 48'(k), 16'd2), 1'b0);
+            wait_event_of(ARP_EV_RESOLVED, int'(first.entry), 20);
+            started = cycle;
+            while (cycle < started + 170 + k) @(negedge clk);
+          end else begin
+            started = request_cycle_q[0];
+            while (cycle < started + k) @(negedge clk);
+          end
+          do_lookup(41, ip, '0, r);
+          seen_at = result_cycle;
+          outcomes[r.result]++;
+          repeat (120) @(negedge clk);
+          ended = 0;
+          for (int i = 0; i < events_q.size(); i++) begin
+            if (int'(events_q[i].entry) != int'(r.entry)) continue;
+            if (r.result == ARP_HIT && events_q[i].kind == ARP_EV_EXPIRED &&
+                event_cycle_q[i] <= seen_at) begin
+              fail($sformatf("pass %0d offset %0d: HIT on an entry that had expired", pass, k));
+            end
+            if (event_cycle_q[i] > seen_at) ended++;
+            if ((events_q[i].kind == ARP_EV_FAILED || events_q[i].kind == ARP_EV_EXPIRED) &&
+                (event_cycle_q[i] + 4 >= seen_at) && (event_cycle_q[i] <= seen_at + 4)) begin
+              close_calls++;
+            end
+          end
+          if (r.result == ARP_WAIT && ended == 0) begin
+            fail($sformatf("pass %0d offset %0d: WAIT never ended", pass, k));
+          end
+          if (r.result == ARP_FULL) fail("FULL with free entries");
+          // Let every entry of this round fail or expire
+          repeat (250) @(negedge clk);
+        end
+      end
+      $display("lookups around failure and expiry: %0d hits, %0d waits, %0d within 4 cycles",
+               outcomes[ARP_HIT], outcomes[ARP_WAIT], close_calls);
+      if (close_calls == 0) fail("no lookup met the failure or expiry of its entry");
+    end
 
     repeat (10) @(negedge clk);
     if (stat_arp != exp_arp) fail($sformatf("ST_ARP_REPLIES %0d, expected %0d", stat_arp, exp_arp));
