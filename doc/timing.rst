@@ -142,7 +142,10 @@ register returns 0x544D0100.
 
 The unit figures below were measured on the RTL of commit 938581f, in which
 the per-session tables reach the units through narrow write-back ports and
-the FIFO wrapper sends its output from a head register. Each unit was taken to
+the FIFO wrapper sends its output from a head register. tmb_ctl_proto was
+measured again after ARP resolution was added. Its ARP cache takes 16,563 of
+its 31,718 cells after synthesis, and its worst path runs from ``arp_ready``
+to the beat register of the request builder. Each unit was taken to
 ``3_4_place_resized`` by ``make synth-unit UNIT=u``. A unit's cell count is
 the count after ``repair_design``, and the class columns give the worst setup
 slack at WC of paths from register to register, input to register, register
@@ -184,12 +187,12 @@ to output and input to output.
      - +257.8
      - none
    * - tmb_ctl_proto
-     - 14,508
-     - +540.9
+     - 33,518
+     - +364.4
      - 0
-     - +727.6
-     - +540.9
-     - +760.9
+     - +629.2
+     - +364.4
+     - +487.7
      - none
    * - tmb_timer
      - 32,841

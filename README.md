@@ -124,14 +124,16 @@ offer pick and the builder's load sources chosen by the pick alone), and its
 worst path is the 64:1 select of the session record in the frame builder.
 The three units marked "not timed" were not run on the current RTL, and the
 cell counts of those and of tmb_spec_tx are from synthesis of the RTL before
-the table write-back change.
+the table write-back change. tmb_ctl_proto was measured again with ARP
+resolution (its 16-entry cache is 16,563 of the 31,718 cells after
+synthesis).
 
 | Unit | Cells | Setup WNS at WC | Setup TNS at WC | Make target |
 |---|---|---|---|---|
 | tmb_tag | 2,105 | +299.5 ps | 0 | `make synth-unit UNIT=tmb_tag` |
 | tmb_tx_sched | 8,342 | -1,182.4 ps | -6,574.9 ps | `make synth-unit UNIT=tmb_tx_sched` |
 | tmb_mac | 12,876 | -172.1 ps | -4,737.5 ps | `make synth-unit UNIT=tmb_mac` |
-| tmb_ctl_proto | 14,508 | +540.9 ps | 0 | `make synth-unit UNIT=tmb_ctl_proto` |
+| tmb_ctl_proto | 33,518 | +364.4 ps | 0 | `make synth-unit UNIT=tmb_ctl_proto` |
 | tmb_timer | 32,841 | +239.0 ps | 0 | `make synth-unit UNIT=tmb_timer` |
 | tmb_rx_parse | 54,696 | -90.5 ps | -826.7 ps | `make synth-unit UNIT=tmb_rx_parse` |
 | tmb_tcp_rx | 64,691 | -1,749.8 ps | -1,267,837.3 ps | `make synth-unit UNIT=tmb_tcp_rx` |
