@@ -274,8 +274,14 @@ sources chosen by the pick alone). Its worst setup slack at WC was
 session record in the frame builder, whose index has about 15,000 loads and
 was buffered by repair_design into a chain of about 30 cells.
 
-tmb_host, tmb_retx_buf, tmb_spec_tx and tmb_tcp_state were not timed on the
-current RTL, because their runs could not have finished in the time
+tmb_host was timed after ARP resolution was added, at 137,631 cells and a
+worst setup slack of -1,686.2 ps at WC (TNS -2,364,182.6 ps). Its worst
+paths are input to register from ``paddr`` through the register read select
+(-1,686.2 ps), register to output from the session configuration table
+through its 64:1 select to ``scfg_wr`` (-1,388.0 ps), and register to
+register through the same select into the table's registered read port
+(-147.1 ps). tmb_retx_buf, tmb_spec_tx and tmb_tcp_state were not timed on
+the current RTL, because their runs could not have finished in the time
 available. Their
 synthesis cell counts below are from the RTL before the table write-back
 change. At that time each had 11,000 to 25,600 input port bits of

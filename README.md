@@ -122,11 +122,11 @@ write-back ports of the per-session tables. tmb_spec_tx was timed once with
 narrow ports, before its last two changes (the decision port kept out of the
 offer pick and the builder's load sources chosen by the pick alone), and its
 worst path is the 64:1 select of the session record in the frame builder.
-The three units marked "not timed" were not run on the current RTL, and the
+The two units marked "not timed" were not run on the current RTL, and the
 cell counts of those and of tmb_spec_tx are from synthesis of the RTL before
 the table write-back change. tmb_ctl_proto was measured again with ARP
 resolution (its 16-entry cache is 16,563 of the 31,718 cells after
-synthesis).
+synthesis), and tmb_host was timed for the first time with it.
 
 | Unit | Cells | Setup WNS at WC | Setup TNS at WC | Make target |
 |---|---|---|---|---|
@@ -137,7 +137,7 @@ synthesis).
 | tmb_timer | 32,841 | +239.0 ps | 0 | `make synth-unit UNIT=tmb_timer` |
 | tmb_rx_parse | 54,696 | -90.5 ps | -826.7 ps | `make synth-unit UNIT=tmb_rx_parse` |
 | tmb_tcp_rx | 64,691 | -1,749.8 ps | -1,267,837.3 ps | `make synth-unit UNIT=tmb_tcp_rx` |
-| tmb_host | 113,007 after synthesis (earlier RTL) | not timed | | `make synth-unit UNIT=tmb_host` |
+| tmb_host | 137,631 | -1,686.2 ps | -2,364,182.6 ps | `make synth-unit UNIT=tmb_host` |
 | tmb_retx_buf | 127,737 after synthesis (earlier RTL) | not timed | | `make synth-unit UNIT=tmb_retx_buf` |
 | tmb_spec_tx | 167,704 after synthesis (earlier RTL) | -4,673 ps on an intermediate RTL with narrow ports | | `make synth-unit UNIT=tmb_spec_tx` |
 | tmb_tcp_state | 196,901 after synthesis (earlier RTL) | not timed | | `make synth-unit UNIT=tmb_tcp_state` |
@@ -148,7 +148,7 @@ flops of tmb_mac, `rx_ctl` to `rxm_wr` and to the receive table of
 tmb_tcp_rx), except in tmb_rx_parse, where a flop of the descriptor FIFO
 reaches `rxd` through 15 cells. `doc/timing.rst` lists them. A path from an
 input straight to an output fails the port budget by 562 ps before any logic.
-The three units that were not timed were not started on the current RTL,
+The two units that were not timed were not started on the current RTL,
 because a placement of 110,000 to 200,000 cells does not finish in the time
 available here. On the
 earlier RTL they had 11,000 to 25,600 input port bits of per-session tables,
