@@ -77,8 +77,15 @@ is listed below with its best figure.
        ports, on an intermediate RTL before its last load-path change, at
        -4,673 ps (-4,068 ps register to register): its session index drives
        the 64:1 select of the session record in the frame builder with about
-       15,000 loads, buffered as a chain of about 30 cells. tmb_retx_buf,
-       tmb_tcp_state and tmb_host were not timed on this RTL, because a
+       15,000 loads, buffered as a chain of about 30 cells. tmb_host was
+       timed with ARP resolution at -1,686.2 ps (137,631 cells). Its worst
+       paths run from ``paddr`` through the register read select to the
+       response flops (-1,686.2 ps), from the session configuration table
+       through its 64:1 select to ``scfg_wr`` (-1,388.0 ps, register to
+       output), and through the same select into the table's registered
+       read port (-147.1 ps, register to register). The ARP write of a
+       resolved MAC adds a 2:1 session select ahead of that 64:1 select.
+       tmb_retx_buf and tmb_tcp_state were not timed on this RTL, because a
        placement of 110,000 to 200,000 cells does not finish within a
        session here. On the RTL before the
        write-back change they had 11,000 to 25,600 input port bits of
