@@ -57,8 +57,15 @@ is listed below with its best figure.
        ports, on an intermediate RTL before its last load-path change, at
        -4,673 ps (-4,068 ps register to register): its session index drives
        the 64:1 select of the session record in the frame builder with about
-       15,000 loads, buffered as a chain of about 30 cells. tmb_retx_buf,
-       tmb_tcp_state and tmb_host were not timed on this RTL, because a
+       15,000 loads, buffered as a chain of about 30 cells. tmb_host was
+       timed with ARP resolution at -1,686.2 ps (137,631 cells). Its worst
+       paths run from ``paddr`` through the register read select to the
+       response flops (-1,686.2 ps), from the session configuration table
+       through its 64:1 select to ``scfg_wr`` (-1,388.0 ps, register to
+       output), and through the same select into the table's registered
+       read port (-147.1 ps, register to register). The ARP write of a
+       resolved MAC adds a 2:1 session select ahead of that 64:1 select.
+       tmb_retx_buf and tmb_tcp_state were not timed on this RTL, because a
        placement of 110,000 to 200,000 cells does not finish within a
        session here. On the RTL before the
        write-back change they had 11,000 to 25,600 input port bits of
@@ -189,7 +196,10 @@ below with their effect.
      - Only the answer to a request of the block, or a frame from a next hop
        already in the cache, fills an entry. A request from an unknown host
        adds nothing, so a peer that asks first still costs the block one
-       request of its own.
+       request of its own. A gratuitous ARP (target IP equal to the sender
+       IP) goes to the host by the dispatch rule of interface section
+       12.3.2, so a next hop that announces a new MAC that way is learned
+       only at the next refresh (ARP_REFRESH).
    * - ARP requests on one VLAN
      - The cache is keyed by next-hop address alone. Its requests carry the
        tags of the session that took the entry, so two sessions that reach

@@ -142,7 +142,10 @@ register returns 0x544D0100.
 
 The unit figures below were measured on the RTL of commit 938581f, in which
 the per-session tables reach the units through narrow write-back ports and
-the FIFO wrapper sends its output from a head register. Each unit was taken to
+the FIFO wrapper sends its output from a head register. tmb_ctl_proto was
+measured again after ARP resolution was added. Its ARP cache takes 16,563 of
+its 31,718 cells after synthesis, and its worst path runs from ``arp_ready``
+to the beat register of the request builder. Each unit was taken to
 ``3_4_place_resized`` by ``make synth-unit UNIT=u``. A unit's cell count is
 the count after ``repair_design``, and the class columns give the worst setup
 slack at WC of paths from register to register, input to register, register
@@ -184,12 +187,12 @@ to output and input to output.
      - +257.8
      - none
    * - tmb_ctl_proto
-     - 14,508
-     - +540.9
+     - 33,518
+     - +364.4
      - 0
-     - +727.6
-     - +540.9
-     - +760.9
+     - +629.2
+     - +364.4
+     - +487.7
      - none
    * - tmb_timer
      - 32,841
@@ -271,8 +274,14 @@ sources chosen by the pick alone). Its worst setup slack at WC was
 session record in the frame builder, whose index has about 15,000 loads and
 was buffered by repair_design into a chain of about 30 cells.
 
-tmb_host, tmb_retx_buf, tmb_spec_tx and tmb_tcp_state were not timed on the
-current RTL, because their runs could not have finished in the time
+tmb_host was timed after ARP resolution was added, at 137,631 cells and a
+worst setup slack of -1,686.2 ps at WC (TNS -2,364,182.6 ps). Its worst
+paths are input to register from ``paddr`` through the register read select
+(-1,686.2 ps), register to output from the session configuration table
+through its 64:1 select to ``scfg_wr`` (-1,388.0 ps), and register to
+register through the same select into the table's registered read port
+(-147.1 ps). tmb_retx_buf, tmb_spec_tx and tmb_tcp_state were not timed on
+the current RTL, because their runs could not have finished in the time
 available. Their
 synthesis cell counts below are from the RTL before the table write-back
 change. At that time each had 11,000 to 25,600 input port bits of
