@@ -150,11 +150,10 @@ causes. The eight cover points of the formal property modules
 3 Results
 =========
 
-The figures below were measured by ``make coverage`` in a clean clone of the
-final design, run by the CI entry point with eight jobs. The run merged the
-twelve unit testbenches and the top-level runs of every list in
-``dv/tests``, the listed known failures included. The top-level tests took
-230 s of it.
+The figures below were measured by ``make coverage`` with two jobs on the
+design with ARP next-hop resolution. The run merged the twelve unit
+testbenches and the top-level runs of every list in ``dv/tests``, the listed
+known failures included, and took about ten minutes.
 
 .. list-table::
    :header-rows: 1
@@ -170,14 +169,14 @@ twelve unit testbenches and the top-level runs of every list in
      - 34 of 34
      - 100.0%
    * - ctl_proto
-     - 46 of 46
+     - 95 of 95
      - 100.0%
-     - 94 of 94
+     - 192 of 192
      - 100.0%
    * - host
-     - 187 of 190
-     - 98.4%
-     - 124 of 124
+     - 237 of 240
+     - 98.8%
+     - 196 of 196
      - 100.0%
    * - mac
      - 56 of 57
@@ -205,18 +204,18 @@ twelve unit testbenches and the top-level runs of every list in
      - 303 of 314
      - 96.5%
    * - tag
-     - 12 of 13
-     - 92.3%
+     - 11 of 12
+     - 91.7%
      - 34 of 34
      - 100.0%
    * - tcp_rx
      - 47 of 48
      - 97.9%
-     - 118 of 122
-     - 96.7%
+     - 119 of 122
+     - 97.5%
    * - tcp_state
-     - 190 of 199
-     - 95.5%
+     - 188 of 197
+     - 95.4%
      - 352 of 370
      - 95.1%
    * - timer
@@ -230,21 +229,19 @@ twelve unit testbenches and the top-level runs of every list in
      - 30 of 30
      - 100.0%
    * - Total
-     - 1019 of 1037
-     - 98.3%
-     - 1608 of 1642
-     - 97.9%
+     - 1115 of 1133
+     - 98.4%
+     - 1779 of 1812
+     - 98.2%
 
-Every unit and the total meet the target. Without the top-level tests the
-branches of ``tcp_state`` were 87.2%. The lines of ``mac`` meet the target
-because the constant functions of ``tmb_crc32_step`` are excluded.
+Every unit and the total meet the target. In an earlier run without the
+top-level tests the branches of ``tcp_state`` were 87.2%. The lines of
+``mac`` meet the target because the constant functions of
+``tmb_crc32_step`` are excluded.
 
-119 of the 121 cover points were hit in that run. The two others,
-``c_rto_order_overlap`` and ``c_rto_bank_contention``, were hit later by
-tcp_rto_bank_sweep (seed 1), which was run alone on the coverage build
-(``c_rto_order_overlap`` 200 times, ``c_rto_bank_contention`` 17 times).
-The figures above come from the full run before that test was added, and
-``make coverage`` has not been rerun since.
+All 119 cover points were hit, ``c_rto_order_overlap`` 1,410 times and
+``c_rto_bank_contention`` 28 times. tcp_rto_bank_sweep (seed 1) alone hits
+them 200 and 17 times. No cover point is excluded.
 
 4 Running
 =========

@@ -102,7 +102,7 @@ named in the last column.
 | Fast retransmit after the third duplicate ACK | at most 32 cycles | 31 cycles, idle and behind a full-size segment | `make test` (tcp_fast_retransmit, tcp_fast_retransmit_loaded) |
 | Receive of 64-byte segments over 64 sessions | 37.2 Mpps, 200,000 frames, no drop | 37.20 Mpps, no drop | `make perf` (20,000 frames in `make test`) |
 | Random soak over 64 sessions and an impaired link | | seeds 11 and 13 pass; seeds 1, 2, 3 and 12 are known failures | `make test` (tcp_soak) |
-| Line and branch coverage, unit and top-level tests merged | 90% per unit | 98.3% of lines, 97.9% of branches, every unit at least 92.3%; 119 of 121 cover points hit, 2 listed as known misses | `make coverage` |
+| Line and branch coverage, unit and top-level tests merged | 90% per unit | 98.4% of lines, 98.2% of branches, every unit at least 91.7%; all 119 cover points hit | `make coverage` |
 | Formal proofs | | 15 of 15 pass (13 unbounded, 2 bounded at 20 and 17 cycles) | `make formal` |
 | Mutants | 30, at most 2 waived | 28 of 30 rows killed, 2 waived (equivalent by argument, not proved) | `make mutants` |
 | Protocol models | | 4 runs, no error | `make model` |
