@@ -539,15 +539,14 @@ and after it in 10, and on the coverage build seed 1 hits
 icmp_echo_options (seeds 1 and 2) and icmp_echo_dscp (seed 1) pass.
 
 The 13 ARP tests pass with seeds 1 to 4 against the ARP resolution of
-tmb_ctl_proto and tmb_host after the rework of its cache comparators and
-session search. The eight first written also passed against its first
-version. With TICK at 128 cycles and ARP_RETRY of 20 ticks, the first
-request left 17 to 21 cycles after the CMD access, retries 2,448 to 2,560
-cycles apart, ARP_FAILED rose 2,559 cycles after the last request, and an
-open without a free entry failed 6 cycles after its CMD access. The first
-refresh at 120 ticks left 15,342 to 15,358 cycles after the confirming
-answer. The SYN followed the answer by 176 cycles and a CMD on a resolved
-entry by 154 cycles.
+tmb_ctl_proto and tmb_host in this tree, and passed against each earlier
+version of it that they were run on. With TICK at 128 cycles and ARP_RETRY
+of 20 ticks, the first request left 17 to 21 cycles after the CMD access,
+retries 2,448 to 2,560 cycles apart, ARP_FAILED rose 2,559 cycles after the
+last request, and an open without a free entry failed 6 cycles after its CMD
+access. The first refresh at 120 ticks left 15,342 to 15,358 cycles after
+the confirming answer. The SYN followed the answer by 176 cycles and a CMD
+on a resolved entry by 154 cycles.
 
 The list runs in ``make test`` with 20,000 frames in rx_rate_64b. The
 200,000-frame run is ``make perf`` (``+frames=200000``), which took about
