@@ -171,12 +171,12 @@ TB_TEST(tcp_rto_bank_sweep) {
   unsigned after  = 0;
   for (const Round& round : rounds) {
     if (round.contender < 0) continue;
-    int64_t lead = int64_t(round.retx_start) - int64_t(round.order_start);
-    if (lead > 0) before++;
+    int64_t ahead = int64_t(round.retx_start) - int64_t(round.order_start);
+    if (ahead > 0) before++;
     else after++;
     if (env.has_plusarg("trace"))
       env.note("offset %lld session %d: order /S/ %lld cycles before the retransmission",
-               (long long)round.offset, round.contender, (long long)lead);
+               (long long)round.offset, round.contender, (long long)ahead);
   }
   env.note("expiry %llu cycles after the first lost request; contenders started %u before and %u "
            "after the retransmission",
