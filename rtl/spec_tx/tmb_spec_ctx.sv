@@ -212,7 +212,7 @@ module tmb_spec_ctx
   logic                                    chg_go;
   logic          [   CTX_W-1:0]            chg_ctx;
   logic                                    a1_req_q;
-  tmb_ord_req_t                            a1_q;
+  req_t                                    a1_q;
   tmb_adm_code_e                           a1_code;
   logic                                    a1_accept;
   logic          [   CTX_W-1:0]            a1_alloc;
