@@ -500,7 +500,11 @@ old one, and its frame is built from the new template with the new
 template's payload, field map, checksum mode, IP total length and checksums.
 The decision deadline D is formed from the new length when the new frame is
 granted. When a check fails, the order ends with end code TEMPLATE and no
-wire activity. A commit accepted before the change stands for the new frame.
+wire activity, unless a condition of section 3.6 holds in the cycle of the
+checks, in which case the order ends with that condition's code. A change
+that meets an order already ended by such a condition (for example CLOSED in
+the grant cycle S and the change in S+1) is ignored. A commit accepted before
+the change stands for the new frame.
 
 Fields follow the new template. Every field accepted for the order before
 the cycle of the change is discarded, and a field in the cycle of the change
@@ -1581,7 +1585,13 @@ an earlier order the old ones. An order that waits behind another order frame
 is offered in the cycle in which the last beat of that frame leaves the unit
 (cycle S' + ceil(L' / 8) - 1, where S' is the grant and L' the length before
 tagging of the frame ahead, at least 60), or in the first later cycle in which
-it is the oldest eligible order (section 3.4). An order with speculation off
+it is the oldest eligible order (section 3.4). When the frame ahead leaves
+the unit before its last beat, O is the cycle after the one in which its
+abort reaches the scheduler: the cycle of an abort decision, of a late field,
+or of a change of template in S' or S'+1, and the cycle after a STALE, CLOSED
+or WINDOW condition is met (section 3.6). A late field that meets a decision
+abort of another order in the same cycle reaches the scheduler one cycle
+later. An order with speculation off
 is offered at the earliest in the cycle after its commit. Between O and the
 grant the frame can wait for a frame of another class or for a pause, and
 writes in that time do not reach it. An order whose frame was withdrawn by a
@@ -1802,6 +1812,8 @@ their order is free.
      - The order ends with end code TEMPLATE (section 3.5)
    * - STALE, CLOSED or WINDOW in the cycle of the grant
      - The abort wins and nothing reaches XGMII (section 3.6)
+   * - STALE, CLOSED or WINDOW and a change of template for one order
+     - The order ends with the condition's code, not TEMPLATE (section 3.5)
    * - An APB write to a template that is valid or in use
      - PSLVERR and no change (section 6.6). A request admitted in the same
        cycle uses the template as it was

@@ -479,7 +479,14 @@ field whose index no map enables, and a field with a commit in the same
 cycle, must also end a waiting change's order TEMPLATE.
 A tag mode written while an order waits behind a held frame must give the
 tagged length in spec_desc and a deadline that takes a commit at
-S + 2 + floor(L / 8) with the C-tag counted.
+S + 2 + floor(L / 8) with the C-tag counted. For an order queued behind a
+frame that leaves before its last beat (abort decision in S'+1 and S'+5, late
+field in S'+6, change of template in S'+1), the order must be offered in the
+cycle after the abort and granted one cycle later, with the tag mode written
+in the cycle before the offer and without the one written in the offer cycle.
+CLOSED met in the grant cycle followed by a change in S+1, and a session that
+closes while a change withdrawn in S+1 is checked, must both end CLOSED with
+nothing on the wire.
 
 The release case holds four live orders with cap_done twelve cycles after the
 last capture beat. A request one cycle before an end event is refused with

@@ -595,7 +595,9 @@ module tmb_spec_ctx
         tpl_q[a1_ctx_q]  <= a1_q.tpl;
         desc_q[a1_ctx_q] <= adm_desc;
       end
-      if (a1_chg_fail) begin
+
+      // A stale, closed or window condition of the same cycle keeps its code
+      if (a1_chg_fail && !quiet_abort[a1_ctx_q]) begin
         aborted_q[a1_ctx_q] <= 1'b1;
         code_q[a1_ctx_q]    <= END_TEMPLATE;
       end

@@ -767,7 +767,8 @@ module tb_spec_tx;
 
   function automatic int new_tag();
     tag_next = (tag_next % 250) + 1;
-    if (end_code.exists(tag_next)) begin
+    // A refused order has no end event, so its answer is cleared here too
+    if (end_code.exists(tag_next) || adm_code.exists(tag_next)) begin
       end_code.delete(tag_next);
       adm_code.delete(tag_next);
       start_cycle.delete(tag_next);
@@ -1671,6 +1672,9 @@ module tb_spec_tx;
     sess_cfg[0].tag_mode = TAG_NONE;
     sess_cfg[1].tag_mode = TAG_NONE;
     repeat (2) @(negedge clk);
+    for (int s = 0; s < NSESS; s++) begin
+      expect_eq("change in every cycle: reservation", dut.u_sess.reserved_q[s], 0);
+    end
     $display("change in every cycle: done");
   endtask
 
@@ -1729,6 +1733,9 @@ module tb_spec_tx;
     if (s2 >= 0) send_dec(tag, DEC_COMMIT, 0, s2 + 3);
     expect_end(tag, END_COMMITTED, "change in the grant cycle");
     wait_idle();
+    for (int s = 0; s < NSESS; s++) begin
+      expect_eq("refused change: reservation", dut.u_sess.reserved_q[s], 0);
+    end
     $display("refused change: done");
   endtask
 
@@ -1824,6 +1831,9 @@ module tb_spec_tx;
       mirror[1].state = TCP_ESTABLISHED;
       wait_idle();
     end
+    for (int s = 0; s < NSESS; s++) begin
+      expect_eq("offered aborts: reservation", dut.u_sess.reserved_q[s], 0);
+    end
     $display("offered aborts: done");
   endtask
 
@@ -1915,6 +1925,9 @@ module tb_spec_tx;
     expect_end(a, END_COMMITTED, "field after the waiting change entered");
     expect_end(b, END_COMMITTED, "request that met the change, second run");
     wait_idle();
+    for (int s = 0; s < NSESS; s++) begin
+      expect_eq("change and fields: reservation", dut.u_sess.reserved_q[s], 0);
+    end
     $display("change and fields: done");
   endtask
 
@@ -1941,7 +1954,102 @@ module tb_spec_tx;
     expect_end(b, END_COMMITTED, "tag write while waiting, commit at the tagged deadline");
     sess_cfg[1].tag_mode = TAG_NONE;
     wait_idle();
+    for (int s = 0; s < NSESS; s++) begin
+      expect_eq("tag write while waiting: reservation", dut.u_sess.reserved_q[s], 0);
+    end
     $display("tag write while waiting: done");
+  endtask
+
+  // Tag mode in spec_desc at each context's latest grant
+  tmb_tag_mode_e grant_mode[CONTEXTS];
+
+  always @(posedge clk) begin
+    if (rst_n && spec_valid && spec_ready && spec_beat.first) grant_mode[spec_desc.ctx] = spec_desc.tag_mode;
+  end
+
+  // The order behind a frame that leaves before its last beat is offered in
+  // the cycle after the abort reaches the scheduler, and takes the tag mode
+  // in force in that cycle. A write presented in cycle w is in force from
+  // w+1. Kinds: 0 abort decision in S'+1, 1 abort decision in S'+5, 2 late
+  // field in S'+6, 3 change of template in S'+1.
+  task automatic test_offer_after_abort();
+    int a, b, c0, sa, sb, t, o, w;
+    tmb_tag_mode_e exp_mode;
+    for (int kind = 0; kind < 4; kind++) begin
+      for (int late_write = 0; late_write < 2; late_write++) begin
+        a = new_tag();
+        sa = cyc + 3;
+        case (kind)
+          0: t = sa + 1;
+          1: t = sa + 5;
+          2: t = sa + 6;
+          default: t = sa + 1;
+        endcase
+        case (kind)
+          2: send_fld(a, 1, 64'h1, t, 0);
+          3: send_dec(a, DEC_CHANGE, 2, t);
+          default: send_dec(a, DEC_ABORT, 0, t);
+        endcase
+        send_req(a, 0, 0, 0, c0);
+        expect_eq("order ahead: grant cycle", c0 + 2, sa);
+        b = new_tag();
+        send_req(b, 1, 0, 0, c0);
+        o = t + 1;
+        w = late_write ? o : o - 1;
+        exp_mode = late_write ? TAG_NONE : TAG_CTAG;
+        at_cycle(w);
+        sess_cfg[1].tag_mode = TAG_CTAG;
+        wait_start(b, sb);
+        expect_eq($sformatf("offer after abort kind %0d write %0d: grant", kind, late_write), sb, o + 1);
+        if (start_frame.exists(b)) begin
+          expect_eq($sformatf("offer after abort kind %0d write %0d: tag mode", kind, late_write),
+                    grant_mode[frames[start_frame[b]].ctx], exp_mode);
+        end
+        send_dec(b, DEC_ABORT, 0, cyc + 2);
+        expect_end(b, END_ABORT, "order behind the aborted frame");
+        if (kind == 3) send_dec(a, DEC_ABORT, 0, cyc + 2);
+        wait_end(a);
+        sess_cfg[1].tag_mode = TAG_NONE;
+        wait_idle();
+      end
+    end
+    for (int s = 0; s < NSESS; s++) begin
+      expect_eq("offer after an abort: reservation", dut.u_sess.reserved_q[s], 0);
+    end
+    $display("offer after an abort: done");
+  endtask
+
+  // A condition of section 3.6 keeps its code against a change of template
+  task automatic test_condition_and_change();
+    int a, c0, x, sc;
+    // CLOSED met in the grant cycle, change in S+1: the change is ignored
+    sched_hold = 1'b1;
+    a = new_tag();
+    send_req(a, 1, 0, 0, c0);
+    at_cycle(c0 + 6);
+    x = cyc;
+    mirror[1].state = TCP_FIN_WAIT_1;
+    at_cycle(x + 1);
+    sched_hold = 1'b0;
+    send_dec(a, DEC_CHANGE, 2, x + 2);
+    expect_end(a, END_CLOSED, "closed in the grant cycle, change in S+1");
+    if (start_frame.exists(a)) expect_no_trace(start_frame[a], "closed in the grant cycle, change in S+1");
+    mirror[1].state = TCP_ESTABLISHED;
+    wait_idle();
+
+    // Change in S+1 withdraws, and the session closes as the change is checked
+    order_fast(1, 0, a, sc);
+    send_dec(a, DEC_CHANGE, 2, sc + 1);
+    at_cycle(sc + 1);
+    mirror[1].state = TCP_FIN_WAIT_1;
+    expect_end(a, END_CLOSED, "closed as the change is checked");
+    if (start_frame.exists(a)) expect_no_trace(start_frame[a], "closed as the change is checked");
+    mirror[1].state = TCP_ESTABLISHED;
+    wait_idle();
+    for (int s = 0; s < NSESS; s++) begin
+      expect_eq("condition and change: reservation", dut.u_sess.reserved_q[s], 0);
+    end
+    $display("condition and change: done");
   endtask
 
   task automatic test_order_context();
@@ -1950,6 +2058,8 @@ module tb_spec_tx;
     test_offered_aborts();
     test_change_wait_field();
     test_tag_write_waiting();
+    test_offer_after_abort();
+    test_condition_and_change();
   endtask
 
   initial begin
