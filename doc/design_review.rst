@@ -247,3 +247,89 @@ listed below with the fix built and the test or run that covers each.
      - The read ports are addressed from PADDR in the setup phase. A read
        returns the table as of its setup cycle, with no added wait state.
      - tb host_regs, apb_sess_read_timing
+
+4 Review of the order path, ARP, ring credit and scheduler changes
+==================================================================
+
+Four changes to the plan were reviewed together, by a reviewer who read only
+the requirements, the plans and the changed sections of the specification:
+a change of template taken up to S+1 with a second admission and the
+withdrawal of offered frames (STALE, CLOSED, WINDOW), ARP next-hop
+resolution with a cache in tmb_ctl_proto and the open held in tmb_host, the
+ring credit counted from a retransmit request in the cycle before its pin,
+and a scheduler whose ready outputs come from registers. The findings are
+listed below with the fix built and the test or run that covers each. The
+ring credit change met every case worked against it, DR-8 included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 34 32 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - TS-8
+     - High
+     - A lookup that matches a pending entry in the cycle the aging scan
+       reads it gets its answer after the scan has freed the entry for a
+       failed resolution. The session misses ARP_FAILED, waits on a free
+       entry for ever, and is later bound to the MAC of another next hop
+       that reuses the entry.
+     - A lookup reads its entry again in the cycle it acts, and the aging
+       scan drops its decision on an entry that a lookup or a learned frame
+       acted on meanwhile. Interface section 9 states the order.
+     - tb_ctl_proto sweeps of lookups around a failure and an expiry
+   * - TS-9
+     - Medium
+     - The same window with a hit that meets an expiry binds a session to a
+       freed entry, so a later next hop's MAC change rewrites that session's
+       PEER_MAC.
+     - As TS-8.
+     - tb_ctl_proto expiry sweep, arp_refresh_unanswered
+   * - TS-10
+     - Medium
+     - The offer cycle at which an order takes the session configuration was
+       stated only for a frame ahead that runs to its last beat. Behind a
+       frame withdrawn in S or S+1 the order is offered about 20 cycles
+       earlier, so a tag-mode write in between gave it the old mode where
+       the specification gave the new one.
+     - Interface section 6.5 gives the offer cycle for every way the frame
+       ahead ends, and the tag mode is taken once, at the offer, for both
+       the frame length and the deadlines.
+     - tb_spec_tx (offer after an aborted frame, tag write while waiting), cfg_write_queued_order
+   * - TS-11
+     - Low
+     - CLOSED or WINDOW met in the grant cycle and a change of template in
+       S+1 whose second admission fails gave two different end codes for
+       one order.
+     - The condition's code wins over TEMPLATE, stated in sections 3.5, 3.6
+       and 9.
+     - tb_spec_tx (condition meeting a change)
+   * - TS-12
+     - Medium
+     - The scheduler and MAC changes left the unit documents describing a
+       combinational grant, a same-cycle pause and a start_ok that no longer
+       exist, and the fast retransmit figure at 31 cycles.
+     - The unit documents, interface sections 5.2.5 and 5.3.2 and the
+       figures were rewritten for the registered pick. The fast retransmit
+       is now 32 cycles, within its limit of 32.
+     - formal tmb_tx_sched proofs, test_tx_latency, tcp_fast_retransmit
+   * - TS-13
+     - Low
+     - On an idle port, an XOFF offered in the cycle an order frame is
+       offered follows that order frame, where the old grant sent it first.
+     - Not changed in the design, because a combinational override would
+       bring back an input-to-output path. Interface section 5.2.5 states
+       it, and the high mark already allows one maximum frame ahead of the
+       pause frame.
+     - tb_tx_sched, tcp_pfc_pause_acks
+   * - TS-14
+     - Low
+     - The ARP cache is keyed by the IPv4 address alone, so two sessions on
+       different VLANs that open to one overlapping address share an entry
+       and one of them is sent the other VLAN's MAC.
+     - Not changed. Interface section 11.3.3 states that entries are keyed
+       by address, and the limit is listed in doc/known_issues.rst.
+     - none
