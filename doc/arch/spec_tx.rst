@@ -154,7 +154,17 @@ the bytes reserved by live contexts and by commits not yet written back,
 saturated to 511. It is recomputed from registered values on every cycle, so
 an admission decided in cycle t is seen by the table two cycles later. The two
 admissions that the table does not yet reflect are taken off the limit in
-cycle 1, so back-to-back requests on one session never over-admit. Releases reach the table late, which only refuses early.
+cycle 1, so back-to-back requests on one session never over-admit. The
+release of an aborted frame reaches the table late, which only refuses early.
+
+A commit leaves the reservations and enters the mirrored credits in the same
+table update. The copy of the mirror shows the new snd_max, with the commit's
+bytes in flight, in the cycle in which commit_wb is presented, and reserved_q
+drops at the end of that cycle. In that cycle the table adds commit_wb.len
+back to both credits of the session, saturated to 4095, before it takes off
+reserved_q, so every entry counts the committed bytes exactly once. The adder
+sits in front of the table flops, and cycle 1 still reads the table through
+one mux.
 
 The ring entry is the mirrored ring credit less the same reservations.
 tmb_tcp_state forms that credit from the retransmit pin and from every
@@ -233,9 +243,7 @@ wire-pending bit, so spec_abort names the context one cycle after the
 condition, or two when a decision abort or a late field for the frame ahead
 takes that cycle. A grant in the cycle of the condition or later therefore
 meets spec_abort in S or S+1, and the MAC cancels it before /S/. The filter
-on win_neg is needed because a commit's snd_max
-write-back comes one cycle before its commit_wb, so a session's credit less
-reservations can be negative for one cycle with nothing lost.
+on win_neg forms the two negative cycles that interface section 3.6 asks for.
 
 A change of template for a queued context sets its pending change. For an
 offered context, and for a started context in the cycle after its grant
@@ -382,7 +390,7 @@ when it samples in cycle D.
 Every outcome pushes one end event into a four-entry queue, one per cycle, and
 the queue drives ord_sts one event per cycle. An aborted frame releases its
 reservation when its event is queued. A committed frame keeps its
-reservation until commit_wb. spec_busy[s] is the OR of offered and started
+reservation until commit_wb (section 2). spec_busy[s] is the OR of offered and started
 contexts of session s and of commits of s not yet written back.
 
 The commit queue is kept in deadline order. An entry is marked captured by a
@@ -555,6 +563,17 @@ snd_una with the credit unchanged, and a 128-byte request 0 to 5 cycles after
 each one is accepted. The assertion a_pin_room in tmb_spec_sess checks every
 admission of a session with a live pin: the pinned span plus the session's
 reservations and the new order stay within RING.
+
+The commit credit case runs last, with templates of 17 and 100 bytes on one
+session. Order A (17 bytes) commits at its deadline, and the testbench takes
+A's bytes off the window and ring credits in the mirror write that advances
+snd_max, as tmb_tcp_state does. Order B (100 bytes) is requested in each
+cycle from one cycle before A's commit_wb to three cycles after it. With a
+window or ring credit of 117 bytes the credit less reservations is 100 in
+every one of those cycles, so B must be accepted. With 116 bytes B must be
+refused with WINDOW or RING, which fails when A's bytes are counted nowhere
+for a cycle. Before the table took commit_wb.len back in the write-back
+cycle, B was refused in the cycle after commit_wb.
 
 The tagged deadline case sets tag_mode to C-tag and then to S-tag and C-tag on
 one session. The MAC stand-in adds 4 or 8 bytes to the descriptor length when

@@ -75,6 +75,28 @@ module tmb_spec_sess
     return {1'b0, diff[AVAIL_W-1:0]};
   endfunction
 
+  function automatic logic [RES_W-1:0] credit_back(input logic [RING_W-1:0] credit,
+                                                   input logic [PLEN_W-1:0] back);
+    logic [RING_W:0] sum;
+    sum = {1'b0, credit} + (RING_W + 1)'(back);
+    if (sum[RING_W:RES_W] != '0) return {RES_W{1'b1}};
+    return sum[RES_W-1:0];
+  endfunction
+
+  // The copy of the mirror shows a commit's new snd_max, and credits without
+  // its bytes, in the cycle commit_wb is presented, but reserved_q lets go of
+  // the bytes only at the end of that cycle. The table adds the write-back's
+  // length back to the credits in that cycle to avoid counting it twice.
+  logic [SESSIONS-1:0][PLEN_W-1:0] wb_back;
+
+  always_comb begin
+    for (int s = 0; s < SESSIONS; s++) begin
+      wb_back[s] = '0;
+      if (commit_wb_valid && (commit_wb.session == SESSION_W'(unsigned'(s))))
+        wb_back[s] = commit_wb.len;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       avail_win_q  <= '0;
@@ -82,19 +104,17 @@ module tmb_spec_sess
       win_neg_q    <= '0;
     end else begin
       for (int s = 0; s < SESSIONS; s++) begin
-        logic [ RES_W-1:0] win_clip;
-        logic [RING_W-1:0] ring_use;
-        logic [ RES_W-1:0] ring_clip;
-        logic [ AVAIL_W:0] win_left;
+        logic [RES_W-1:0] win_clip;
+        logic [RES_W-1:0] ring_clip;
+        logic [AVAIL_W:0] win_left;
         // verilator lint_off UNUSEDSIGNAL
-        logic [ AVAIL_W:0] ring_left;
+        logic [AVAIL_W:0] ring_left;
         // verilator lint_on UNUSEDSIGNAL
-        win_clip = mirror[s].win_clip;
-        ring_use = mirror[s].ring_credit;
-        ring_clip = ring_use[RING_W-1] ? {RES_W{1'b1}} : ring_use[RES_W-1:0];
+        win_clip  = credit_back(RING_W'(mirror[s].win_clip), wb_back[s]);
+        ring_clip = credit_back(mirror[s].ring_credit, wb_back[s]);
         win_left  = credit_left(win_clip, reserved_q[s]);
         ring_left = credit_left(ring_clip, reserved_q[s]);
-        avail_win_q[s]  <= win_left[AVAIL_W-1:0];
+        avail_win_q[s] <= win_left[AVAIL_W-1:0];
         avail_ring_q[s] <= ring_left[AVAIL_W-1:0];
         win_neg_q[s] <= win_left[AVAIL_W];
       end

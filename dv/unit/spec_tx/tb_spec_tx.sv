@@ -433,6 +433,7 @@ module tb_spec_tx;
   tmb_commit_t commits_seen           [       $];
   int          commit_ready_pct = 100;
   int          cap_done_delay = 2;
+  bit          wb_takes_credit = 0;
 
   initial for (int c = 0; c < CONTEXTS; c++) cap_done_at[c] = -1;
 
@@ -474,6 +475,11 @@ module tb_spec_tx;
       if (wb_at[i] == cyc + 1) begin
         mirror[wb_q[i].session].snd_max = mirror[wb_q[i].session].snd_max + 32'(wb_q[i].len);
         mirror_first = int'(wb_q[i].session);
+        // Flight grows by the commit in the same mirror write
+        if (wb_takes_credit) begin
+          mirror[wb_q[i].session].win_credit -= 32'(wb_q[i].len);
+          mirror[wb_q[i].session].ring_credit -= RING_W'(wb_q[i].len);
+        end
       end
     end
     commit_ready = ($urandom_range(99) < commit_ready_pct);
@@ -1589,6 +1595,69 @@ module tb_spec_tx;
   endtask
 
   // ===========================================================================
+  // Credit at a commit write-back
+  // ===========================================================================
+
+  // Order A (17 bytes) commits, and order B (100 bytes) of the same session
+  // is requested from one cycle before A's commit_wb to three cycles after it.
+  // The mirror write that advances snd_max also takes A's bytes off the
+  // credits, so the credit less reservations is 100 before and after the
+  // write-back. B must be accepted at every offset with a credit of 117 and
+  // refused with 116.
+  task automatic credit_at_wb(input bit ring, input int credit, input int code);
+    int a, b, c0, wb, target;
+    for (int k = -1; k <= 3; k++) begin
+      mirror[0].snd_una = mirror[0].snd_max;
+      mirror[0].win_credit = ring ? 100000 : credit;
+      mirror[0].ring_credit = ring ? RING_W'(credit) : 4096;
+      repeat (4) @(negedge clk);
+      a = new_tag();
+      commit_at_deadline(a);
+      send_req(a, 0, 0, 0, c0);
+      while (wb_at.size() == 0 && cyc < c0 + 200) @(negedge clk);
+      if (wb_at.size() == 0) begin
+        fail("no commit_wb for order A");
+        return;
+      end
+      wb = wb_at[0];
+      target = wb + k;
+      at_cycle(target - 1);
+      b = new_tag();
+      send_req(b, 0, 1, 0, c0);
+      expect_eq("request cycle relative to commit_wb", c0 - wb, k);
+      repeat (3) @(negedge clk);
+      checks++;
+      if (!adm_code.exists(b) || adm_code[b] != code) begin
+        fail($sformatf("%s credit %0d, request %0d cycles after commit_wb: code %0d expected %0d",
+                       ring ? "ring" : "window", credit, k, adm_code.exists(b) ? adm_code[b] : -1,
+                       code));
+      end
+      expect_end(a, END_COMMITTED, "order A");
+      if (adm_code.exists(b) && adm_code[b] == ADM_ACCEPTED) begin
+        send_dec(b, DEC_ABORT, 0, cyc + 1);
+        expect_end(b, END_ABORT, "order B");
+      end
+      wait_idle();
+    end
+  endtask
+
+  task automatic test_commit_credit();
+    wb_takes_credit = 1'b1;
+    next_seq[0] = mirror[0].snd_max;
+    load_template(0, 0, make_tpl(17, 0, 0, 7));
+    load_template(0, 1, make_tpl(100, 0, 0, 8));
+    credit_at_wb(0, 117, ADM_ACCEPTED);
+    credit_at_wb(0, 116, ADM_WINDOW);
+    credit_at_wb(1, 117, ADM_ACCEPTED);
+    credit_at_wb(1, 116, ADM_RING);
+    mirror[0].snd_una = mirror[0].snd_max;
+    mirror[0].win_credit = 100000;
+    mirror[0].ring_credit = 4096;
+    wb_takes_credit = 1'b0;
+    $display("commit credit: done");
+  endtask
+
+  // ===========================================================================
   // Order context cases: change of template, withdrawal, waiting change
   // ===========================================================================
 
@@ -2369,6 +2438,7 @@ module tb_spec_tx;
     test_release();
     test_template_cases();
     test_reset();
+    test_commit_credit();
 
     repeat (10) @(negedge clk);
     if (errors == 0) $display("PASS tb_spec_tx: %0d checks", checks);
