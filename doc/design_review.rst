@@ -38,8 +38,10 @@ testbenches under ``dv/unit``, and model runs are those of ``make model``.
        sequence numbers and overwrote A's ring bytes.
      - tmb_spec_tx keeps a per-session next sequence number, advanced at the
        outcome and bound when beat 4 leaves. Reservations are released at the
-       write-back.
-     - test_tx_back_to_back, tb_spec_tx, pipeline model (SPEC_NEXT_SEQ, RELEASE_AT_WB)
+       write-back, in the same credit table update that takes the mirror's
+       new snd_max.
+     - test_tx_back_to_back, test_tx_window_turn, tb_spec_tx (commit credit),
+       pipeline model (SPEC_NEXT_SEQ, RELEASE_AT_WB)
    * - DR-2
      - High
      - With B waiting for A's outcome, B's /S/ slipped by 2 to 6 cycles and

@@ -15,15 +15,6 @@ The tests below fail on the current design. Each is named in
 
    * - Test
      - Reason
-   * - test_tx_window_turn 1
-     - With a peer window that exactly covers order A and order B of one
-       session, B ends WINDOW with nothing on the wire when the frame ahead
-       of it is requested 16 or 17 cycles after A, so that B's turn meets
-       the write-back of A's outcome. A request of B in one cycle near that
-       write-back is refused WINDOW. Interface sections 3.2 and 3.6 give
-       WINDOW only when the credit less reservations is negative, and here
-       it is exactly 0. This is the one-cycle double count listed under
-       weaknesses as the window check of a queued order at its turn.
    * - tcp_soak 3
      - Session 59 is refused RING for a request in cycle 184,350, 27 cycles
        before its timeout retransmission of 121 bytes leaves, where the
@@ -134,14 +125,6 @@ below with their effect.
        next cycle without a request, so a request on every cycle holds it
        without bound. A field for the order while it waits ends the order
        (TEMPLATE), as interface section 3.5 states.
-   * - Window check of a queued order at its turn
-     - A commit's snd_max write-back reaches the unit one cycle before its
-       commit_wb, so a session's window credit less reservations can read
-       negative for one cycle. A queued order of that session whose turn
-       comes in that cycle ends WINDOW although its window covers it.
-       Offered orders need two negative cycles and are not affected. A
-       request of the session in that cycle is refused WINDOW the same way.
-       test_tx_window_turn shows both (section 1).
    * - Slack of the soak's model
      - The specification gives no cycle count from a peer segment on XGMII
        RX to the admission credit or to the ACK and TSecr of an order

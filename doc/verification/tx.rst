@@ -338,8 +338,7 @@ with nothing on the wire.
 
 The tests are built with ``make build/top/Vtmb_top`` and run by
 ``make test-top``. On the current design every run in ``dv/tests/tx.list``
-passes except test_tx_window_turn, which is listed in
-``doc/known_issues.rst``. While the order model was being written, every tx
+passes. While the order model was being written, every tx
 test of the first 20 runs also ran with seeds 2 to 8 and 12. The measured targets are listed
 below, with the template access bound of interface section 6.6.
 
@@ -375,8 +374,7 @@ request of a 182-byte order, 33 cycles after an ACK is handed to the XGMII
 driver).
 
 Of the runs added with the rules of interface sections 3.5, 3.6 and 6.6,
-every run passes except test_tx_window_turn, which fails on the window
-double count listed in ``doc/known_issues.rst``. In each 20,000-cycle run of
+every run passes. In each 20,000-cycle run of
 test_tx_apb_every_cycle, 19,992 requests came in 19,992 consecutive cycles,
 each answered in cycle 2 as the model predicts, while 2,416 to 2,464
 template accesses completed with at most 33 wait states. In test_tx_offer_aborts a
