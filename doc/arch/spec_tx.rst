@@ -161,10 +161,11 @@ A commit leaves the reservations and enters the mirrored credits in the same
 table update. The copy of the mirror shows the new snd_max, with the commit's
 bytes in flight, in the cycle in which commit_wb is presented, and reserved_q
 drops at the end of that cycle. In that cycle the table adds commit_wb.len
-back to both credits of the session, saturated to 4095, before it takes off
-reserved_q, so every entry counts the committed bytes exactly once. The adder
-sits in front of the table flops, and cycle 1 still reads the table through
-one mux.
+to the session's window and ring credit less reserved_q before it saturates
+them, so every entry counts the committed bytes exactly once. Both
+differences are formed from flops, and commit_wb passes only that adder and
+the saturation, with the session compare beside the adder. Cycle 1 still
+reads the table through one mux.
 
 The ring entry is the mirrored ring credit less the same reservations.
 tmb_tcp_state forms that credit from the retransmit pin and from every

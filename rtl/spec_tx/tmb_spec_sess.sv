@@ -66,34 +66,33 @@ module tmb_spec_sess
   // Credit less reservations, saturated
   // ===========================================================================
 
-  function automatic logic [AVAIL_W:0] credit_left(input logic [RES_W-1:0] credit,
-                                                   input logic [RES_W-1:0] reserved);
-    logic [RES_W:0] diff;
-    diff = {1'b0, credit} - {1'b0, reserved};
-    if (diff[RES_W]) return {1'b1, AVAIL_W'(0)};
-    if (diff[RES_W-1:AVAIL_W] != '0) return {1'b0, {AVAIL_W{1'b1}}};
-    return {1'b0, diff[AVAIL_W-1:0]};
+  localparam int LEFT_W = RES_W + 2;
+
+  function automatic logic signed [LEFT_W-1:0] credit_left(input logic [RES_W-1:0] credit,
+                                                           input logic [RES_W-1:0] reserved);
+    return signed'(LEFT_W'(credit)) - signed'(LEFT_W'(reserved));
   endfunction
 
-  function automatic logic [RES_W-1:0] credit_back(input logic [RING_W-1:0] credit,
-                                                   input logic [PLEN_W-1:0] back);
-    logic [RING_W:0] sum;
-    sum = {1'b0, credit} + (RING_W + 1)'(back);
-    if (sum[RING_W:RES_W] != '0) return {RES_W{1'b1}};
-    return sum[RES_W-1:0];
+  function automatic logic [AVAIL_W:0] credit_sat(input logic signed [LEFT_W-1:0] left);
+    if (left < 0) return {1'b1, AVAIL_W'(0)};
+    if (left[LEFT_W-2:AVAIL_W] != '0) return {1'b0, {AVAIL_W{1'b1}}};
+    return {1'b0, left[AVAIL_W-1:0]};
   endfunction
 
   // The copy of the mirror shows a commit's new snd_max, and credits without
   // its bytes, in the cycle commit_wb is presented, but reserved_q lets go of
   // the bytes only at the end of that cycle. The table adds the write-back's
-  // length back to the credits in that cycle to avoid counting it twice.
-  logic [SESSIONS-1:0][PLEN_W-1:0] wb_back;
+  // length back in that cycle to avoid counting it twice. The add follows the
+  // subtraction and the session select runs beside it, because commit_wb
+  // comes from the port with little of the cycle left.
+  logic signed [  LEFT_W-1:0] wb_len;
+  logic        [SESSIONS-1:0] wb_hit;
+
+  assign wb_len = signed'(LEFT_W'(commit_wb.len));
 
   always_comb begin
     for (int s = 0; s < SESSIONS; s++) begin
-      wb_back[s] = '0;
-      if (commit_wb_valid && (commit_wb.session == SESSION_W'(unsigned'(s))))
-        wb_back[s] = commit_wb.len;
+      wb_hit[s] = commit_wb_valid && (commit_wb.session == SESSION_W'(unsigned'(s)));
     end
   end
 
@@ -104,19 +103,28 @@ module tmb_spec_sess
       win_neg_q    <= '0;
     end else begin
       for (int s = 0; s < SESSIONS; s++) begin
-        logic [RES_W-1:0] win_clip;
-        logic [RES_W-1:0] ring_clip;
-        logic [AVAIL_W:0] win_left;
+        logic        [ RES_W-1:0] win_clip;
+        logic        [RING_W-1:0] ring_use;
+        logic        [ RES_W-1:0] ring_clip;
+        logic signed [LEFT_W-1:0] win_left;
+        logic signed [LEFT_W-1:0] ring_left;
+        logic        [ AVAIL_W:0] win_avail;
         // verilator lint_off UNUSEDSIGNAL
-        logic [AVAIL_W:0] ring_left;
+        logic        [ AVAIL_W:0] ring_avail;
         // verilator lint_on UNUSEDSIGNAL
-        win_clip  = credit_back(RING_W'(mirror[s].win_clip), wb_back[s]);
-        ring_clip = credit_back(mirror[s].ring_credit, wb_back[s]);
+        win_clip  = mirror[s].win_clip;
+        ring_use  = mirror[s].ring_credit;
+        ring_clip = ring_use[RING_W-1] ? {RES_W{1'b1}} : ring_use[RES_W-1:0];
+
         win_left  = credit_left(win_clip, reserved_q[s]);
         ring_left = credit_left(ring_clip, reserved_q[s]);
-        avail_win_q[s] <= win_left[AVAIL_W-1:0];
-        avail_ring_q[s] <= ring_left[AVAIL_W-1:0];
-        win_neg_q[s] <= win_left[AVAIL_W];
+
+        win_avail  = credit_sat(wb_hit[s] ? win_left + wb_len : win_left);
+        ring_avail = credit_sat(wb_hit[s] ? ring_left + wb_len : ring_left);
+
+        avail_win_q[s] <= win_avail[AVAIL_W-1:0];
+        avail_ring_q[s] <= ring_avail[AVAIL_W-1:0];
+        win_neg_q[s] <= win_avail[AVAIL_W];
       end
     end
   end
