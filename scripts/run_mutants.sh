@@ -18,7 +18,8 @@ for tool in verilator timeout awk; do command -v "$tool" >/dev/null || fail "$to
 
 # Snapshot every copy is made from
 rm -rf "$build" && mkdir -p "$build/snapshot/dv" "$build/snapshot/sw"
-cp -r rtl scripts "$build/snapshot/" && cp -r dv/unit "$build/snapshot/dv/" && cp -r sw/include "$build/snapshot/sw/"
+cp -r rtl scripts formal "$build/snapshot/" && cp -r dv/unit dv/bind "$build/snapshot/dv/" &&
+  cp -r sw/include "$build/snapshot/sw/"
 
 # Waivers: id and reason, at most two
 grep -v '^#' "$waivers" | awk -F'\t' 'NF && $1 != "id"' >"$build/waivers"
