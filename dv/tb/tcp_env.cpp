@@ -485,11 +485,33 @@ bool TcpEnv::quiet() const {
   return true;
 }
 
+// What keeps the run from being quiet, for the log of a timeout
+void TcpEnv::report_busy() {
+  env.note("busy: link to peer %d, to engine %d, peer output %d, rx idle %d, tx in frame %d, orders quiet %d",
+           to_peer.in_flight() ? 1 : 0, to_engine.in_flight() ? 1 : 0, peer.has_output() ? 1 : 0,
+           rx.idle() ? 1 : 0, tx.in_frame() ? 1 : 0, !orders || orders->quiet() ? 1 : 0);
+  for (int s = 0; s < 64; s++) {
+    if (peer.has_session(s)) {
+      const PeerSession& p = peer.session(s);
+      if (!p.to_send.empty() || p.snd_una != p.snd_max || p.ack_pending)
+        env.note("busy: peer session %d state %d to_send %zu snd_una %u snd_max %u ack_pending %d rcv_nxt %u",
+                 s, int(p.state), p.to_send.size(), p.snd_una, p.snd_max, p.ack_pending ? 1 : 0, p.rcv_nxt);
+    }
+    if (model.is_open(s) && seq_lt(model.session(s).snd_una, model.session(s).snd_max))
+      env.note("busy: model session %d snd_una %u snd_max %u, SND_UNA 0x%08x SND_MAX 0x%08x STATE %u", s,
+               model.session(s).snd_una, model.session(s).snd_max, session_register(s, TMB_SREG_SND_UNA),
+               session_register(s, TMB_SREG_SND_MAX), state(s));
+  }
+}
+
 void TcpEnv::run_until_quiet(uint64_t limit, const std::string& what) {
   uint64_t deadline = env.cycle() + limit;
   uint64_t calm     = 0;
   while (calm < 2000) {
-    if (env.cycle() >= deadline) env.fail("timeout after " + std::to_string(limit) + " cycles: " + what);
+    if (env.cycle() >= deadline) {
+      report_busy();
+      env.fail("timeout after " + std::to_string(limit) + " cycles: " + what);
+    }
     env.step();
     calm = quiet() ? calm + 1 : 0;
   }
@@ -589,8 +611,9 @@ void TcpEnv::on_rx_sent(const tmb_tb::RxSent& sent) {
   }
   received.push_back(event);
   if (trace_)
-    env.note("rx session %d seq %u len %u ack %u: %s, rcv_nxt %u", s, f.seq, event.length, f.ack,
-             ack_rule_name(event.rule), event.rcv_nxt);
+    env.note("rx session %d seq %u len %u ack %u: %s, rcv_nxt %u, cwnd %u ssthresh %u recovery %d", s, f.seq,
+             event.length, f.ack, ack_rule_name(event.rule), event.rcv_nxt, model.session(s).cwnd,
+             model.session(s).ssthresh, model.session(s).recovery ? 1 : 0);
 }
 
 void TcpEnv::on_rxp_beat(const AxisBeat& beat) {

@@ -148,6 +148,7 @@ class TcpEnv {
   void     peer_send(int session, const Bytes& data) { peer.send_data(session, data); }
   bool     quiet() const;
   void     run_until_quiet(uint64_t limit, const std::string& what);
+  void     report_busy();
   const Bytes& delivered(int session) { return delivered_[session]; }
 
   // Engine frames

@@ -164,6 +164,7 @@ class Soak {
   void on_rx(const tmb_tb::RxSent& sent);
   void on_host_rx(const Bytes& frame, tmb_tb::u128 user);
   void snapshot(int s);
+  void describe_session(int s, uint64_t around);
   void resolve_deferred(bool final);
   void drain();
   void final_checks();
@@ -884,6 +885,31 @@ void Soak::snapshot(int s) {
   while (list.size() > 2 && list[1].cycle + 4 * SETTLE_CYCLES < env_.cycle()) list.pop_front();
 }
 
+// Credit history and recent orders of a session, for triage of an answer
+// the model does not explain
+void Soak::describe_session(int s, uint64_t around) {
+  const tmb_tb::SessionModel& o = t_.order_model->sessions[size_t(s)];
+  env_.note("session %d at cycle %llu: next_seq %u snd_una %u peer_window %u cwnd %u reserved %u", s,
+            (unsigned long long)around, o.next_seq, o.snd_una, o.peer_window, o.cwnd,
+            t_.order_model->reserved(s));
+  for (const Snapshot& snap : snapshots_[s])
+    env_.note("  snapshot %llu: snd_una %u window %u", (unsigned long long)snap.cycle, snap.snd_una,
+              snap.window);
+  for (uint64_t at : retransmissions_[s]) env_.note("  retransmission %llu", (unsigned long long)at);
+  for (size_t i = 0; i < t_.orders->records(); i++) {
+    const tmb_tb::OrderRecord& r = t_.orders->record(i);
+    if (r.plan.session != s || r.request_cycle + 4000 < around || r.request_cycle > around + 100) continue;
+    env_.note("  tag %u request %llu tpl %d length %d admission %s (model %s) start %llu end %s at %llu "
+              "seq %u",
+              r.plan.tag, (unsigned long long)r.request_cycle, r.plan.tpl,
+              o.templates[size_t(r.plan.tpl)].length,
+              r.admission == 0xff ? "-" : tmb_tb::admission_name(r.admission),
+              r.expected_admission == 0xff ? "-" : tmb_tb::admission_name(r.expected_admission),
+              (unsigned long long)r.start, r.ended ? tmb_tb::end_name(r.end_code) : "-",
+              (unsigned long long)r.end_cycle, r.end_seq);
+  }
+}
+
 // Codes that a credit within SETTLE_CYCLES before the request, or the
 // pause state of the request cycle, gives
 std::set<uint8_t> Soak::credit_codes(const tmb_tb::OrderRecord& record, uint64_t now) {
@@ -966,6 +992,7 @@ void Soak::admission(uint8_t tag, uint8_t code) {
         taken  = true;
         reason = "retransmit pin";
       } else if (code == tmb_tb::ADM_WINDOW || expected == tmb_tb::ADM_WINDOW) {
+        describe_session(record.plan.session, record.request_cycle);
         deferred_.push_back({record.plan.session, record.request_cycle,
                              text("order tag %u session %d: admission %s, model %s", tag,
                                   record.plan.session, tmb_tb::admission_name(code),
