@@ -273,6 +273,13 @@ bool TcpEnv::header_allowed(int s, uint64_t start, uint32_t ack, uint32_t tsecr,
                (unsigned long long)value.cycle, value.rcv_nxt, value.ts_recent,
                (unsigned long long)first, (unsigned long long)last);
   bool ack_in = seq_ge(ack, low->rcv_nxt) && seq_le(ack, high->rcv_nxt);
+
+  // Once the model has lost track of the shared reorder slots, the engine
+  // can hold a segment that the model dropped, so any ACK up to the end of
+  // the data that has reached XGMII RX is taken
+  auto reached = rx_data_end_.find(s);
+  if (!ack_in && model.is_open(s) && model.session(s).slots_exhausted && reached != rx_data_end_.end())
+    ack_in = seq_ge(ack, low->rcv_nxt) && seq_le(ack, reached->second);
   bool ts_in   = !tsecr_known || (seq_ge(tsecr, low->ts_recent) && seq_le(tsecr, high->ts_recent));
 
   // The engine can show the TSval of a segment whose end has not yet
@@ -587,6 +594,10 @@ void TcpEnv::on_rx_sent(const tmb_tb::RxSent& sent) {
   bool     acceptable   = window_bytes == 0 ? (length == 0 && f.seq == before)
                                             : (length == 0 ? inside(f.seq)
                                                            : inside(f.seq) || inside(f.seq + length - 1));
+
+  uint32_t data_end = f.seq + uint32_t(f.payload.size());
+  auto     reached  = rx_data_end_.find(s);
+  if (reached == rx_data_end_.end() || seq_gt(data_end, reached->second)) rx_data_end_[s] = data_end;
 
   RxEvent event;
   event.cycle   = sent.end_cycle;

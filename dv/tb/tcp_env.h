@@ -219,6 +219,8 @@ class TcpEnv {
   std::map<int, std::deque<HeaderValue>> header_history_;
   // TSval of accepted segments by the cycle of their /S/ on XGMII RX
   std::map<int, std::deque<std::pair<uint64_t, uint32_t>>> rx_tsvals_;
+  // End of the highest peer data on XGMII RX, for each session
+  std::map<int, uint32_t> rx_data_end_;
   void record_header_values();
   bool header_allowed(int session, uint64_t start, uint32_t ack, uint32_t tsecr, bool tsecr_known) const;
 
