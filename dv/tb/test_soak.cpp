@@ -1048,7 +1048,14 @@ void Soak::ended(uint8_t tag, uint8_t code) {
       order->forced_end = code;
       forced_ends_++;
     } else {
-      env_.error(text("order tag %u session %d: WINDOW end while the model's window covers it", tag, s));
+      // A timeout is seen only when its frame leaves, so the end waits for
+      // a retransmission of the session as a WINDOW answer does
+      if (env_.has_plusarg("trace")) describe_session(s, order->request_cycle);
+      deferred_.push_back({s, now, text("order tag %u session %d: WINDOW end while the model's window covers it",
+                                        tag, s)});
+      counts_["WINDOW ends deferred"]++;
+      order->forced_end = code;
+      forced_ends_++;
     }
   }
 }
