@@ -167,6 +167,8 @@ RetransmitDue TcpModel::acknowledged(int s, const Segment& f) {
 
   if (seq_gt(f.ack, session.snd_una) && seq_le(f.ack, session.snd_max)) {
     uint32_t acked = f.ack - session.snd_una;
+    session.new_acks.push_back({session.snd_una, f.ack, session.backoff});
+    while (session.new_acks.size() > 16) session.new_acks.pop_front();
     session.snd_una = f.ack;
     if (session.recovery) {
       session.acked_bytes = 0;
@@ -219,6 +221,45 @@ RetransmitDue TcpModel::acknowledged(int s, const Segment& f) {
   } else if (session.recovery) {
     session.cwnd += session.mss;
   }
+  return due;
+}
+
+RetransmitDue TcpModel::timeout(int s, uint32_t seq) {
+  ModelSession& session = sessions_.at(s);
+  if (!seq_lt(seq, session.snd_una)) return timeout(s);
+
+  // The ACKs after the expiry, in order
+  std::vector<ModelSession::NewAck> after;
+  for (const ModelSession::NewAck& a : session.new_acks)
+    if (seq_gt(a.ack, seq)) after.push_back(a);
+  if (after.empty() || seq_lt(seq, after.front().from)) return timeout(s);
+
+  // Expiry with the state before the first of them
+  uint32_t flight = session.snd_max - seq;
+  if (after.front().backoff == 0) session.ssthresh = std::max<uint32_t>(flight / 2, 2u * session.mss);
+  session.cwnd             = session.mss;
+  session.acked_bytes      = 0;
+  session.duplicate_acks   = 0;
+  session.retransmits_owed = 0;
+  session.recovery         = false;
+  session.recover          = session.snd_max;
+  session.backoff          = 0;
+  for (const ModelSession::NewAck& a : after) {
+    uint32_t acked = a.ack - (seq_gt(a.from, seq) ? a.from : seq);
+    if (session.cwnd < session.ssthresh) {
+      session.cwnd += std::min<uint32_t>(acked, session.mss);
+    } else {
+      session.acked_bytes += acked;
+      if (session.acked_bytes >= session.cwnd) {
+        session.acked_bytes -= session.cwnd;
+        session.cwnd += session.mss;
+      }
+    }
+  }
+  RetransmitDue due;
+  due.due    = true;
+  due.seq    = seq;
+  due.length = std::min<uint32_t>(session.smss, flight);
   return due;
 }
 

@@ -5,6 +5,7 @@
 #pragma once
 
 #include <cstdint>
+#include <deque>
 #include <map>
 #include <string>
 #include <vector>
@@ -52,6 +53,14 @@ struct ModelSession {
   int      backoff     = 0;  // timeouts since the last new ACK
   int      retransmits_owed = 0;  // fast and partial-ACK requests not yet seen
 
+  // Recent new ACKs, so that a timeout learned late can be put ahead of them
+  struct NewAck {
+    uint32_t from;     // snd_una before the ACK
+    uint32_t ack;
+    int      backoff;  // before the ACK
+  };
+  std::deque<NewAck> new_acks;
+
   uint64_t rule_count[4] = {0, 0, 0, 0};
   // Set when a segment found every reorder slot taken. The engine frees a
   // slot only once its bytes are delivered, so from then on the model can't
@@ -92,8 +101,11 @@ class TcpModel {
   void          sent(int session, uint32_t seq, uint32_t length);
   RetransmitDue acknowledged(int session, const Segment& segment);
   // Retransmission at a timeout: from snd_una, at most one SMSS. Only the
-  // first timeout of a series takes ssthresh from the flight.
+  // first timeout of a series takes ssthresh from the flight. A timeout
+  // whose retransmission starts at `seq` below snd_una expired before the
+  // ACKs that moved snd_una past seq, and those ACKs are applied after it.
   RetransmitDue timeout(int session);
+  RetransmitDue timeout(int session, uint32_t seq);
   // A retransmission seen on the wire that no duplicate or partial ACK asked
   // for is a timeout's. Takes one owed request otherwise.
   bool retransmission_is_timeout(int session);

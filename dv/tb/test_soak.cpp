@@ -1131,7 +1131,9 @@ void Soak::on_frame(const tmb_tb::TxFrame& frame) {
   counts_["retransmissions"]++;
   if (t_.model.retransmission_is_timeout(s)) {
     rto_seen_++;
-    t_.model.timeout(s);
+    if (env_.has_plusarg("trace"))
+      env_.note("session %d: retransmission seq %u taken as a timeout", s, parsed.segment.seq);
+    t_.model.timeout(s, parsed.segment.seq);
     t_.sync_order_model(s);
   }
 }
