@@ -96,7 +96,8 @@ bool parse_arp(const Bytes& b, ArpMessage& m, std::string& problem) {
     problem = "hardware or protocol type or address lengths";
   if (problem.empty() && m.opcode != ARP_REQUEST && m.opcode != ARP_REPLY)
     problem = "opcode " + std::to_string(m.opcode);
-  for (size_t i = at + 30; problem.empty() && i < b.size(); i++)
+  // The padding of a reply is not specified (interface section 11.3.1)
+  for (size_t i = at + 30; problem.empty() && m.opcode == ARP_REQUEST && i < b.size(); i++)
     if (b[i] != 0) problem = "padding byte " + std::to_string(i) + " not zero";
   return true;
 }
@@ -177,12 +178,16 @@ void ArpPeer::frame(const tmb_tb::TxFrame& f) {
     } else if (message.opcode == ARP_REPLY) {
       replies.push_back(seen);
       // Reply to an announcement (interface section 11.3.1)
-      const ArpAnswer* matched = nullptr;
-      for (const ArpAnswer& a : announcements)
-        if (a.ip == message.target_ip && a.mac == message.target_mac) matched = &a;
+      // One host can ask more than once, with other tags each time
+      bool matched = false, same_tags = false;
+      for (const ArpAnswer& a : announcements) {
+        if (a.ip != message.target_ip || a.mac != message.target_mac) continue;
+        matched = true;
+        if (a.tpid == message.vlan_tpid && a.tci == message.vlan_tci) same_tags = true;
+      }
       if (!matched)
         t_.env.error(where + "reply to no request of the peer side");
-      else if (matched->tpid != message.vlan_tpid || matched->tci != message.vlan_tci)
+      else if (!same_tags)
         t_.env.error(where + "tags differ from the request's");
       if (message.dst != message.target_mac || message.src != mac_value(mac_bytes(LOCAL_MAC)) ||
           message.sender_mac != mac_value(mac_bytes(LOCAL_MAC)) || message.sender_ip != LOCAL_IP)

@@ -10,6 +10,7 @@
 #include <map>
 #include <set>
 
+#include "peer_arp.h"
 #include "tcp_env.h"
 
 using tmb_tb::TbEnv;
@@ -28,6 +29,19 @@ constexpr uint32_t STALE_CYCLES   = 3000;
 constexpr unsigned STATUS_BITS    = 67;
 constexpr uint16_t RAW_TYPE       = 0x88B5;
 constexpr uint16_t TYPE_ARP       = 0x0806;
+
+// ARP mode
+constexpr int      ARP_SESSIONS_MAX = 12;  // below the 16 cache entries
+constexpr uint32_t SUBNET_16        = 0xFFFF0000u;  // every peer_ip() on the subnet
+constexpr uint32_t SUBNET_24        = 0xFFFFFF00u;  // every peer_ip() off the subnet
+constexpr uint32_t GATEWAY_IP       = 0x0A0000FEu;
+constexpr uint64_t GATEWAY_MAC      = 0x02AA000000FEull;
+constexpr uint64_t STALE_MAC        = 0x02DEAD0000EEull;
+constexpr uint32_t RETRY_INTERVAL   = 20;  // ticks
+constexpr uint32_t RETRY_COUNT      = 3;
+// Interface section 11.3.7
+constexpr uint64_t OPEN_ON_HIT      = 16;
+constexpr uint64_t OPEN_RESOLVED    = 64;
 
 // The specification gives no cycle count from the end of a peer segment on
 // XGMII RX to the credit that admission uses, so a refusal or acceptance
@@ -137,7 +151,9 @@ class Soak {
   void publish(int s, int tpl);
   void open_sessions();
   tmb_tb::TemplateModel random_template(int s, int tpl);
-  void check_isn(int s, const EngineSegment& syn);
+  void check_isn(int s, const EngineSegment& syn, uint64_t passed_by);
+  EngineSegment open_arp(int s, const SessionSetup& setup, uint64_t* passed_by);
+  uint64_t host_mac(uint32_t ip) const;
 
   // Stimulus
   void step_stimulus();
@@ -173,6 +189,7 @@ class Soak {
   TcpEnv             t_;
   tmb_tb::AxisSource htx_;
   LfsrModel          lfsr_;
+  std::unique_ptr<ArpPeer> arp_;
 
   uint64_t run_cycles_  = 0;
   bool     keep_going_  = false;
@@ -192,6 +209,9 @@ class Soak {
   bool   stimulus_   = true;
 
   std::array<SessionSetup, SESSIONS> setup_{};
+  std::array<bool, SESSIONS>         arp_mode_{};
+  bool                               via_gateway_ = false;
+  int                                arp_percent_ = 20;
   std::array<uint64_t, SESSIONS>     zero_until_{};
   std::array<uint64_t, SESSIONS>     zero_seen_{};
   std::map<int, std::deque<Snapshot>> snapshots_;
@@ -263,6 +283,10 @@ Soak::Soak(TbEnv& environment)
     return zero_until_[s] != 0 || zero_seen_[s] + SETTLE_CYCLES >= env_.cycle();
   };
   t_.hrx.on_frame = [this](const Bytes& frame, tmb_tb::u128 user) { on_host_rx(frame, user); };
+
+  // Chained after the soak's own frame hooks
+  arp_percent_ = int(env_.plusarg_int("arp", 20));
+  arp_         = std::make_unique<ArpPeer>(t_);
 }
 
 Soak::~Soak() { env_.remove_hook(hook_); }
@@ -290,8 +314,25 @@ void Soak::configure() {
                                             (u.dei ? TMB_URGENCY_DEI_MASK : 0) |
                                             uint32_t(u.dscp) << TMB_URGENCY_DSCP_SHIFT);
   }
-  env_.note("soak: pause mode %u, DSCP rewrite %d, control urgency %u, %llu cycles", pause_mode_,
-            dscp_enable_ ? 1 : 0, ctrl_urgency_, (unsigned long long)run_cycles_);
+
+  // ARP next hops, each peer its own or every peer through the gateway.
+  // With +arp=0 nothing is drawn or written, so a seed runs as before ARP
+  // mode was added.
+  if (arp_percent_ == 0) {
+    env_.note("soak: pause mode %u, DSCP rewrite %d, control urgency %u, %llu cycles, no ARP mode",
+              pause_mode_, dscp_enable_ ? 1 : 0, ctrl_urgency_, (unsigned long long)run_cycles_);
+    return;
+  }
+  via_gateway_     = env_.chance(0.3);
+  uint32_t refresh = uint32_t(env_.random(300, 1500));
+  t_.apb.write_ok(TMB_REG_SUBNET_MASK, via_gateway_ ? SUBNET_24 : SUBNET_16);
+  t_.apb.write_ok(TMB_REG_GATEWAY, GATEWAY_IP);
+  t_.apb.write_ok(TMB_REG_ARP_RETRY, RETRY_INTERVAL | RETRY_COUNT << TMB_ARP_RETRY_COUNT_SHIFT);
+  t_.apb.write_ok(TMB_REG_ARP_REFRESH, refresh);
+  t_.apb.write_ok(TMB_REG_ARP_LIFETIME, 2 * refresh);
+  env_.note("soak: pause mode %u, DSCP rewrite %d, control urgency %u, %llu cycles, ARP %s, refresh %u ticks",
+            pause_mode_, dscp_enable_ ? 1 : 0, ctrl_urgency_, (unsigned long long)run_cycles_,
+            via_gateway_ ? "through the gateway" : "on the subnet", refresh);
 }
 
 tmb_tb::TemplateModel Soak::random_template(int s, int tpl) {
@@ -379,8 +420,9 @@ void Soak::write_templates() {
 
 // The port sample is taken in cycle g, one cycle after the OPEN reaches the
 // connection unit or 64 cycles after the previous sample (interface section
-// 10.2.4). g is searched between the CMD write and the SYN.
-void Soak::check_isn(int s, const EngineSegment& syn) {
+// 10.2.4). g is searched between the CMD write and the SYN. The OPEN is
+// passed by cycle passed_by, which in ARP mode follows the resolution.
+void Soak::check_isn(int s, const EngineSegment& syn, uint64_t passed_by) {
   uint64_t zero  = t_.reset_end();
   uint64_t first = t_.command_setup - zero;
   uint64_t last  = syn.cycle - zero;
@@ -388,8 +430,8 @@ void Soak::check_isn(int s, const EngineSegment& syn) {
     OpenDraw draw = IsnModel::draw(lfsr_, g, PORT_BASE);
     if (draw.port != syn.segment.src_port || draw.isn != syn.segment.seq) continue;
     uint64_t earliest = lfsr_previous_ ? std::max(first + 2, lfsr_previous_ + 64) : first + 2;
-    uint64_t latest   = lfsr_previous_ ? std::max(t_.command_complete - zero + 1, lfsr_previous_ + 64)
-                                       : t_.command_complete - zero + 1;
+    uint64_t latest   = lfsr_previous_ ? std::max(passed_by - zero + 1, lfsr_previous_ + 64)
+                                       : passed_by - zero + 1;
     env_.check(g >= earliest && g <= latest,
                text("session %d: port sample in cycle %llu, expected %llu to %llu", s,
                     (unsigned long long)g, (unsigned long long)earliest, (unsigned long long)latest));
@@ -401,6 +443,7 @@ void Soak::check_isn(int s, const EngineSegment& syn) {
 }
 
 void Soak::open_sessions() {
+  int arp_sessions = 0;
   for (int s = 0; s < SESSIONS; s++) {
     SessionSetup& setup   = setup_[size_t(s)];
     setup.spec            = env_.chance(0.8);
@@ -421,10 +464,81 @@ void Soak::open_sessions() {
     setup.peer.ack_every  = int(env_.random(1, 3));
     setup.peer.ack_delay  = env_.random(200, 3000);
     setup.peer.rto        = env_.random(15000, 30000);
-    EngineSegment syn     = t_.open(s, setup);
-    check_isn(s, syn);
+    uint64_t passed_by    = 0;
+    EngineSegment syn;
+    if (arp_percent_ > 0 && arp_sessions < ARP_SESSIONS_MAX && int(env_.random(0, 99)) < arp_percent_) {
+      arp_sessions++;
+      arp_mode_[size_t(s)] = true;
+      syn = open_arp(s, setup, &passed_by);
+    } else {
+      syn       = t_.open(s, setup);
+      passed_by = t_.command_complete;
+    }
+    check_isn(s, syn, passed_by);
     snapshot(s);
   }
+  counts_["sessions in ARP mode"] = uint64_t(arp_sessions);
+}
+
+uint64_t Soak::host_mac(uint32_t ip) const {
+  return ip == GATEWAY_IP ? GATEWAY_MAC : 0x02AA00000100ull + (ip & 0xFF);
+}
+
+// Session in ARP mode with a stale PEER_MAC. The peer answers for its next
+// hop, and every frame of the session must carry the answered MAC.
+EngineSegment Soak::open_arp(int s, const SessionSetup& setup, uint64_t* passed_by) {
+  uint32_t hop = via_gateway_ ? GATEWAY_IP : setup.peer.ip;
+  uint64_t mac = host_mac(hop);
+  SessionSetup with_mac = setup;
+  with_mac.peer.mac     = mac_bytes(mac);
+  arp_->host(hop, mac);
+  arp_->expect(s, mac);
+
+  // Requests carry the tags of the session that takes the entry
+  if (arp_->requests_for(hop).empty()) {
+    const tmb_tb::UrgencyModel& u = t_.order_model->global.urgency[ctrl_urgency_];
+    uint16_t priority = uint16_t(u.pcp << 13 | (u.dei ? 1 << 12 : 0));
+    std::vector<uint16_t> tpid, tci;
+    if (setup.tag_mode == 2) {
+      tpid.push_back(tmb_tb::TYPE_STAG);
+      tci.push_back(uint16_t(priority | setup.svid));
+    }
+    if (setup.tag_mode != 0) {
+      tpid.push_back(tmb_tb::TYPE_CTAG);
+      tci.push_back(uint16_t(priority | setup.vid));
+    }
+    arp_->expect_tags(hop, tpid, tci);
+  }
+
+  SessionSetup with_peer = t_.begin_open(s, with_mac);
+  uint32_t     base      = TMB_SESS_BASE(s);
+  t_.apb.write_ok(base + TMB_SREG_PEER_MAC_LO, uint32_t(STALE_MAC));
+  t_.apb.write_ok(base + TMB_SREG_PEER_MAC_HI, uint32_t(STALE_MAC >> 32));
+  t_.apb.write_ok(base + TMB_SREG_MODE, (setup.spec ? TMB_SESS_MODE_SPEC_EN_MASK : 0) |
+                                            (setup.offer_ts ? TMB_SESS_MODE_TS_EN_MASK : 0) |
+                                            (setup.offer_ws ? TMB_SESS_MODE_WS_EN_MASK : 0) |
+                                            TMB_SESS_MODE_ARP_EN_MASK |
+                                            (setup.urgency << TMB_SESS_MODE_URGENCY_SHIFT));
+  uint64_t from = env_.cycle();
+  t_.command(s, TMB_CMD_OPEN);
+  EngineSegment syn = t_.finish_open(s, with_peer, 60000);
+  t_.order_model->sessions[size_t(s)].peer_mac = mac_bytes(mac);
+
+  // The OPEN is passed within the bounds of interface section 11.3.7
+  if (arp_->requests_for(hop, from).empty()) {
+    *passed_by = t_.command_complete + OPEN_ON_HIT;
+    counts_["ARP opens on a hit"]++;
+  } else {
+    const ArpAnswer* answer = arp_->last_answer(hop);
+    if (!answer || !answer->end) env_.fail(text("session %d: ARP answer not seen on XGMII RX", s));
+    *passed_by = answer->end + OPEN_RESOLVED;
+    counts_["ARP opens resolved"]++;
+  }
+  uint64_t held = uint64_t(t_.session_register(s, TMB_SREG_PEER_MAC_HI) & 0xFFFF) << 32 |
+                  t_.session_register(s, TMB_SREG_PEER_MAC_LO);
+  env_.check(held == mac, text("session %d: PEER_MAC 0x%012llx after the resolution, expected 0x%012llx", s,
+                               (unsigned long long)held, (unsigned long long)mac));
+  return syn;
 }
 
 // =============================================================================
@@ -521,9 +635,10 @@ void Soak::submit_random_order() {
     counts_["plan commit after D"]++;
   } else if (pick < 90) {
     if (!spec) commit_at(early_commit);
-    plan.decisions.push_back(
-        {tmb_tb::DEC_CHANGE, int(env_.random(0, 3)), {Anchor::START, int64_t(env_.random(0, 12))}});
-    counts_["plan change of template"]++;
+    int     to    = int(env_.random(0, 3));
+    int64_t after = int64_t(env_.random(0, 12));
+    plan.decisions.push_back({tmb_tb::DEC_CHANGE, to, {Anchor::START, after}});
+    counts_[after <= 1 ? "plan change of template at S or S+1" : "plan change of template after S+1"]++;
   } else if (pick < 94) {
     abort_at({Anchor::REQUEST, 2});
     counts_["plan abort at admission"]++;
@@ -646,25 +761,42 @@ void Soak::send_arp() {
   frame.insert(frame.end(), vlan.begin(), vlan.end());
   frame.insert(frame.end(), {0x08, 0x06, 0x00, 0x01, 0x08, 0x00, 0x06, 0x04, 0x00, 0x01});
   size_t sender = frame.size();
-  uint32_t asker = peer_ip(int(env_.random(0, 63)));
+  int      from  = int(env_.random(0, 63));
+  uint32_t asker = peer_ip(from);
+  // A host resolved in ARP mode asks with its own MAC, so the cache keeps it
+  uint64_t asker_mac = arp_mode_[size_t(from)] && !via_gateway_ ? host_mac(asker) : PEER_MAC;
+  put_mac(frame, 6, mac_bytes(asker_mac));
   frame.resize(sender + 20, 0);
-  put_mac(frame, sender, mac_bytes(PEER_MAC));
+  put_mac(frame, sender, mac_bytes(asker_mac));
   tmb_tb::put32(frame, sender + 6, asker);
   tmb_tb::put32(frame, sender + 16, LOCAL_IP);
   while (frame.size() < 60 + 4 * size_t(tags)) frame.push_back(uint8_t(env_.random(0, 255)));
 
   CtlRequest request;
   request.reply = frame;
-  put_mac(request.reply, 0, mac_bytes(PEER_MAC));
+  put_mac(request.reply, 0, mac_bytes(asker_mac));
   put_mac(request.reply, 6, mac_bytes(LOCAL_MAC));
   tmb_tb::put16(request.reply, sender - 2, 2);
   put_mac(request.reply, sender, mac_bytes(LOCAL_MAC));
   tmb_tb::put32(request.reply, sender + 6, LOCAL_IP);
-  put_mac(request.reply, sender + 10, mac_bytes(PEER_MAC));
+  put_mac(request.reply, sender + 10, mac_bytes(asker_mac));
   tmb_tb::put32(request.reply, sender + 16, asker);
   request.compare = sender + 20;
   request.cycle   = env_.cycle();
   ctl_expected_.push_back(request);
+
+  // The ARP peer checks the reply as one to a request of the peer side
+  ArpMessage  message;
+  std::string problem;
+  parse_arp(frame, message, problem);
+  ArpAnswer asked;
+  asked.sent = env_.cycle();
+  asked.ip   = asker;
+  asked.mac  = asker_mac;
+  asked.tpid = message.vlan_tpid;
+  asked.tci  = message.vlan_tci;
+  arp_->announcements.push_back(asked);
+
   t_.to_engine.push(env_.cycle(), frame, false);
   counts_["ARP requests"]++;
 }
@@ -1089,6 +1221,18 @@ void Soak::on_frame(const tmb_tb::TxFrame& frame) {
       env_.error(text("host frame at cycle %llu differs from the frame sent\n  seen   %s\n  expect %s",
                       (unsigned long long)frame.start_cycle, tmb_tb::hex(body, 80).c_str(),
                       tmb_tb::hex(want, 80).c_str()));
+    return;
+  }
+  // Requests of the block, which the ARP peer checks and answers
+  if (type == TYPE_ARP && body.size() >= type_at + 32 && tmb_tb::get16(body, type_at + 8) == 1) {
+    uint32_t target = tmb_tb::get32(body, type_at + 26);
+    bool     known  = false;
+    for (int s = 0; s < SESSIONS; s++)
+      if (arp_mode_[size_t(s)] && target == (via_gateway_ ? GATEWAY_IP : peer_ip(s))) known = true;
+    if (!known)
+      env_.error(text("ARP request at cycle %llu for 0x%08x, the next hop of no session in ARP mode",
+                      (unsigned long long)frame.start_cycle, target));
+    counts_["ARP requests of the block"]++;
     return;
   }
   if (type == TYPE_ARP || (type == tmb_tb::TYPE_IPV4 && body[type_at + 11] == 1)) {
