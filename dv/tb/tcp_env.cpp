@@ -385,7 +385,12 @@ void TcpEnv::cycle_work() {
 
   while (to_peer.ready(cycle)) {
     tmb_tb::ParsedSegment parsed = tmb_tb::parse_segment(to_peer.pop());
-    if (parsed.ok) peer.receive(cycle, parsed.segment);
+    int                   to     = parsed.ok ? peer.receive(cycle, parsed.segment) : -1;
+    if (trace_ && parsed.ok && !parsed.segment.payload.empty())
+      env.note("to peer session %d seq %u len %zu ack %u, peer state %d rcv_nxt %u snd_una %u snd_max %u", to,
+               parsed.segment.seq, parsed.segment.payload.size(), parsed.segment.ack,
+               to < 0 ? -1 : int(peer.session(to).state), to < 0 ? 0 : peer.session(to).rcv_nxt,
+               to < 0 ? 0 : peer.session(to).snd_una, to < 0 ? 0 : peer.session(to).snd_max);
   }
   peer.poll(cycle);
   while (peer.has_output()) {

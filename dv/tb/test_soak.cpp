@@ -181,6 +181,7 @@ class Soak {
   void on_host_rx(const Bytes& frame, tmb_tb::u128 user);
   void snapshot(int s);
   void describe_session(int s, uint64_t around);
+  void compare_credits();
   void resolve_deferred(bool final);
   void drain();
   void final_checks();
@@ -1042,6 +1043,22 @@ void Soak::describe_session(int s, uint64_t around) {
   }
 }
 
+// CREDIT of every session against the model's window less flight, logged
+// after the first error so that the reads change no stimulus
+void Soak::compare_credits() {
+  for (int s = 0; s < SESSIONS; s++) {
+    if (!t_.model.is_open(s)) continue;
+    const tmb_tb::SessionModel& o = t_.order_model->sessions[size_t(s)];
+    uint32_t credit = t_.session_register(s, TMB_SREG_CREDIT);
+    uint32_t una    = t_.session_register(s, TMB_SREG_SND_UNA);
+    uint32_t max    = t_.session_register(s, TMB_SREG_SND_MAX);
+    int64_t  window = int64_t(std::min(o.peer_window, o.cwnd)) - int64_t(uint32_t(o.next_seq - o.snd_una));
+    if (int64_t(credit) != std::max<int64_t>(window, 0))
+      env_.note("session %d: CREDIT %u SND_UNA %u SND_MAX %u, model window %u cwnd %u snd_una %u next_seq %u", s,
+                credit, una, max, o.peer_window, o.cwnd, o.snd_una, o.next_seq);
+  }
+}
+
 // Codes that a credit within SETTLE_CYCLES before the request, or the
 // pause state of the request cycle, gives
 std::set<uint8_t> Soak::credit_codes(const tmb_tb::OrderRecord& record, uint64_t now) {
@@ -1431,6 +1448,7 @@ void Soak::run() {
       if (env_.errors() && !keep_going_) break;
     }
   }
+  if (env_.errors()) compare_credits();
   env_.note("soak: stimulus ends, draining");
   drain();
   final_checks();
