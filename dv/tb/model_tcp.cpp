@@ -52,7 +52,7 @@ bool TcpModel::is_open(int s) const {
 
 int TcpModel::slots_in_use() const {
   int used = 0;
-  for (const auto& entry : sessions_) used += int(entry.second.held.size());
+  for (const auto& entry : sessions_) used += int(entry.second.held.size() + entry.second.draining.size());
   return used;
 }
 
@@ -96,6 +96,7 @@ AckRule TcpModel::receive(int s, const Segment& f) {
           uint32_t held_end = it->first + uint32_t(it->second.size());
           if (seq_le(held_end, session.rcv_nxt)) {
             session.held.erase(it);
+            if (free_on_delivery) session.draining.push_back(session.delivered.size());
             progress = true;
             break;
           }
@@ -105,6 +106,7 @@ AckRule TcpModel::receive(int s, const Segment& f) {
                                      it->second.end());
             session.rcv_nxt = held_end;
             session.held.erase(it);
+            if (free_on_delivery) session.draining.push_back(session.delivered.size());
             progress = true;
             break;
           }
@@ -287,6 +289,14 @@ bool TcpModel::retransmission_is_timeout(int s) {
   if (session.retransmits_owed == 0) return true;
   session.retransmits_owed--;
   return false;
+}
+
+void TcpModel::delivered_up_to(int s, size_t bytes) {
+  auto found = sessions_.find(s);
+  if (found == sessions_.end()) return;
+  std::vector<size_t>& draining = found->second.draining;
+  draining.erase(std::remove_if(draining.begin(), draining.end(), [&](size_t end) { return end <= bytes; }),
+                 draining.end());
 }
 
 }  // namespace tmb_tcp_tb

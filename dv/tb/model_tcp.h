@@ -33,6 +33,7 @@ struct ModelSession {
   uint32_t rcv_nxt     = 0;
   uint32_t rcv_window  = 0;  // bytes the engine accepts beyond rcv_nxt
   std::map<uint32_t, Bytes> held;  // reorder slots by sequence number
+  std::vector<size_t> draining;    // stream ends of drained slots not yet on rxp
   Bytes    delivered;            // expected on rxp, in order
 
   uint32_t iss         = 0;
@@ -96,6 +97,11 @@ class TcpModel {
   // Receive side: a segment from the peer that reached the engine intact.
   AckRule receive(int session, const Segment& segment);
   int     slots_in_use() const;
+  // A drained slot stays taken until rxp has delivered its bytes
+  // (interface section 12.5.3) when this is set, and is freed at once
+  // otherwise
+  bool free_on_delivery = false;
+  void delivered_up_to(int session, size_t bytes);
 
   // Send side: committed data seen on the wire, and the peer's ACKs.
   void          sent(int session, uint32_t seq, uint32_t length);

@@ -638,6 +638,7 @@ void TcpEnv::on_rxp_beat(const AxisBeat& beat) {
   if (beat.keep == 0 || (beat.keep & (beat.keep + 1)) != 0) rxp_protocol_errors++;
   for (int lane = 0; lane < 8; lane++)
     if (beat.keep & (1u << lane)) out.push_back(uint8_t(beat.data >> (8 * lane)));
+  model.delivered_up_to(s, out.size());
 }
 
 void TcpEnv::on_hrx_frame(const Bytes& frame, tmb_tb::u128 user) {

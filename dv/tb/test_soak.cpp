@@ -265,6 +265,7 @@ Soak::Soak(TbEnv& environment)
   t_.orders->slip = true;
   t_.orders->compensation_variants = true;
   t_.header_slack_cycles = SETTLE_CYCLES;
+  t_.model.free_on_delivery = true;
   t_.rto_init_ticks = 100;
   t_.rto_min_ticks  = 60;
   t_.persist_ticks  = 40;
