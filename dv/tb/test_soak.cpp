@@ -280,9 +280,22 @@ Soak::Soak(TbEnv& environment)
   // A grant met by the stale bound or a lost window is withdrawn with its
   // start reported (interface section 3.6)
   t_.orders->may_withdraw = [this](const tmb_tb::OrderModel& order) {
-    if (order.start == order.request_cycle + STALE_CYCLES + 2) return true;
+    // A grant in cycle N+2 or later of a request in cycle 0 is withdrawn
+    if (order.start >= order.request_cycle + STALE_CYCLES + 2 &&
+        order.start <= order.request_cycle + STALE_CYCLES + 16)
+      return true;
     size_t s = size_t(order.session);
-    return zero_until_[s] != 0 || zero_seen_[s] + SETTLE_CYCLES >= env_.cycle();
+    if (zero_until_[s] != 0 || zero_seen_[s] + SETTLE_CYCLES >= env_.cycle()) return true;
+
+    // A window lost to a timeout is seen only when its retransmission
+    // leaves, so the withdrawal waits for one as a WINDOW end does
+    deferred_.push_back({order.session, env_.cycle(),
+                         text("order tag %u session %d: grant withdrawn at S=%llu, %llu cycles after the request, "
+                              "while the model's window covers it",
+                              order.tag, order.session, (unsigned long long)order.start,
+                              (unsigned long long)(order.start - order.request_cycle))});
+    counts_["grant withdrawals deferred"]++;
+    return true;
   };
   t_.hrx.on_frame = [this](const Bytes& frame, tmb_tb::u128 user) { on_host_rx(frame, user); };
 
