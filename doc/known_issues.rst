@@ -5,9 +5,10 @@ Tombolo-TOE Known Issues
 1 Failing tests
 ===============
 
-The tests below fail on the current design. Each is named in
-``dv/tests/known_failures.list``, alone or with its seed, so that
-``make test`` reports it without failing.
+The tests below fail on the current design. Each test of ``make test`` is
+named in ``dv/tests/known_failures.list``, alone or with its seed, so that
+``make test`` reports it without failing. The soak seeds of ``make perf``
+run outside ``make test`` and are listed here only.
 
 .. list-table::
    :header-rows: 1
@@ -24,11 +25,18 @@ The tests below fail on the current design. Each is named in
        WINDOW only when the credit less reservations is negative, and here
        it is exactly 0. This is the one-cycle double count listed under
        weaknesses as the window check of a queued order at its turn.
-   * - tcp_soak 3
-     - Session 59 is refused RING for a request in cycle 184,350, 27 cycles
-       before its timeout retransmission of 121 bytes leaves, where the
-       order model expects ACCEPTED. This is the refusal at a pin move
-       listed under weaknesses.
+   * - tcp_soak 105 with ``+known_issues=1`` (``make perf``)
+     - The ACK of order tag 247 (session 56, S = 577,358) is 1,204 below the
+       model's. A peer segment of 1,204 bytes that the model took in order
+       at cycle 569,226 is not acknowledged by the engine, which the model
+       explains only by an ingress drop it does not track (weaknesses,
+       ingress drops in the soak's model).
+   * - tcp_soak 108 with ``+known_issues=1`` (``make perf``)
+     - Session 57 is answered ACCEPTED at cycle 510,024 where the model
+       expects WINDOW. CREDIT shows a cwnd of ssthresh plus three SMSS,
+       that is fast recovery, while the model took the retransmission at
+       cycle 505,508 as a timeout (weaknesses, timeouts in the soak's
+       model).
 
 2 Missed or unmeasured targets
 ==============================
@@ -155,11 +163,12 @@ below with their effect.
        because pause frames hold ACKs for long times. The receive tests
        check it.
    * - Refusal when a pin moves
-     - Admission refuses the pinned session with RING for two cycles each
-       time a retransmit pin is set or moved, and tmb_tcp_state counts ring
-       space conservatively for two cycles after it accepts a retransmit
-       request. This refuses early and never over-admits, and it fails
-       tcp_soak 3 (section 1).
+     - Admission refused the pinned session with RING for two cycles each
+       time a retransmit pin was set or moved. Interface section 10.4.2 now
+       states that a pin changes no admission answer by itself, and
+       tcp_soak 3 passes. The soak still takes a RING answer within 3,000
+       cycles of a retransmission of the session, so it would not catch the
+       refusal coming back.
    * - Duplicate-ACK count
      - The pending duplicate-ACK count of a session saturates at 15, so a
        16th queued duplicate ACK is not sent. The interface specification
@@ -203,9 +212,33 @@ below with their effect.
        expires and its sessions keep their last MAC. A later change of that
        next hop's MAC reaches them only after they are opened again.
    * - ARP resolution at the top level
-     - ARP resolution is checked by the unit benches of tmb_ctl_proto and
-       tmb_host. The top-level lists hold no ARP-mode test yet, so the
-       coverage figures of those two units do not include it.
+     - The soak opens up to 12 sessions in ARP mode and answers every
+       request, but no host changes its MAC during a run, so the rewrite of
+       PEER_MAC in bound sessions (interface section 11.3.5) is checked only
+       by the ARP tests.
+   * - Timeouts in the soak's model
+     - The model learns a retransmission timeout only when its frame
+       leaves. The interface specification bounds neither the cycles from
+       an expiry to its retransmission on XGMII TX nor the order in which an
+       expiry and a duplicate ACK that ends on XGMII RX shortly before it
+       are taken. In the long runs the engine treated a duplicate ACK that
+       ended 104 to 118 cycles before a timeout retransmission, on an idle
+       link, as if it came after the expiry's clear of the duplicate-ACK
+       count. One session also showed cwnd at one SMSS with no
+       retransmission on the wire, as after an expiry whose retransmit
+       request was dropped because flight became 0, which the model cannot
+       see. tcp_soak 108 of section 1 fails on the first case.
+   * - Ingress drops in the soak's model
+     - The soak's model does not track the ingress buffer (interface
+       section 12.3.3), so a peer segment that the engine drops for want of
+       room moves the model's rcv_nxt. The ACK of a later order frame then
+       reads lower than the model's.
+   * - Peer resend in the drain
+     - The peer model resends its whole unacknowledged stream after a
+       silence of its resend time. With many sessions behind, the peer
+       frames of a drain were seen to queue before XGMII RX for longer than
+       that time, so the resends never caught up and the drain ran out of
+       cycles (tcp_soak 113 in the first long run, after its first error).
    * - Opens in ARP mode
      - One lookup runs at a time, so a burst of ARP-mode opens is taken at
        one per eight cycles or so.

@@ -43,11 +43,25 @@ four random templates and is opened with random settings, listed below.
        timestamps offered at random, window 65,535 or 2,000 to 65,535,
        delayed ACK after 1 to 3 segments, resend after 15,000 to 30,000
        cycles
+   * - ARP mode
+     - MODE.ARP_EN set in 20% of sessions (``+arp=N`` for N%), at most 12,
+       with a stale PEER_MAC written before the OPEN
+   * - Next hop
+     - Each peer its own next hop (SUBNET_MASK 0xFFFF0000), or in 30% of
+       seeds every peer through the gateway (0xFFFFFF00). ARP_RETRY has an
+       interval of 20 ticks and a count of 3, ARP_REFRESH is 300 to 1,500
+       ticks and ARP_LIFETIME twice that
 
 A good layout that the design refuses at publish is counted and replaced by
 a new draw, because test_tx_template_layouts checks the publish rules.
 Each open's port and ISN are compared with the LFSR model and the sample
-cycle rule of interface section 10.2.4.
+cycle rule of interface section 10.2.4. In ARP mode the OPEN is taken to
+reach the connection unit within the bounds of interface section 11.3.7,
+after the answer or after the CMD write on a cache hit.
+
+The peer side answers every ARP request of the block for a next hop in use
+with that host's own MAC, 40 cycles after the request, through the lossy
+link. The answers resolve the opens and later the refreshes.
 
 1.2 Stimulus
 ------------
@@ -68,8 +82,9 @@ random stimulus. The link switches and the stimulus rates change every
        three cycles after it, sometimes twice. Decisions: commit before or
        at D, abort from S to S+22, abort in the TCP checksum beat (S+6),
        abort at D, commit then abort, silence, commit after D, change of
-       template after S, abort with the request, two commits. Sessions with
-       speculation off commit 2 to 12 cycles after the request
+       template from S to S+12 (taken with a second admission at S and S+1,
+       interface section 3.5), abort with the request, two commits.
+       Sessions with speculation off commit 2 to 12 cycles after the request
    * - Link, each direction
      - Loss 0 to 8%, holding back 0 to 5% for 100 to 1,200 cycles,
        duplication 0 to 5%, flight delay 20 to 300 cycles
@@ -89,7 +104,9 @@ random stimulus. The link switches and the stimulus rates change every
        to the local address
    * - ARP and ICMP
      - ARP requests for the local address and ICMP echo requests of 0 to
-       300 data bytes, each with 0 to 2 VLAN tags
+       300 data bytes, each with 0 to 2 VLAN tags. A request from a host in
+       ARP mode carries that host's MAC, so it confirms the cache entry
+       without a change of MAC
    * - Templates
      - Now and then an idle template is retracted, a payload write to a
        valid template must return PSLVERR, a request to the retracted
@@ -133,6 +150,11 @@ its stimulus at the first error and still drains and runs the final checks.
      - Frames sent
    * - ARP and ICMP replies in arrival order, byte for byte
      - Interface sections 11.3 and 11.4
+   * - ARP requests of the block: layout, tags of the session that took
+       the entry, a target that is the next hop of a session in ARP mode.
+       PEER_MAC after the resolution, and the destination MAC of every
+       frame of a session in ARP mode
+     - Interface section 11.3 and the ARP peer
    * - Port, ISN and LFSR reads bit for bit
      - LFSR model
    * - No engine segment beyond the peer's advertised window
@@ -177,13 +199,22 @@ use is counted in the test's summary.
        5.3.2 fixes when ``pause_prio`` rises, not the cycle admission samples
    * - Admission NO_CONTEXT within 64 cycles of a commit
      - Committed frames waiting for tmb_tcp_state
-   * - A WINDOW answer not explained so
+   * - A WINDOW answer, a WINDOW end of an offered order, or a grant
+       withdrawn with nothing on the wire, not explained so
      - Taken when a retransmission of the session is seen within 3,000
        cycles, because a timeout is seen only when its frame leaves
+   * - A grant withdrawn at the stale bound
+     - A grant from cycle N+2 to N+16 of a request in cycle 0 (interface
+       section 3.6)
    * - ACK and TSecr of an order frame
      - Any value between the model's values 256 cycles before and at the
        ACK beat (S+5), and the TSval of a segment whose /S/ was on XGMII RX
        before beat 8
+   * - ACK of an order frame once a segment found every reorder slot of
+       the model taken
+     - Any value from the model's value 256 cycles before the ACK beat up
+       to the end of the highest peer data that has reached XGMII RX,
+       because the engine frees a slot only when its bytes are delivered
    * - Compensation mode checksum word
      - The prediction with the template's bytes at the compensation offset,
        or with zero there. The specification does not say which
@@ -191,11 +222,17 @@ use is counted in the test's summary.
 The model follows the design after a code it takes, so one answer does not
 shift the credit of every later request.
 
+The model keeps a drained reorder slot taken until ``rxp`` has delivered its
+bytes (interface section 12.5.3). It does not track the ingress buffer of
+interface section 12.3.3, so a peer segment that the engine drops for want
+of room is still taken by the model.
+
 The model learns a retransmission timeout from its frame. A retransmission
 that no third duplicate ACK and no partial ACK asked for is taken as a
-timeout, also in recovery. The specification does not say whether a timeout
-clears the duplicate-ACK count, and the model clears it, so duplicate ACKs
-from before the expiry do not count towards a fast retransmit after it.
+timeout, also in recovery, and clears the duplicate-ACK count (interface
+section 10.4.3). A timeout retransmission that starts below the model's
+SND_UNA expired before the ACKs that moved SND_UNA past its start, so the
+model applies the expiry first and those ACKs after it.
 
 1.5 Runs
 --------
@@ -216,6 +253,17 @@ The plusargs of the soak are listed below.
      - Templates use fields 0 to N-1 only
    * - ``+keep_going=1``
      - Keep the stimulus running after the first error (up to 50 errors)
+   * - ``+arp=N``
+     - Percentage of sessions opened in ARP mode (20). With 0 nothing is
+       drawn for ARP mode, so a seed runs its stimulus as before ARP mode
+       was added to the soak
+   * - ``+trace=1``
+     - Log every peer segment with the model's congestion state, the
+       frames that reach the peer, the timeouts taken and the header
+       history of order frames
+   * - ``+debug=1``
+     - Log the pause intervals, the template layouts and the fields and
+       decisions of an order frame that differs from the model
 
 The seeds in ``dv/tests/soak.list`` run in ``make test``. Seeds 1 to 3 use
 every setting above. Seeds 11 to 13 run with ``+known_issues=1``, which steps
@@ -223,9 +271,13 @@ around known failures, of which none needs it at present, so that the rest
 of the block stays under the soak while one is open. ``make perf`` runs
 ``scripts/run_soak.sh`` over more seeds and longer runs.
 
+After the first error the soak reads CREDIT of every session and logs each
+one that differs from the model's window less flight, so the design's
+congestion window can be read from the log without disturbing the stimulus.
+
 The results of the last runs are listed below. Wall times are from a
-machine shared with other jobs. The soak seeds below were run with two jobs,
-and the rest of the top-level list was not run with them.
+machine shared with other jobs, with three soak runs at a time and the rest
+of the top-level list not run with them.
 
 .. list-table::
    :header-rows: 1
@@ -234,36 +286,40 @@ and the rest of the top-level list was not run with them.
      - Result
      - Cycles
      - Wall time
-   * - tcp_soak 1, 2, 3 (``make test``)
-     - Known failures: the first order with a late field of index 4 or
-       more, or with a late field in the cycle of its commit, within the
-       first orders of each seed
-     - about 150,000
-     - about 10 s each
-   * - tcp_soak 11, 12, 13 with ``+known_issues=1`` (``make test``)
+   * - tcp_soak 1, 2, 3 with ``+cycles=600000``, before ARP mode and the
+       model changes below
      - Pass
-     - 380,000 to 393,000
-     - about 16 s each
-   * - tcp_soak 3 (``make test``)
-     - Known failure: RING answered as a retransmit pin is set (cycle
-       184,350)
-     - 212,000
-     - about 11 s
-   * - tcp_soak 11, 12, 13 with ``+known_issues=1`` (``make test``)
-     - Pass, with the soak accepting a grant withdrawn by the stale bound
-       or a lost window (interface section 3.6) and expecting raw host
-       frames in their order on XGMII RX
-     - 383,000 to 418,000
-     - 16 to 22 s each
-   * - tcp_soak 101, 102 with ``+known_issues=1 +cycles=60000``
-       (``scripts/run_soak.sh``)
-     - Passed on an earlier design, not run again
-     - about 170,000
-     - about 10 s each
-   * - tcp_soak 11 and 12 with ``+known_issues=1 +cycles=600000``
+     - 724,112 to 741,611
+     - 32 to 34 s each
+   * - ``make perf`` soak (``scripts/run_soak.sh``, seeds 101 to 124 with
+       ``+known_issues=1``, 1,000,000 cycles), before ARP mode and the model
+       changes below
+     - 17 of 24 pass. Seeds 115, 118 and 124 failed on the model and pass
+       after its fixes (section 1.4). Seeds 105, 109, 113 and 122 are listed
+       in the known issues
+     - 1,122,668 to 1,243,218 for the passes
+     - 480 s for the 24 seeds, three at a time
+   * - ``make perf`` soak, with ARP mode, before the last two model
+       changes of section 1.4 (reorder slot freed on delivery, grant
+       withdrawn from N+2 on)
+     - 21 of 24 pass. Seed 104 failed on the model and passes after those
+       changes. Seeds 105 and 108 fail as below
+     - 1,126,437 to 1,219,288 for the passes
+     - 370 s for the 24 seeds, three at a time
+   * - tcp_soak 1, 2, 3 (``make test``), with ARP mode
      - Pass
-     - 720,577 and 721,003
-     - about 40 s each
+     - 375,363 to 434,476
+     - 15 to 16 s each
+   * - tcp_soak 11, 12, 13 with ``+known_issues=1`` (``make test``), with ARP
+       mode
+     - Pass
+     - 375,854 to 460,310
+     - 10 to 11 s each
+   * - ``make perf`` soak, with ARP mode
+     - 22 of 24 pass. Seeds 105 and 108 fail on limits of the model and are
+       listed in the known issues
+     - 1,126,437 to 1,219,288 for the passes
+     - 247 s for the 24 seeds, three at a time
 
 2 Busy target
 =============
