@@ -194,8 +194,7 @@ class Soak {
 
   uint64_t run_cycles_  = 0;
   bool     keep_going_  = false;
-  // Steps around the known failure of offered contexts past the stale bound,
-  // so that the rest stays checked
+  // Steps around known failures, of which none needs it at present
   bool     known_issues_ = false;
   unsigned pause_mode_  = TMB_PAUSE_PFC;
   bool     dscp_enable_ = false;
