@@ -52,7 +52,7 @@ bool TcpModel::is_open(int s) const {
 
 int TcpModel::slots_in_use() const {
   int used = 0;
-  for (const auto& entry : sessions_) used += int(entry.second.held.size());
+  for (const auto& entry : sessions_) used += int(entry.second.held.size() + entry.second.draining.size());
   return used;
 }
 
@@ -96,6 +96,7 @@ AckRule TcpModel::receive(int s, const Segment& f) {
           uint32_t held_end = it->first + uint32_t(it->second.size());
           if (seq_le(held_end, session.rcv_nxt)) {
             session.held.erase(it);
+            if (free_on_delivery) session.draining.push_back(session.delivered.size());
             progress = true;
             break;
           }
@@ -105,6 +106,7 @@ AckRule TcpModel::receive(int s, const Segment& f) {
                                      it->second.end());
             session.rcv_nxt = held_end;
             session.held.erase(it);
+            if (free_on_delivery) session.draining.push_back(session.delivered.size());
             progress = true;
             break;
           }
@@ -167,6 +169,8 @@ RetransmitDue TcpModel::acknowledged(int s, const Segment& f) {
 
   if (seq_gt(f.ack, session.snd_una) && seq_le(f.ack, session.snd_max)) {
     uint32_t acked = f.ack - session.snd_una;
+    session.new_acks.push_back({session.snd_una, f.ack, session.backoff});
+    while (session.new_acks.size() > 16) session.new_acks.pop_front();
     session.snd_una = f.ack;
     if (session.recovery) {
       session.acked_bytes = 0;
@@ -222,6 +226,45 @@ RetransmitDue TcpModel::acknowledged(int s, const Segment& f) {
   return due;
 }
 
+RetransmitDue TcpModel::timeout(int s, uint32_t seq) {
+  ModelSession& session = sessions_.at(s);
+  if (!seq_lt(seq, session.snd_una)) return timeout(s);
+
+  // The ACKs after the expiry, in order
+  std::vector<ModelSession::NewAck> after;
+  for (const ModelSession::NewAck& a : session.new_acks)
+    if (seq_gt(a.ack, seq)) after.push_back(a);
+  if (after.empty() || seq_lt(seq, after.front().from)) return timeout(s);
+
+  // Expiry with the state before the first of them
+  uint32_t flight = session.snd_max - seq;
+  if (after.front().backoff == 0) session.ssthresh = std::max<uint32_t>(flight / 2, 2u * session.mss);
+  session.cwnd             = session.mss;
+  session.acked_bytes      = 0;
+  session.duplicate_acks   = 0;
+  session.retransmits_owed = 0;
+  session.recovery         = false;
+  session.recover          = session.snd_max;
+  session.backoff          = 0;
+  for (const ModelSession::NewAck& a : after) {
+    uint32_t acked = a.ack - (seq_gt(a.from, seq) ? a.from : seq);
+    if (session.cwnd < session.ssthresh) {
+      session.cwnd += std::min<uint32_t>(acked, session.mss);
+    } else {
+      session.acked_bytes += acked;
+      if (session.acked_bytes >= session.cwnd) {
+        session.acked_bytes -= session.cwnd;
+        session.cwnd += session.mss;
+      }
+    }
+  }
+  RetransmitDue due;
+  due.due    = true;
+  due.seq    = seq;
+  due.length = std::min<uint32_t>(session.smss, flight);
+  return due;
+}
+
 RetransmitDue TcpModel::timeout(int s) {
   RetransmitDue due;
   ModelSession& session = sessions_.at(s);
@@ -246,6 +289,14 @@ bool TcpModel::retransmission_is_timeout(int s) {
   if (session.retransmits_owed == 0) return true;
   session.retransmits_owed--;
   return false;
+}
+
+void TcpModel::delivered_up_to(int s, size_t bytes) {
+  auto found = sessions_.find(s);
+  if (found == sessions_.end()) return;
+  std::vector<size_t>& draining = found->second.draining;
+  draining.erase(std::remove_if(draining.begin(), draining.end(), [&](size_t end) { return end <= bytes; }),
+                 draining.end());
 }
 
 }  // namespace tmb_tcp_tb

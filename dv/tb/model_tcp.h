@@ -5,6 +5,7 @@
 #pragma once
 
 #include <cstdint>
+#include <deque>
 #include <map>
 #include <string>
 #include <vector>
@@ -32,6 +33,7 @@ struct ModelSession {
   uint32_t rcv_nxt     = 0;
   uint32_t rcv_window  = 0;  // bytes the engine accepts beyond rcv_nxt
   std::map<uint32_t, Bytes> held;  // reorder slots by sequence number
+  std::vector<size_t> draining;    // stream ends of drained slots not yet on rxp
   Bytes    delivered;            // expected on rxp, in order
 
   uint32_t iss         = 0;
@@ -51,6 +53,14 @@ struct ModelSession {
   uint32_t acked_bytes = 0;  // congestion avoidance byte count
   int      backoff     = 0;  // timeouts since the last new ACK
   int      retransmits_owed = 0;  // fast and partial-ACK requests not yet seen
+
+  // Recent new ACKs, so that a timeout learned late can be put ahead of them
+  struct NewAck {
+    uint32_t from;     // snd_una before the ACK
+    uint32_t ack;
+    int      backoff;  // before the ACK
+  };
+  std::deque<NewAck> new_acks;
 
   uint64_t rule_count[4] = {0, 0, 0, 0};
   // Set when a segment found every reorder slot taken. The engine frees a
@@ -87,13 +97,21 @@ class TcpModel {
   // Receive side: a segment from the peer that reached the engine intact.
   AckRule receive(int session, const Segment& segment);
   int     slots_in_use() const;
+  // A drained slot stays taken until rxp has delivered its bytes
+  // (interface section 12.5.3) when this is set, and is freed at once
+  // otherwise
+  bool free_on_delivery = false;
+  void delivered_up_to(int session, size_t bytes);
 
   // Send side: committed data seen on the wire, and the peer's ACKs.
   void          sent(int session, uint32_t seq, uint32_t length);
   RetransmitDue acknowledged(int session, const Segment& segment);
   // Retransmission at a timeout: from snd_una, at most one SMSS. Only the
-  // first timeout of a series takes ssthresh from the flight.
+  // first timeout of a series takes ssthresh from the flight. A timeout
+  // whose retransmission starts at `seq` below snd_una expired before the
+  // ACKs that moved snd_una past seq, and those ACKs are applied after it.
   RetransmitDue timeout(int session);
+  RetransmitDue timeout(int session, uint32_t seq);
   // A retransmission seen on the wire that no duplicate or partial ACK asked
   // for is a timeout's. Takes one owed request otherwise.
   bool retransmission_is_timeout(int session);

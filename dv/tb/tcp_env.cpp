@@ -273,6 +273,13 @@ bool TcpEnv::header_allowed(int s, uint64_t start, uint32_t ack, uint32_t tsecr,
                (unsigned long long)value.cycle, value.rcv_nxt, value.ts_recent,
                (unsigned long long)first, (unsigned long long)last);
   bool ack_in = seq_ge(ack, low->rcv_nxt) && seq_le(ack, high->rcv_nxt);
+
+  // Once the model has lost track of the shared reorder slots, the engine
+  // can hold a segment that the model dropped, so any ACK up to the end of
+  // the data that has reached XGMII RX is taken
+  auto reached = rx_data_end_.find(s);
+  if (!ack_in && model.is_open(s) && model.session(s).slots_exhausted && reached != rx_data_end_.end())
+    ack_in = seq_ge(ack, low->rcv_nxt) && seq_le(ack, reached->second);
   bool ts_in   = !tsecr_known || (seq_ge(tsecr, low->ts_recent) && seq_le(tsecr, high->ts_recent));
 
   // The engine can show the TSval of a segment whose end has not yet
@@ -378,7 +385,12 @@ void TcpEnv::cycle_work() {
 
   while (to_peer.ready(cycle)) {
     tmb_tb::ParsedSegment parsed = tmb_tb::parse_segment(to_peer.pop());
-    if (parsed.ok) peer.receive(cycle, parsed.segment);
+    int                   to     = parsed.ok ? peer.receive(cycle, parsed.segment) : -1;
+    if (trace_ && parsed.ok && !parsed.segment.payload.empty())
+      env.note("to peer session %d seq %u len %zu ack %u, peer state %d rcv_nxt %u snd_una %u snd_max %u", to,
+               parsed.segment.seq, parsed.segment.payload.size(), parsed.segment.ack,
+               to < 0 ? -1 : int(peer.session(to).state), to < 0 ? 0 : peer.session(to).rcv_nxt,
+               to < 0 ? 0 : peer.session(to).snd_una, to < 0 ? 0 : peer.session(to).snd_max);
   }
   peer.poll(cycle);
   while (peer.has_output()) {
@@ -485,11 +497,33 @@ bool TcpEnv::quiet() const {
   return true;
 }
 
+// What keeps the run from being quiet, for the log of a timeout
+void TcpEnv::report_busy() {
+  env.note("busy: link to peer %d, to engine %d, peer output %d, rx idle %d, tx in frame %d, orders quiet %d",
+           to_peer.in_flight() ? 1 : 0, to_engine.in_flight() ? 1 : 0, peer.has_output() ? 1 : 0,
+           rx.idle() ? 1 : 0, tx.in_frame() ? 1 : 0, !orders || orders->quiet() ? 1 : 0);
+  for (int s = 0; s < 64; s++) {
+    if (peer.has_session(s)) {
+      const PeerSession& p = peer.session(s);
+      if (!p.to_send.empty() || p.snd_una != p.snd_max || p.ack_pending)
+        env.note("busy: peer session %d state %d to_send %zu snd_una %u snd_max %u ack_pending %d rcv_nxt %u",
+                 s, int(p.state), p.to_send.size(), p.snd_una, p.snd_max, p.ack_pending ? 1 : 0, p.rcv_nxt);
+    }
+    if (model.is_open(s) && seq_lt(model.session(s).snd_una, model.session(s).snd_max))
+      env.note("busy: model session %d snd_una %u snd_max %u, SND_UNA 0x%08x SND_MAX 0x%08x STATE %u", s,
+               model.session(s).snd_una, model.session(s).snd_max, session_register(s, TMB_SREG_SND_UNA),
+               session_register(s, TMB_SREG_SND_MAX), state(s));
+  }
+}
+
 void TcpEnv::run_until_quiet(uint64_t limit, const std::string& what) {
   uint64_t deadline = env.cycle() + limit;
   uint64_t calm     = 0;
   while (calm < 2000) {
-    if (env.cycle() >= deadline) env.fail("timeout after " + std::to_string(limit) + " cycles: " + what);
+    if (env.cycle() >= deadline) {
+      report_busy();
+      env.fail("timeout after " + std::to_string(limit) + " cycles: " + what);
+    }
     env.step();
     calm = quiet() ? calm + 1 : 0;
   }
@@ -566,6 +600,10 @@ void TcpEnv::on_rx_sent(const tmb_tb::RxSent& sent) {
                                             : (length == 0 ? inside(f.seq)
                                                            : inside(f.seq) || inside(f.seq + length - 1));
 
+  uint32_t data_end = f.seq + uint32_t(f.payload.size());
+  auto     reached  = rx_data_end_.find(s);
+  if (reached == rx_data_end_.end() || seq_gt(data_end, reached->second)) rx_data_end_[s] = data_end;
+
   RxEvent event;
   event.cycle   = sent.end_cycle;
   event.session = s;
@@ -589,8 +627,9 @@ void TcpEnv::on_rx_sent(const tmb_tb::RxSent& sent) {
   }
   received.push_back(event);
   if (trace_)
-    env.note("rx session %d seq %u len %u ack %u: %s, rcv_nxt %u", s, f.seq, event.length, f.ack,
-             ack_rule_name(event.rule), event.rcv_nxt);
+    env.note("rx session %d seq %u len %u ack %u: %s, rcv_nxt %u, cwnd %u ssthresh %u recovery %d", s, f.seq,
+             event.length, f.ack, ack_rule_name(event.rule), event.rcv_nxt, model.session(s).cwnd,
+             model.session(s).ssthresh, model.session(s).recovery ? 1 : 0);
 }
 
 void TcpEnv::on_rxp_beat(const AxisBeat& beat) {
@@ -599,6 +638,7 @@ void TcpEnv::on_rxp_beat(const AxisBeat& beat) {
   if (beat.keep == 0 || (beat.keep & (beat.keep + 1)) != 0) rxp_protocol_errors++;
   for (int lane = 0; lane < 8; lane++)
     if (beat.keep & (1u << lane)) out.push_back(uint8_t(beat.data >> (8 * lane)));
+  model.delivered_up_to(s, out.size());
 }
 
 void TcpEnv::on_hrx_frame(const Bytes& frame, tmb_tb::u128 user) {
