@@ -27,21 +27,36 @@ module tmb_rx_cam
 
   logic         [ENTRIES-1:0] entry_valid_q;
   tmb_cam_key_t               entry_key_q   [ENTRIES];
+  logic                       wr_valid_q;
+  tmb_cam_wr_t                wr_q;
+
+  // A write is registered at the port and applied one cycle later. The
+  // session decode and the key reach all 64 entries across the unit, which
+  // did not fit behind the port's input delay.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_valid_q <= 1'b0;
+      wr_q       <= '0;
+    end else begin
+      wr_valid_q <= wr_valid;
+      if (wr_valid) wr_q <= wr;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_valid_q <= '0;
-    end else if (wr_valid) begin
-      entry_valid_q[wr.session] <= wr.valid;
+    end else if (wr_valid_q) begin
+      entry_valid_q[wr_q.session] <= wr_q.valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (wr_valid) begin
-      entry_key_q[wr.session] <= '{
-          peer_ip: wr.peer_ip,
-          peer_port: wr.peer_port,
-          local_port: wr.local_port
+    if (wr_valid_q) begin
+      entry_key_q[wr_q.session] <= '{
+          peer_ip: wr_q.peer_ip,
+          peer_port: wr_q.peer_port,
+          local_port: wr_q.local_port
       };
     end
   end

@@ -1,10 +1,12 @@
 // =============================================================================
-// tmb_rx_desc_queue.sv : shifting descriptor queue with a flop output
+// tmb_rx_desc_queue.sv : descriptor queue with a flop head
 // =============================================================================
 
 module tmb_rx_desc_queue #(
     parameter type T = logic [7:0],
     parameter int DEPTH = 8,
+    localparam int BODY = DEPTH - 1,
+    localparam int PTR_W = (BODY > 1) ? $clog2(BODY) : 1,
     localparam int COUNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic clk,
@@ -17,48 +19,74 @@ module tmb_rx_desc_queue #(
     output T     dout
 );
 
-  // The entries are one packed vector that shifts toward the head on a pop,
-  // so synthesis keeps them as flops. An array read through a registered
-  // address is turned into a memory whose read register moves in front of
-  // the output mux, which put a mux between the head flop and the port.
-  T     [  DEPTH-1:0] entries_q;
-  logic [COUNT_W-1:0] count_q;
+  // The head entry is a register of its own and the body a packed ring
+  // written by decoded enables. A pointer FIFO whose head register is loaded
+  // from the array is synthesized as a memory with the read register moved
+  // onto the address, which put the entry mux between a flop and the port.
+  // ready only selects between two words prepared from flops, so it drives
+  // the head register and the pointers and nothing of the body.
+  T     [   BODY-1:0] body_q;
+  T                   head_q;
   logic               valid_q;
+  logic [  PTR_W-1:0] rd_ptr_q;
+  logic [  PTR_W-1:0] wr_ptr_q;
+  logic [COUNT_W-1:0] body_count_q;
+
   logic               pop;
-  logic [COUNT_W-1:0] tail;
-  logic [COUNT_W-1:0] count_d;
+  logic               body_empty;
+  logic               to_body;
+  logic               take_body;
+  T                   body_head;
+  T                   head_d;
 
-  assign pop   = valid_q && ready;
-  assign tail  = count_q - COUNT_W'(pop);
-  assign full  = (count_q == COUNT_W'(unsigned'(DEPTH)));
-  assign valid = valid_q;
-  assign dout  = entries_q[0];
+  function automatic logic [PTR_W-1:0] next_ptr(logic [PTR_W-1:0] ptr);
+    return (ptr == PTR_W'(unsigned'(BODY - 1))) ? '0 : ptr + 1'b1;
+  endfunction
 
-  // Occupancy after this edge
+  assign pop        = valid_q && ready;
+  assign body_empty = (body_count_q == '0);
+  assign take_body  = pop && !body_empty;
+  assign to_body    = push && valid_q && !(pop && body_empty);
+  assign body_head  = body_q[rd_ptr_q];
+
+  assign full       = valid_q && (body_count_q == COUNT_W'(unsigned'(BODY)));
+  assign valid      = valid_q;
+  assign dout       = head_q;
+
+  // Head after this edge, with ready as the last select
   always_comb begin
-    count_d = count_q;
-    if (push && !pop) count_d = count_q + 1'b1;
-    if (!push && pop) count_d = count_q - 1'b1;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      count_q <= '0;
-      valid_q <= 1'b0;
+    if (pop) begin
+      head_d = body_empty ? din : body_head;
     end else begin
-      count_q <= count_d;
-      valid_q <= (count_d != '0);
+      head_d = valid_q ? head_q : din;
     end
   end
 
-  // Storage
   always_ff @(posedge clk) begin
-    for (int i = 0; i < DEPTH; i++) begin
-      if (push && (COUNT_W'(unsigned'(i)) == tail)) begin
-        entries_q[i] <= din;
-      end else if (pop && (i < DEPTH - 1)) begin
-        entries_q[i] <= entries_q[i+1];
-      end
+    head_q <= head_d;
+  end
+
+  // The pushed word is written at the write pointer in every push, and the
+  // pointer moves only when the word stays in the body
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < BODY; i++) begin
+      if (push && (wr_ptr_q == PTR_W'(unsigned'(i)))) body_q[i] <= din;
+    end
+  end
+
+  // Occupancy and pointers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q      <= 1'b0;
+      rd_ptr_q     <= '0;
+      wr_ptr_q     <= '0;
+      body_count_q <= '0;
+    end else begin
+      valid_q <= take_body || (pop ? push : (valid_q || push));
+      if (to_body) wr_ptr_q <= next_ptr(wr_ptr_q);
+      if (take_body) rd_ptr_q <= next_ptr(rd_ptr_q);
+      if (to_body && !take_body) body_count_q <= body_count_q + 1'b1;
+      if (!to_body && take_body) body_count_q <= body_count_q - 1'b1;
     end
   end
 
@@ -72,12 +100,12 @@ module tmb_rx_desc_queue #(
   else $error("tmb_rx_desc_queue: push while full");
 
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count_q <= COUNT_W'(unsigned'(DEPTH)))
-  else $error("tmb_rx_desc_queue: count out of range");
+  assert property (@(posedge clk) disable iff (!rst_n) body_count_q <= COUNT_W'(unsigned'(BODY)))
+  else $error("tmb_rx_desc_queue: body count out of range");
 
-  a_valid_count :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_q == (count_q != '0))
-  else $error("tmb_rx_desc_queue: valid differs from the count");
+  a_body_behind_head :
+  assert property (@(posedge clk) disable iff (!rst_n) !valid_q |-> body_empty)
+  else $error("tmb_rx_desc_queue: body holds words without a head");
 
   a_hold :
   assert property (@(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(dout))
