@@ -381,11 +381,11 @@ and no drop counter moved. The test prints ``target rx_rate_64b`` with
    * - Fast retransmit, third duplicate ACK's last byte to /S/
      - tcp_fast_retransmit (make test)
      - at most 32 cycles
-     - 31 cycles
+     - 32 cycles
    * - Same behind a full-size segment and host backpressure
      - tcp_fast_retransmit_loaded (make test)
      - at most 32 cycles
-     - 31 cycles
+     - 32 cycles
 
 7 Runs
 ======
