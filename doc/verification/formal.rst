@@ -248,15 +248,16 @@ in any cycle.
 3.5 tmb_tx_sched
 ----------------
 
-The scheduler is proved at full size with all six sources. Descriptors,
-beats, the urgency table, ``pause_prio``, ``mac_start_ok``, ``mac_decide``,
-``spec_commit`` and the abort port are free inputs. The ``ok`` outputs of the three token buckets are cut and
-become free inputs, so the proof holds for every bucket state. A frame is
-open from its first taken beat until its last beat is taken, or until an
-abort names the context of an open order frame. The source rules are the
-scheduler's own: the owner of an open frame keeps ``valid`` high, and every
-frame ends within ``FRAME_BEATS`` beats. The proof is run with 4 and with 192
-beats, the largest frame (1,522 bytes) being 191 beats.
+The scheduler is proved at full size with all six sources. Descriptors, beats,
+the urgency table, ``pause_prio``, ``mac_start_ok``, ``mac_decide``,
+``spec_commit`` and the abort port are free inputs. The ``ok`` outputs of the
+three token buckets are cut and become free inputs, so the proof holds for
+every bucket state. A frame is open from its first taken beat until its last
+beat is taken, or until an abort names the context of an open order frame. The
+source rules are the scheduler's own: the owner of an open frame keeps
+``valid`` high, and every frame ends within ``FRAME_BEATS`` beats. The proof
+is run with 4 and with 192 beats, the largest frame (1,522 bytes) being 191
+beats.
 
 * At most one source is taken per cycle.
 * While a frame is open, only its owner is taken, so frames never
