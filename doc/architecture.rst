@@ -98,10 +98,11 @@ tagging. tmb_tag adds one register stage, so beat k reaches tmb_mac in cycle
 S+2+k. tmb_mac loads /S/ and the preamble into its output register at the end
 of cycle S+1, so /S/ is on XGMII TX in cycle S+2.
 
-tmb_mac raises ``start_ok`` in cycle t when a frame granted in cycle t would
-keep the inter-frame gap with deficit idle count. tmb_tx_sched grants only
-when ``start_ok`` is high, and never while a frame is still streaming from a
-source. Beat 0 of a new frame transfers no earlier than the cycle after the
+tmb_mac raises ``start_ok`` in cycle t when a frame granted in cycle t+1
+would keep the inter-frame gap with deficit idle count, unless cycle t starts
+a frame or ends the order frame on the wire. tmb_tx_sched picks the next
+source in cycle t from it, grants in t+1, and never grants while a frame is
+still streaming from a source. Beat 0 of a new frame transfers no earlier than the cycle after the
 last beat of the current frame.
 
 2.4 Order frames and the abort path

@@ -234,7 +234,8 @@ listed below with the fix built and the test or run that covers each.
      - An early register of a select whose index comes from an arbitration
        in the same cycle adds a cycle to that path.
      - Each unit document lists its registered selects and the source of
-       each index. The fast retransmit now takes 31 cycles.
+       each index. The fast retransmit takes 32 cycles, one of them spent
+       by the scheduler's pick of an idle port one cycle ahead.
      - tcp_fast_retransmit, tcp_fast_retransmit_loaded
    * - TS-7
      - Low

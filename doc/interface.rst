@@ -635,7 +635,11 @@ below.
      - XON (quanta 0)
 
 A frame is offered once and is sent at the next frame boundary ahead of every
-other class. Its layout is given below (60 bytes, then the FCS).
+other class. The scheduler picks the frame of an idle port one cycle ahead and
+picks the order class when nothing waits, so a pause frame offered on an idle
+port in the cycle an order frame is offered follows that order frame, as it
+would follow a frame in progress. Its layout is given below (60 bytes, then
+the FCS).
 
 .. list-table::
    :header-rows: 1
@@ -739,7 +743,10 @@ One quantum is 512 bit times, 8 cycles. A pause of q quanta sets
 ``pause_prio[p]`` for exactly 8q cycles. It rises four cycles after the
 ``xgmii_rxd`` cycle that carries the frame's /T/, or five cycles after it when
 the frame started in lane 4 and /T/ is in lanes 4 to 7. A new pause frame
-replaces the remaining time.
+replaces the remaining time. The scheduler reads ``pause_prio`` in the cycle
+before a grant, so a frame of a paused priority can still be granted in the
+cycle in which ``pause_prio`` rises, and a frame of a released priority is
+granted from the cycle after ``pause_prio`` falls.
 A quanta of 0 releases the priority at once. Setting the pause mode to off
 releases every priority.
 

@@ -64,42 +64,39 @@ is listed below with its best figure.
      - Best figure and reason
    * - Timing at 390.625 MHz on ASAP7
      - Not met. Setup slack at WC after placement and ``repair_design``
-       (``make synth-unit``, RTL with the narrow table write-back ports) is
-       negative in tmb_tcp_rx (-1,749.8 ps), tmb_tx_sched (-1,182.4 ps),
-       tmb_mac (-172.1 ps) and tmb_rx_parse (-90.5 ps). The worst paths of
-       tmb_tcp_rx and tmb_tx_sched run combinationally from an input to an
-       output (``rx_ctl`` to ``rxm_wr``, ``pause_prio`` to the scheduler's
-       ready outputs), which the port budget does not allow. Input-to-register
-       paths fail by up to 661 ps in tmb_tcp_rx (``rx_ctl`` through the write
-       bypass of the receive table), 172 ps in tmb_mac and 19 ps in
-       tmb_tx_sched, and a flop of the descriptor FIFO of tmb_rx_parse
-       reaches ``rxd`` 91 ps late. tmb_spec_tx was timed once with narrow
-       ports, on an intermediate RTL before its last load-path change, at
-       -4,673 ps (-4,068 ps register to register): its session index drives
-       the 64:1 select of the session record in the frame builder with about
-       15,000 loads, buffered as a chain of about 30 cells. tmb_retx_buf,
-       tmb_tcp_state and tmb_host were not timed on this RTL, because a
-       placement of 110,000 to 200,000 cells does not finish within a
-       session here. On the RTL before the
-       write-back change they had 11,000 to 25,600 input port bits of
-       per-session tables and their runs were stopped in the floorplan stage
-       or after synthesis. Paths between units were timed only on that
-       earlier RTL, and only between the units that had a timing model.
-       Figures are in ``doc/timing.rst``.
+       (``make synth-unit``) is negative in tmb_tcp_rx (-1,749.8 ps on
+       938581f). Its worst paths run from ``rx_ctl`` to lane 1 of
+       ``rxm_wr``, an input-to-output path that the port budget does not
+       allow, and through the write bypass of the receive table (-661.1 ps),
+       and were left unchanged (``doc/timing.rst`` section 7.4).
+       tmb_tx_sched (+448.0 ps, 034c6cc), tmb_mac (+19.7 ps, d84867b) and
+       tmb_rx_parse (+332.3 ps, d84867b) were changed and timed again, and
+       meet. tmb_spec_tx was run on c9fbc25 and stopped in
+       the power grid step with PDN-0179 after 26 minutes, with 257,085
+       instances, so it has no figure on the current RTL. Its last figure,
+       -4,673 ps on an earlier RTL, ran through the 64:1 select of the
+       session record in the frame builder. tmb_retx_buf, tmb_tcp_state and
+       tmb_host were not timed on this RTL, because a placement of 110,000 to
+       200,000 cells does not finish within a session here. Paths between
+       units were timed only on an earlier RTL, and only between the units
+       that had a timing model. Figures are in ``doc/timing.rst``.
    * - Reduced-size layout
      - ``SESSIONS`` is a package constant (64), so no unit has a
        reduced-size parameter, and units past about 60,000 cells cannot be
        laid out on the build machines at full size.
    * - ``make pnr`` (routed layout, both corners)
-     - Passed by tmb_tag only, on the RTL before the table write-back change
+     - Passed by tmb_tag, on the RTL before the table write-back change
        (``make pnr UNIT=tmb_tag``: every net routed, no DRC violation, setup
-       +391.4 ps and hold +5.3 ps at WC). The first
-       run stopped in clock tree synthesis at the resizer's buffer limit
-       while fixing hold at the inputs, after which the minimum port delays
-       and the hold uncertainty were revised. The runs of tmb_ctl_proto and
-       tmb_mac had not finished when these documents were written, and
-       tmb_tx_sched, whose setup slack is negative before layout, was not
-       started. Units past about 60,000 cells are not laid out.
+       +391.4 ps and hold +5.3 ps at WC), and by tmb_tx_sched on commit
+       034c6cc (``make pnr UNIT=tmb_tx_sched``: 19,627 cells, 9,741 nets,
+       every net routed, no DRC violation, setup +429.3 ps at WC and
+       +724.1 ps at BC, hold +17.4 ps at WC and +10.7 ps at BC, 47 minutes).
+       The first run of tmb_tag stopped in clock tree synthesis at the
+       resizer's buffer limit while fixing hold at the inputs, after which
+       the minimum port delays and the hold uncertainty were revised. The
+       runs of tmb_ctl_proto and tmb_mac had not finished when these
+       documents were written. Units past about 60,000 cells are not laid
+       out.
    * - Gate-level test of the synthesized netlist from X in Icarus
      - Passed on the netlists of the RTL before the table write-back change
        (``make gate``, 140 checks). Not rerun on the current RTL.
@@ -152,6 +149,20 @@ below with their effect.
 
    * - Weakness
      - Effect
+   * - Fast retransmit at the limit
+     - The 32 cycles of the requirement are met with no cycle to spare
+       (``tcp_fast_retransmit`` and ``tcp_fast_retransmit_loaded`` in
+       ``make test``, 32 cycles). The scheduler picks the source of an idle
+       port one cycle ahead so that every ready leaves a flop, and only the
+       order class is picked before it offers, so a retransmission on an idle
+       port starts one cycle after its offer. A further cycle anywhere on the
+       path from XGMII RX to the scheduler misses the target.
+   * - Head register of tmb_fifo in synthesis
+     - Yosys merges the head register of tmb_fifo into the storage array as
+       the read register of a memory and maps it onto the read address, so
+       the output of every tmb_fifo leaves an entry mux behind an address
+       flop in the netlist, not a flop (found in the placed run of
+       tmb_rx_parse, whose descriptor queue now has its own head flop).
    * - Template access under a request on every cycle
      - tmb_spec_tx serves an APB template access only in a cycle without an
        order request, so a strategy that requests on every cycle can hold

@@ -140,18 +140,18 @@ register returns 0x544D0100.
 7 Results
 =========
 
-The unit figures below were measured on the RTL of commit 938581f, in which
-the per-session tables reach the units through narrow write-back ports and
-the FIFO wrapper sends its output from a head register. Each unit was taken to
-``3_4_place_resized`` by ``make synth-unit UNIT=u``. A unit's cell count is
-the count after ``repair_design``, and the class columns give the worst setup
-slack at WC of paths from register to register, input to register, register
-to output and input to output.
+Each unit was taken to ``3_4_place_resized`` by ``make synth-unit UNIT=u``
+on the RTL of the commit given in the table. A unit's cell count is the count
+after ``repair_design``, and the class columns give the worst setup slack at
+WC of paths from register to register, input to register, register to output
+and input to output. The run time is the wall-clock time of the whole target
+on a shared build machine.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - RTL
      - Cells
      - WNS (ps)
      - TNS (ps)
@@ -159,7 +159,9 @@ to output and input to output.
      - in2reg
      - reg2out
      - in2out
+     - Run time
    * - tmb_tag
+     - 938581f
      - 2,105
      - +299.5
      - 0
@@ -167,23 +169,29 @@ to output and input to output.
      - +299.5
      - +831.7
      - none
+     - not recorded
    * - tmb_tx_sched
-     - 8,342
-     - -1,182.4
-     - -6,574.9
-     - +1,377.8
-     - -18.5
-     - +294.7
-     - -1,182.4
-   * - tmb_mac
-     - 12,876
-     - -172.1
-     - -4,737.5
-     - +1,000.9
-     - -172.1
-     - +257.8
+     - 034c6cc
+     - 8,391
+     - +448.0
+     - 0
+     - +1,389.2
+     - +458.9
+     - +448.0
      - none
+     - 3 min 9 s
+   * - tmb_mac
+     - d84867b
+     - 12,866
+     - +19.7
+     - 0
+     - +934.2
+     - +19.7
+     - +268.0
+     - none
+     - 3 min 36 s
    * - tmb_ctl_proto
+     - 938581f
      - 14,508
      - +540.9
      - 0
@@ -191,7 +199,9 @@ to output and input to output.
      - +540.9
      - +760.9
      - none
+     - not recorded
    * - tmb_timer
+     - 938581f
      - 32,841
      - +239.0
      - 0
@@ -199,15 +209,19 @@ to output and input to output.
      - +613.2
      - +480.4
      - none
+     - not recorded
    * - tmb_rx_parse
-     - 54,696
-     - -90.5
-     - -826.7
-     - +861.7
-     - +80.7
-     - -90.5
+     - d84867b
+     - 56,773
+     - +332.3
+     - 0
+     - +891.2
+     - +332.3
+     - +704.6
      - none
+     - 10 min 19 s
    * - tmb_tcp_rx
+     - 938581f
      - 64,691
      - -1,749.8
      - -1,267,837.3
@@ -215,54 +229,184 @@ to output and input to output.
      - -661.1
      - +241.7
      - -1,749.8
+     - not recorded
 
-The worst paths of the failing units are listed below. Note that a path from
-an input straight to an output starts at -562 ps before any logic, because
-the two port delays and the setup uncertainty add up to more than the period.
+The RTL of tmb_tag and tmb_tcp_rx has changed since 938581f only in its
+parameter lists and casts, which synthesize to the same logic, and
+tmb_ctl_proto and tmb_timer were not rerun. The paths that
+failed on 938581f, and what was changed for each, are listed below. Note that
+a path from an input straight to an output starts at -562 ps before any
+logic, because the two port delays and the setup uncertainty add up to more
+than the period.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 50 15 15
+   :widths: 14 30 36 10 10
 
    * - Unit
-     - Path
-     - Cells
-     - Slack (ps)
+     - Path on 938581f
+     - Change
+     - Before (ps)
+     - After (ps)
    * - tmb_tx_sched
-     - ``pause_prio`` to ``ctrl_ready``, ``host_ready``, ``arp_ready``,
-       ``retx_ready``
-     - 11
+     - ``pause_prio``, a source's valid or descriptor and ``mac_start_ok``
+       to the ready outputs
+     - Readies driven from the registers ``serve_q`` and ``pick_q``, the
+       source of an idle port picked one cycle ahead (section 7.1)
      - -1,182.4
+     - no path
    * - tmb_tx_sched
-     - ``pause_prio`` to ``spec_ready``
-     - 7
-     - -967.9
-   * - tmb_tx_sched
-     - ``pause_prio`` to the ``out_beat`` flops, 11 of the cells being
-       buffers
-     - 23
+     - ``pause_prio`` through the grant to the ``out_beat`` flops
+     - The beat mux is selected by the registered readies
      - -18.5
+     - +458.9
    * - tmb_mac
-     - ``tx_beat`` to the XGMII TX data flops
-     - 19
+     - ``tx_beat`` through the CRC trees and the FCS lane mux to the XGMII
+       TX data flops
+     - One data tree behind a byte shift decoded from flops, complement
+       formed on the state side, balanced AND-OR lane select (section 7.2)
      - -172.1
+     - +19.7
    * - tmb_rx_parse
-     - A flop of the descriptor FIFO to ``rxd``, ten of the cells being
-       buffers
-     - 15
+     - The read address flop of the descriptor FIFO through the entry mux
+       to ``rxd``
+     - A queue whose head and valid are flops, and a registered CAM write
+       (section 7.3)
      - -90.5
+     - +332.3
    * - tmb_tcp_rx
-     - ``rx_ctl`` to ``rxm_wr``, 11 of the cells being buffers
-     - 19
-     - -1,749.8
-   * - tmb_tcp_rx
-     - ``rx_ctl`` through the write-bypass compare of the receive table to
-       the table's read data flops
-     - 20
-     - -661.1
+     - ``rx_ctl`` to lane 1 of ``rxm_wr``, and through the write bypass of
+       the receive table to its read flops
+     - Not changed (section 7.4)
+     - -1,749.8, -661.1
+     - not rerun
 
-``pause_prio`` is driven from flops in tmb_mac, as ``glb_cfg`` is from
-tmb_host, but it is constrained with the ordinary 60% input delay.
+7.1 tmb_tx_sched
+----------------
+
+The readies were combinational from the offers, ``pause_prio`` and
+``mac_start_ok``, because an order frame on an idle port must be taken in the
+cycle it is offered to reach /S/ in 4 cycles. They are now the OR of two
+one-hot registers. ``serve_q`` holds the source of the frame in progress, and
+``pick_q`` the source that an idle port serves in the next cycle, picked from
+the offers, the pause state, the buckets and ``mac_start_ok`` of the current
+cycle. When no class waits, the order source is picked whenever no urgency
+class is paused, so the order path keeps its cycle. Every other class, and an
+order frame offered while some class is paused, waits one cycle on an idle
+port. The fast retransmit, which is such a frame, now takes 32 cycles
+(``tcp_fast_retransmit`` and ``tcp_fast_retransmit_loaded``, ``make test``),
+the limit of the requirement, where it took 31.
+
+tmb_mac raises ``start_ok`` one cycle before its gap counter allows a grant,
+so back-to-back frames keep the gap of the deficit idle count rule. A start,
+an abort or a silent end in that cycle reloads the counter. The scheduler
+sees the first two at its own ports, and for the third tmb_mac sends
+``decide``, the order context in its decision cycle, from flops, which the
+scheduler matches against ``spec_commit``. Both signals run from flops to
+the scheduler's pick register, so no path runs from an input to an output of
+either unit.
+
+The pick is safe because it reads only conditions that hold until the grant. A
+source keeps its offer until it is taken, except an order frame after an
+abort, and an order offer is not counted in a cycle with an abort. A bucket
+that is charged in the pick cycle is not counted either, since its tokens show
+the charge only in the next cycle. A pause that rises in the grant cycle does
+not stop the picked frame, so a pause takes effect one cycle later than
+before. The unit testbench predicts every pick with a reference arbiter one
+cycle ahead, and the scheduler's proof (``formal/tmb_tx_sched``, both tasks of
+4 and 192 beats run with sby) holds with the pick: frames never interleave, a
+start follows the start allowance of the cycle before, and an order frame that
+stays offered waits no longer than the frame in progress, or at most two
+cycles after a frame that ended in its own grant cycle. The targets measured
+after the change are listed below (``make test``, RTL d84867b).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Limit
+     - Measured
+   * - Request to /S/ on an idle port (test_tx_latency)
+     - at most 4 cycles
+     - 4 cycles
+   * - Abort to /E/ (test_tx_latency)
+     - at most 1 beat
+     - 1 beat
+   * - Link busy with committed 128-byte orders (test_tx_saturation)
+     - at least 98%
+     - 100%, average gap 12 bytes
+   * - Fast retransmit (tcp_fast_retransmit, tcp_fast_retransmit_loaded)
+     - at most 32 cycles
+     - 32 cycles
+   * - Receive of 64-byte frames, 200,000 frames (``make perf``)
+     - at least 37.2 Mpps, no drop
+     - 37.20 Mpps, no drop
+
+7.2 tmb_mac
+-----------
+
+The transmit path from ``tx_beat`` to the XGMII output register carried the
+carry mux, eight CRC trees, one per byte count, the count mux, the FCS lane
+mux and the abort mux. Each data bit fed about 128 XOR inputs, and the count
+and lane selects were written as priority chains, which synthesis without ABC
+keeps. The transmit instance of the CRC step now takes the cycle's bytes
+already moved to the top of the word behind zero bytes. Leading zero bytes
+leave a zero CRC register at zero, so one eight-byte tree serves every count,
+and the count selects only among the state terms, which come from the CRC
+register. The move is one AND-OR whose selects are decoded from flops
+(``lane4_q``, ``first_q``, the remaining byte count and the carry register).
+The FCS is formed with the complement on the state side, so no inverter
+follows the data tree, and the lanes of the output word are an AND-OR of the
+data, the FCS bytes and a base word decoded from flops. The function is
+unchanged. The CRC tables are checked against the CRC-32 check value at
+elaboration. The step module's proof (``formal/tmb_crc32_step``, both tasks
+run with sby) covers the receive variant, which keeps one tree per count, and
+the transmit variant is checked by the MAC testbench, which compares every FCS
+with a bitwise CRC-32, and by the top-level tests, which check every FCS with
+zlib.
+
+7.3 tmb_rx_parse
+----------------
+
+The descriptor queue was a tmb_fifo, whose head register synthesis merges
+into the storage array as the read register of a memory. The memory mapping
+then places that register on the read address, so ``rxd`` was driven through
+an 8:1 mux from an address flop with about 1,600 loads (-90.5 ps on 938581f,
+-426.6 ps in a run with only ``rxd_valid`` moved to a flop of its own).
+Commit 034c6cc replaced it by a vector that shifts on a pop, which moved the
+failure to ``rxd_ready``, whose pop then reached every entry (-464.6 ps). The
+queue is now tmb_rx_desc_queue, a head register and a ring of seven entries
+written by decoded enables. ``rxd`` is the head register and ``rxd_valid`` a
+flop of its own, and ``rxd_ready`` only selects between two words prepared
+from flops for the head, so it reaches the head register and the pointers and
+nothing of the ring. The order, the depth and the cycle of every descriptor
+are unchanged, and assertions check the occupancy, overflow and a held head.
+
+The run with the new queue moved the worst path to the CAM write port, from
+``cam_wr`` through the session decode to the key flops of 64 entries spread
+across the unit (-35.1 ps, 55,165 cells). tmb_rx_cam now registers the write
+at the port and applies it one cycle later. tmb_tcp_state writes an entry
+before it requests the SYN and clears it when the session closes, so the
+cycle does not change which frames of a session are matched, except a frame
+whose lookup falls in that one cycle.
+
+7.4 tmb_tcp_rx
+--------------
+
+Lane 1 of the receive write-back carries a control change (``rx_ctl``) to
+the mirrors in tmb_spec_tx, tmb_tcp_state and tmb_host in the cycle it
+arrives, and the same change reaches the read flops of the receive table
+through its write bypass. A register on either path delays the OPEN or CLOSE
+by one cycle in every mirror and moves the cycle in which a descriptor of the
+session is killed, and tmb_tcp_state reads its receive mirror when it builds
+the ACK that follows an OPEN. That order was not reviewed with the owner of
+tmb_tcp_state in the time available, so the paths were left as they are.
+``rx_ctl`` is driven from flops in tmb_tcp_state, so the path is a flop, a
+64:1 select and the wiring to three units, and it must be timed in the top
+level.
+
+7.5 Units not timed
+-------------------
 
 tmb_spec_tx was timed once with narrow ports, on the RTL before its last two
 changes (the decision port kept out of the offer pick, and the builder's load
@@ -270,10 +414,14 @@ sources chosen by the pick alone). Its worst setup slack at WC was
 -4,673 ps, and -4,068 ps register to register, through the 64:1 select of the
 session record in the frame builder, whose index has about 15,000 loads and
 was buffered by repair_design into a chain of about 30 cells.
+``make synth-unit UNIT=tmb_spec_tx`` was run again on the RTL of commit
+c9fbc25. Synthesis gave 257,085 instances, the floorplan step took 15 minutes,
+and the run stopped in the power grid step (``2_4_floorplan_pdn``) with
+PDN-0179, because a channel between the RAM macros on M2 could not be
+repaired, after 26 minutes 31 seconds in all. It gave no slack figure.
 
-tmb_host, tmb_retx_buf, tmb_spec_tx and tmb_tcp_state were not timed on the
-current RTL, because their runs could not have finished in the time
-available. Their
+tmb_host, tmb_retx_buf and tmb_tcp_state were not timed on the current RTL,
+because their runs could not have finished in the time available. Their
 synthesis cell counts below are from the RTL before the table write-back
 change. At that time each had 11,000 to 25,600 input port bits of
 per-session tables. OpenSTA makes one tag for every input delay and keeps
@@ -311,3 +459,35 @@ at WC was +839.6 ps (XGMII TX outputs of tmb_mac), and the worst path between
 two units had +1,159.4 ps (``arp_desc`` of tmb_ctl_proto through the
 scheduler's ``arp_ready`` and back). Paths through the black boxes were not
 timed.
+
+7.6 Layout
+----------
+
+The routed results of ``make pnr`` are listed below. tmb_tag was laid out on
+the RTL before the table write-back change and tmb_tx_sched on commit
+034c6cc, in 47 minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Nets
+     - Unrouted
+     - DRC
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+   * - tmb_tag
+     - 4,909
+     - 2,266
+     - 0
+     - 0
+     - +391.4 / +721.5
+     - +5.3 / +8.5
+   * - tmb_tx_sched
+     - 19,627
+     - 9,741
+     - 0
+     - 0
+     - +429.3 / +724.1
+     - +17.4 / +10.7

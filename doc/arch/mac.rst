@@ -19,8 +19,8 @@ specification. The sub-modules are listed below.
    * - tmb_mac
      - Instances, statistics merge
    * - tmb_mac_tx
-     - Preamble, lane-4 realignment, FCS, deficit idle count, ``start_ok``,
-       abort and silence encoding, order frame outcomes
+     - Preamble, lane-4 realignment, FCS, deficit idle count, ``start_ok``
+       and ``decide``, abort and silence encoding, order frame outcomes
    * - tmb_mac_rx
      - Input registers, start detection, lane-4 realignment, checks, FCS
        removal, pause frame recognition
@@ -29,7 +29,9 @@ specification. The sub-modules are listed below.
    * - tmb_mac_pause_src
      - Watermark hysteresis, refresh timer, XOFF and XON frame source
    * - tmb_crc32_step
-     - CRC-32 over 0 to 8 bytes in one cycle, from constant matrices
+     - CRC-32 over 0 to 8 bytes in one cycle from constant matrices, one
+       tree per count, or with ``PRESHIFT`` one data tree on bytes moved by
+       the caller and a state term per count
 
 2 Transmit
 ==========
@@ -69,14 +71,19 @@ data cycle carries the last four preamble bytes in lanes 0 to 3.
 The CRC register is updated over the frame bytes of each output cycle, not of
 each input beat, so it always covers exactly the bytes already on the wire.
 The byte count of a cycle comes from a down-counter of remaining bytes loaded
-with ``wire_len``, never from ``keep``. tmb_crc32_step forms the eight
-possible results (1 to 8 bytes) as XOR trees from tables computed at
-elaboration and selects one by the count. The FCS is the complement of the
-selected result. On the last data cycle the FCS bytes follow the last frame
-byte in the same output word, and any FCS bytes that do not fit are held in a
-register for the next cycle. The path from the tmb_tag output register
-through the carry mux, the CRC trees, the count mux and the lane mux ends at
-the output register.
+with ``wire_len``, never from ``keep``. The transmit path moves the n bytes of
+the cycle to the top of a 64-bit word behind 8 - n zero bytes, with one AND-OR
+whose selects are decoded from flops. Leading zero bytes leave a zero register
+at zero, so tmb_crc32_step (with ``PRESHIFT`` set) takes the data term of
+every count from the eight-byte table with one XOR tree, and the count selects
+only among the eight state terms, which are formed from the CRC register
+alone. The tables are computed at elaboration. The FCS is the complement of
+the result. On the last data cycle the FCS bytes follow the last frame byte in
+the same output word, and any FCS bytes that do not fit are held in a register
+for the next cycle. The lane selects of the output word are decoded from
+flops, and the beat and the FCS meet them in a final AND-OR. The path from the
+tmb_tag output register runs through the carry mux, the byte shift, the data
+tree, the FCS AND-OR and the abort mux to the output register.
 
 2.3 Gap and start_ok
 --------------------
@@ -85,12 +92,16 @@ The timeline of a frame is fixed when ``tx_start`` arrives, so the earliest
 next grant is computed in that cycle. With o = 4 for a lane-4 start and G from
 the deficit idle count rule, D = o + L + G + 8 is the distance in bytes from
 lane 0 of the /S/ cycle to the next allowed /S/, less 20. A counter loaded
-with ceil(D/8) - 2 runs down to zero, and ``start_ok`` is high while it is
-zero. Because the counter is loaded only in the cycle ``tx_start`` arrives,
-tmb_tx_sched does not grant while its own ``tx_start_valid`` is high, so
-``start_ok`` is a decode of flops and has no path from an input. The next
-frame starts in lane 4 when D is a multiple of 8 and the grant comes in the
-first cycle ``start_ok`` is high.
+with ceil(D/8) - 2 runs down to zero, and a grant may come in a cycle in
+which it is zero. ``start_ok`` is raised one cycle earlier, while the counter
+is at most one, because tmb_tx_sched picks its next source a cycle ahead. A
+start, an abort or a silent end in the cycle of ``start_ok`` reloads the
+counter. The scheduler sees the start and the abort at its own ports, and
+tmb_mac sends ``decide``, the one-hot context of the order frame in its
+decision cycle, which the scheduler matches against ``spec_commit``. Both
+``start_ok`` and ``decide`` are decodes of flops and have no path from an
+input. The next frame starts in lane 4 when D is a multiple of 8 and the
+grant comes in the first cycle the counter allows.
 The registers involved are listed below.
 
 .. list-table::
@@ -101,11 +112,11 @@ The registers involved are listed below.
      - Meaning
    * - gap_q
      - 9
-     - Cycles until ``start_ok``
+     - Cycles until a grant is allowed
    * - lane4_ok_q
      - 1
-     - The earliest start is in lane 4, valid until ``start_ok`` has been
-       high for one cycle
+     - The earliest start is in lane 4, valid until the counter has been
+       zero for one cycle
    * - lane4_grant_q
      - 1
      - Lane of the frame whose ``tx_start`` arrives this cycle
@@ -113,8 +124,8 @@ The registers involved are listed below.
      - 2, 2
      - Deficit idle count, and its value before the current frame's update
 
-The scheduler grants combinationally from ``start_ok``, so frames offered back
-to back leave with exactly the gap of the rule.
+Frames offered back to back therefore leave with exactly the gap of the
+rule.
 
 2.4 Abort, silence and cancellation
 -----------------------------------
@@ -264,7 +275,9 @@ every port), are listed below.
      - Logic
      - Delay
    * - ``tx_beat`` to the XGMII output register
-     - Carry mux, CRC XOR trees (seven levels), count mux, FCS lane mux
+     - Carry mux, CRC XOR trees (seven levels), count mux, FCS lane mux,
+       before the single data tree and the AND-OR lane select (the placed
+       figure after that change is in the timing document)
      - 762 ps after the input delay
    * - ``tx_start`` to the XGMII output register
      - Context compare for cancellation, preamble select
@@ -311,7 +324,8 @@ elaboration against the CRC-32 check value 0xCBF43926.
 ==============
 
 The unit testbench (dv/unit/mac) loops XGMII TX into RX and models the
-scheduler, which grants in the first cycle ``start_ok`` allows. It checks every
+scheduler, which grants in the cycle after ``start_ok`` unless a start, an
+abort or a silent end came in the ``start_ok`` cycle. It checks every
 FCS against a bitwise CRC-32 written in the testbench, the deficit idle count
 rule on every gap (each start must be at exactly the earliest position in the
 back-to-back run), and every received frame against the frame sent. The runs

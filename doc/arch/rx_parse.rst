@@ -36,15 +36,18 @@ The sub-modules are listed below.
      - Shifted beat, Ethernet, IPv4, TCP and ARP field capture, checksum
        sums, lookup trigger, end record, payload beats
    * - tmb_rx_cam
-     - 64 entries in flops, key register, compare stage, encode stage
+     - 64 entries in flops, write register, key register, compare stage,
+       encode stage
    * - tmb_rx_tcp_opts
      - Option walker, four stages of ten positions
    * - tmb_rx_ingress
      - Word assembly, write queue, pointers, descriptor count, ingress RAM
    * - tmb_rx_dispatch
      - Delay line, route and late-drop queues, raw and control streams
+   * - tmb_rx_desc_queue
+     - Eight-entry shifting descriptor queue with flop outputs
    * - tmb_rx_parse
-     - Decision, TCP checksum fold, verdict, descriptor queue, statistics
+     - Decision, TCP checksum fold, verdict, statistics
 
 2 Header parsing
 ================
@@ -90,7 +93,9 @@ therefore in frame order and at most one per cycle. The CAM registers the
 key, compares all 64 entries in the next cycle and encodes the match in the
 cycle after, so the decision is formed three cycles after the trigger
 together with the folded IP checksum. The decision is pushed into the route
-queue of the dispatcher and the verdict queue.
+queue of the dispatcher and the verdict queue. A write on ``cam_wr`` is
+registered at the port and changes its entry one cycle after it arrives, so
+a lookup compares against it from the second cycle after the write.
 
 The pipeline for the worst-case header (two tags and IHL 15) is shown below,
 counted from the cycle f of the first raw beat.
@@ -154,7 +159,11 @@ the frame's decision, the end record, the options and the TCP checksum. It
 pushes the descriptor, commits or rolls back the ingress words, pushes the
 late-drop flag that sets ``error`` on the last beat of a raw or control frame,
 and pulses at most one statistic. The descriptor queue holds eight
-descriptors. At most 32 payload descriptors may wait for their words to be
+descriptors in tmb_rx_desc_queue, a packed vector that shifts toward the
+head on a pop. ``rxd`` is the head entry and ``rxd_valid`` a flop of its own,
+so both ports leave flops. A FIFO with a read pointer would be synthesized as
+a memory whose read register sits on the address, with the entry mux between
+that flop and the port. At most 32 payload descriptors may wait for their words to be
 freed, which bounds the mover queue in tmb_tcp_rx.
 
 4 Timing
@@ -192,7 +201,8 @@ below. Wires are not yet counted in these figures.
      - Input to a 9-bit add
      - 457 ps after the input delay
 
-No path needed a change. The unit has no path from an input to an output.
+The unit has no path from an input to an output. The placed figures are in
+the timing document.
 The option walker stages are one packed register array, so synthesis keeps
 them as flops and infers no memory. As an unpacked array they were inferred
 as a 5,096-bit memory, which the flow refuses above 4,096 bits. The largest

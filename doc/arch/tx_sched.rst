@@ -7,11 +7,11 @@ tmb_tx_sched Microarchitecture
 
 tmb_tx_sched chooses the next frame among six sources, moves its beats into
 one output register with the checksum patch applied, and tells the MAC that
-the frame starts. It is a single stage. The grant is combinational from the
-sources' valid and descriptor, ``pause_prio`` and ``mac_start_ok``, so an
-order frame offered on an idle port is granted in the cycle it appears.
-Everything else the grant reads (the urgency table and the bucket states) is
-held in flops. The sub-modules are listed below.
+the frame starts. It is a single stage. Every ready output is driven from
+flops. The source served next on an idle port is picked one cycle ahead into
+a register, and the order source is picked when nothing else waits, so an
+order frame offered on an idle port is taken in the cycle it appears. The
+sub-modules are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -67,9 +67,10 @@ clear and ``pause_prio[glb_cfg.urgency[desc.urgency].pcp]`` is set. The PCP
 of every urgency class is copied into a one-hot flop table every cycle (all
 zero in reset), so
 the lookup is an AND-OR with ``pause_prio`` and an 8:1 select by
-``desc.urgency``. A change of the urgency table reaches the grant one cycle
+``desc.urgency``. A change of the urgency table reaches the pick one cycle
 after it reaches ``glb_cfg``, and a change of ``pause_prio`` reaches it in
-the same cycle. Inside
+the same cycle, so the grant that follows the pick sees the pause state of
+the cycle before. Inside
 the CTRL class, ctrl and arp take turns when both request. A turn flag is set
 by a ctrl grant and cleared by an arp grant, and the flagged source wins a tie.
 A paused or empty class never blocks a lower one.
@@ -77,20 +78,44 @@ A paused or empty class never blocks a lower one.
 2.2 Grant timing
 ----------------
 
-A grant happens in cycle S when no frame is streaming, ``tx_start_valid`` is
-low, ``mac_start_ok`` is high and at least one source requests. tmb_mac loads
-its gap counter only when ``tx_start`` arrives, so ``mac_start_ok`` can still
-be high in S+1, and the scheduler's own ``tx_start_valid`` holds off a second
-grant there. Beat 0 transfers in S, the winner's
-ready stays high until its beat with ``last`` has transferred, and beat k is in
-the output register in cycle S+1+k. Beat 0 of a new frame transfers no earlier
-than the cycle after the last beat of the current frame, or the cycle after an
-abort ends it, because ``busy`` is cleared only at the end of that cycle. ``tx_start`` (descriptor and
-``wire_len``) and ``out_desc`` are registered in S, so they are valid from
-S+1. ``wire_len`` is ``desc.len`` plus 4 for tag mode CTAG or 8 for STAG. Since
-``mac_start_ok`` rises only when a grant keeps the inter-frame gap and the
-grant path waits for nothing else, a class that is ready at that moment leaves
-with the minimum gap.
+The pick for cycle S is made in S-1 and held in ``pick_q``, whose bit is the
+ready of that source in S. A grant happens in S when the picked source is
+valid. A pick is made in S-1 when no frame is streaming after S-1, no grant
+and no ``tx_start`` happen in S-1, ``mac_start_ok`` is high, no abort arrives
+and no order frame on the wire ends silently in S-1. The last condition is
+read from ``mac_decide``, the context in its decision cycle, and
+``spec_commit``. The picked source is the highest class that offered an
+eligible frame in S-1 and was not being served, with the arp and ctrl turn
+applied. An order offer counts only without an abort in S-1, because the
+source may withdraw it. With no such offer the order source is picked when
+no urgency class is paused, so a new order frame still starts in the cycle it
+is offered. The rules that follow from the one-cycle pick are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Effect
+   * - Lower class offered on an idle port
+     - Granted one cycle after the offer
+   * - Order frame offered while an urgency class is paused
+     - Granted one cycle after the offer when its own class is not paused
+   * - Pause that rises in S
+     - The frame picked in S-1 is still granted in S
+   * - Order frame offered in S while a lower class was picked from S-1
+     - The lower class is granted, the order frame waits for its end
+   * - First cycle after reset
+     - ``pick_q`` holds the order source, so an order frame is taken then
+
+Beat 0 transfers in S, the winner's ready stays high until its beat with
+``last`` has transferred, and beat k is in the output register in cycle
+S+1+k. Beat 0 of a new frame transfers no earlier than the cycle after the
+last beat of the current frame, or the cycle after an abort ends it.
+``tx_start`` (descriptor and ``wire_len``) and ``out_desc`` are registered in
+S, so they are valid from S+1. ``wire_len`` is ``desc.len`` plus 4 for tag
+mode CTAG or 8 for STAG. tmb_mac raises ``start_ok`` one cycle before the
+gap allows a grant, so a class that waits at that moment leaves with the
+minimum gap.
 
 3 Beat path
 ===========
@@ -134,49 +159,21 @@ MAC control and SPEC have no bucket.
 5 Timing
 ========
 
-The unit has one register stage, the grant cycle S ending in the output and
-start registers. Its longest paths are listed below, each counted from the
-input or the clock edge. They come from a Yosys and OpenSTA run of the unit
-alone after ``repair_design`` without placement (ASAP7 slow corner, 2,560 ps
-clock, 50 ps uncertainty), so wires are not yet counted.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Path
-     - Logic
-     - Delay
-   * - ``pause_prio`` to a source's ready
-     - Urgency lookup, priority, grant, ready buffers
-     - 688 ps
-   * - Source valid or descriptor to its ready
-     - Pause select, priority, grant
-     - 460 ps
-   * - ``pause_prio`` to the output register
-     - Urgency lookup, priority, grant, AND-OR beat mux
-     - 813 ps
-   * - Source descriptor to the output register
-     - Grant, AND-OR beat mux
-     - 711 ps
-   * - Bucket tokens to ``positive_q``
-     - Three-input 34-bit adder and sign test
-     - 1,009 ps
-
-The ready paths are combinational because the start latency leaves no cycle
-between the source's offer and the grant. When the unit is timed alone with
-1,536 ps of input and output delay, an input-to-output path has no time left,
-so these paths fail there by construction. Every input on them comes from a
-flop in tmb_spec_tx, tmb_retx_buf, tmb_host, tmb_ctl_proto, tmb_tcp_state or
-tmb_mac, so they must be timed in the top level, from those flops through the
-grant to the enables in the sources.
+The unit has one register stage. Every output is driven from flops, and the
+readies are the OR of two one-hot registers (``serve_q`` for the source
+streaming its frame, ``pick_q`` for an idle port) gated by ``rst_n``. The
+pause lookup, the priority and the start conditions end in ``pick_q``, and
+the beat mux is selected by the readies, so each input path is an input to
+register path. The unit figures are in the timing document.
 
 6 Reset
 =======
 
-``busy``, the turn flag, the output and start registers and the buckets are
-reset. No ready is raised while reset is asserted, because tmb_mac holds
-``start_ok`` low. A source offering a frame in the first cycle after reset is
-granted in that cycle.
+``busy``, the turn flag, the pick and serve registers, the output and start
+registers and the buckets are reset. No ready is raised while reset is
+asserted, because the readies are gated by ``rst_n``. The pick register
+leaves reset holding the order source, so an order frame offered in the first
+cycle after reset is granted in that cycle.
 
 7 Assertions
 ============
@@ -185,18 +182,20 @@ Concurrent assertions check for every source that valid, the descriptor and
 the beat are held until ready (an order frame may withdraw after an abort of
 its context), that a streaming source never leaves a gap, that beat 0 carries
 ``first`` and no later beat does, that at most one source sees ready, that the
-number of beats matches ``desc.len``, that frames are at least 60 bytes, and
-that a grant happens only with ``start_ok``. Each bucket checks that tokens never exceed ``burst`` and
+number of beats matches ``desc.len``, that frames are at least 60 bytes, that
+every ready comes from ``serve_q`` or ``pick_q``, and that a pick is made only
+for an idle port. Each bucket checks that tokens never exceed ``burst`` and
 that a frame is charged only after its class was eligible.
 
 8 Verification
 ==============
 
 The unit testbench (dv/unit/tx_sched) drives six source models and a MAC
-model that holds ``start_ok`` low for the gap of each frame. A reference
-arbiter in the testbench predicts the winner of every grant, and every
-cycle in which ``start_ok`` is high, no frame is streaming and a source is
-eligible must be a grant. Every output beat is compared with the source beat
+model that raises ``start_ok`` in the last cycle of the gap of each frame,
+together with random decision cycles on ``mac_decide`` against a random
+``spec_commit``. A reference arbiter in the testbench predicts the pick of
+every cycle one cycle ahead, and the ready vector of an idle port must equal
+it. Every output beat is compared with the source beat
 patched by a reference function, one cycle later. The runs are listed below.
 They were run with ``scripts/run_unit_tests.sh build/unit tx_sched`` and all
 pass.

@@ -97,7 +97,7 @@ named in the last column.
 | Transmit link busy, committed 128-byte orders | at least 98% | 100% | `make test` (test_tx_saturation) |
 | Transmit link busy, committed 128-byte orders and the engine's coalesced ACKs | at least 98% | 100% over 1,750 frames, 309 of them ACKs | `make test` (tcp_busy_orders_acks) |
 | Average inter-frame gap | 12 bytes | 12.000 bytes | `make test` (test_tx_saturation) |
-| Fast retransmit after the third duplicate ACK | at most 32 cycles | 31 cycles, idle and behind a full-size segment | `make test` (tcp_fast_retransmit, tcp_fast_retransmit_loaded) |
+| Fast retransmit after the third duplicate ACK | at most 32 cycles | 32 cycles, idle and behind a full-size segment | `make test` (tcp_fast_retransmit, tcp_fast_retransmit_loaded) |
 | Receive of 64-byte segments over 64 sessions | 37.2 Mpps, 200,000 frames, no drop | 37.20 Mpps, no drop | `make perf` (20,000 frames in `make test`) |
 | Random soak over 64 sessions and an impaired link | | seeds 11 and 13 pass; seeds 1, 2, 3 and 12 are known failures | `make test` (tcp_soak) |
 | Line and branch coverage, unit and top-level tests merged | 90% per unit | 98.3% of lines, 97.9% of branches, every unit at least 92.3%; 119 of 121 cover points hit, 2 listed as known misses | `make coverage` |
@@ -114,41 +114,38 @@ gets 60% of the 2.56 ns period outside the unit (40% in the neighbouring unit,
 configuration flops, get 20%. `doc/timing.rst` gives the method. Setup slack
 below is the worst slack at the slow corner after global placement and
 `repair_design`, with placement parasitics and an ideal clock, and the cell
-count of a timed unit is the count after `repair_design`. The seven timed
-units were measured on the RTL of commit 938581f, which has the narrow
-write-back ports of the per-session tables. tmb_spec_tx was timed once with
-narrow ports, before its last two changes (the decision port kept out of the
-offer pick and the builder's load sources chosen by the pick alone), and its
-worst path is the 64:1 select of the session record in the frame builder.
-The three units marked "not timed" were not run on the current RTL, and the
-cell counts of those and of tmb_spec_tx are from synthesis of the RTL before
-the table write-back change.
+count of a timed unit is the count after `repair_design`. tmb_tx_sched,
+tmb_mac and tmb_rx_parse were measured on the RTL of commit d84867b,
+after the changes listed in `doc/timing.rst` section 7, and tmb_tag,
+tmb_ctl_proto, tmb_timer and tmb_tcp_rx on commit 938581f, which has the
+narrow write-back ports of the per-session tables. tmb_spec_tx was run on
+commit c9fbc25 and stopped in the power grid step (PDN-0179) with 257,085
+instances, so its figure is still the one from an intermediate RTL. The three
+units marked "not timed" were not run on the current RTL, and the cell counts
+of those are from synthesis of the RTL before the table write-back change.
 
 | Unit | Cells | Setup WNS at WC | Setup TNS at WC | Make target |
 |---|---|---|---|---|
 | tmb_tag | 2,105 | +299.5 ps | 0 | `make synth-unit UNIT=tmb_tag` |
-| tmb_tx_sched | 8,342 | -1,182.4 ps | -6,574.9 ps | `make synth-unit UNIT=tmb_tx_sched` |
-| tmb_mac | 12,876 | -172.1 ps | -4,737.5 ps | `make synth-unit UNIT=tmb_mac` |
+| tmb_tx_sched | 8,391 | +448.0 ps | 0 | `make synth-unit UNIT=tmb_tx_sched` |
+| tmb_mac | 12,866 | +19.7 ps | 0 | `make synth-unit UNIT=tmb_mac` |
 | tmb_ctl_proto | 14,508 | +540.9 ps | 0 | `make synth-unit UNIT=tmb_ctl_proto` |
 | tmb_timer | 32,841 | +239.0 ps | 0 | `make synth-unit UNIT=tmb_timer` |
-| tmb_rx_parse | 54,696 | -90.5 ps | -826.7 ps | `make synth-unit UNIT=tmb_rx_parse` |
+| tmb_rx_parse | 56,773 | +332.3 ps | 0 | `make synth-unit UNIT=tmb_rx_parse` |
 | tmb_tcp_rx | 64,691 | -1,749.8 ps | -1,267,837.3 ps | `make synth-unit UNIT=tmb_tcp_rx` |
 | tmb_host | 113,007 after synthesis (earlier RTL) | not timed | | `make synth-unit UNIT=tmb_host` |
 | tmb_retx_buf | 127,737 after synthesis (earlier RTL) | not timed | | `make synth-unit UNIT=tmb_retx_buf` |
-| tmb_spec_tx | 167,704 after synthesis (earlier RTL) | -4,673 ps on an intermediate RTL with narrow ports | | `make synth-unit UNIT=tmb_spec_tx` |
+| tmb_spec_tx | 257,085 instances after synthesis (c9fbc25) | run stopped in the power grid step, -4,673 ps on an intermediate RTL | | `make synth-unit UNIT=tmb_spec_tx` |
 | tmb_tcp_state | 196,901 after synthesis (earlier RTL) | not timed | | `make synth-unit UNIT=tmb_tcp_state` |
 
-The worst paths of the failing units run from an input port
-(`pause_prio` to the ready outputs of tmb_tx_sched, `tx_beat` to the XGMII
-flops of tmb_mac, `rx_ctl` to `rxm_wr` and to the receive table of
-tmb_tcp_rx), except in tmb_rx_parse, where a flop of the descriptor FIFO
-reaches `rxd` through 15 cells. `doc/timing.rst` lists them. A path from an
-input straight to an output fails the port budget by 562 ps before any logic.
-The three units that were not timed were not started on the current RTL,
-because a placement of 110,000 to 200,000 cells does not finish in the time
-available here. On the
-earlier RTL they had 11,000 to 25,600 input port bits of per-session tables,
-and their runs were stopped in the floorplan stage or after synthesis.
+The worst paths of tmb_tcp_rx run from the input `rx_ctl` to `rxm_wr` and to
+the receive table, and were left unchanged (`doc/timing.rst` section 7.4). A
+path from an input straight to an output fails the port budget by 562 ps
+before any logic. The three units that were not timed were not started on
+the current RTL, because a placement of 110,000 to 200,000 cells does not
+finish in the time available here. On the earlier RTL they had 11,000 to
+25,600 input port bits of per-session tables, and their runs were stopped in
+the floorplan stage or after synthesis.
 
 The paths between units were timed on tmb_top with each unit replaced by its
 timing model (the top-level step of `make synth`), on the RTL before the table
@@ -163,13 +160,15 @@ fails until every unit has a model.
 
 `make pnr` lays out tmb_tag, tmb_tx_sched, tmb_ctl_proto and tmb_mac unit by
 unit with the stock flow and passes only with every net routed, no router DRC
-violation and no negative setup or hold slack at WC and BC. The results,
-measured on the RTL before the table write-back change, are listed below, and
-the units not listed have not passed (see `doc/known_issues.rst`).
+violation and no negative setup or hold slack at WC and BC. The results are
+listed below, tmb_tag measured on the RTL before the table write-back change
+and tmb_tx_sched on commit 034c6cc, and the units not listed have not passed
+(see `doc/known_issues.rst`).
 
 | Unit | Cells | Nets | Unrouted | DRC | Setup WNS WC / BC | Hold WNS WC / BC | Make target |
 |---|---|---|---|---|---|---|---|
 | tmb_tag | 4,909 | 2,266 | 0 | 0 | +391.4 / +721.5 ps | +5.3 / +8.5 ps | `make pnr UNIT=tmb_tag` |
+| tmb_tx_sched | 19,627 | 9,741 | 0 | 0 | +429.3 / +724.1 ps | +17.4 / +10.7 ps | `make pnr UNIT=tmb_tx_sched` |
 
 `make gate` runs the synthesized netlist from X in Icarus through reset and an APB read of the ID register
 (`dv/gate/tmb_gate_tb.sv`). On the netlists of the RTL before the table
