@@ -31,7 +31,7 @@ lint-verilator:
 	  -f $(RTL_F) -f $(MACRO_F) --top-module $(TOP)
 
 lint-slang:
-	slang -f $(RTL_F) -f $(MACRO_F) --top $(TOP) -Wextra -Werror \
+	slang -f $(RTL_F) -f $(MACRO_F) --top $(TOP) -Wextra -Wsign-compare -Wsign-conversion -Werror \
 	  $(shell grep -v '^#' rtl/lint/slang_waivers.txt | grep -v '^$$')
 
 # =============================================================================

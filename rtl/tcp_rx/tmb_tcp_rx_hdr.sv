@@ -49,7 +49,7 @@ module tmb_tcp_rx_hdr
   endfunction
 
   function automatic logic [LEN_W-1:0] clamp_len(logic [SEQ_W-1:0] value);
-    return (value > SEQ_W'(SLOT_BYTES)) ? LEN_W'(SLOT_BYTES) : value[LEN_W-1:0];
+    return (value > SEQ_W'(unsigned'(SLOT_BYTES))) ? LEN_W'(SLOT_BYTES) : value[LEN_W-1:0];
   endfunction
 
   // ===========================================================================
@@ -223,7 +223,7 @@ module tmb_tcp_rx_hdr
       avail3_q      <= LEN_W'(d2_q.payload_len) - (off2_q[SEQ_W-1] ? trim2 : '0);
       room3_q       <= clamp_len(win2_q - off2_q);
       win3_q        <= clamp_len(win2_q);
-      win_over3_q   <= (win2_q > SEQ_W'(SLOT_BYTES));
+      win_over3_q   <= (win2_q > SEQ_W'(unsigned'(SLOT_BYTES)));
       for (int k = 0; k < SLOTS; k++) begin
         rel_start3_q[k] <= slot_q[k].seq - rcv2_q;
         rel_end3_q[k]   <= slot_q[k].seq_end - rcv2_q;
@@ -278,8 +278,8 @@ module tmb_tcp_rx_hdr
     more3         = 1'b0;
     for (int k = SLOTS - 1; k >= 0; k--) begin
       connect3[k] = mine3_q[k] && ($signed(rel_start3_q[k]) <= 0);
-      if (slot_free3[k]) free_slot3 = SLOT_W'(k);
-      if (connect3[k]) connect_slot3 = SLOT_W'(k);
+      if (slot_free3[k]) free_slot3 = SLOT_W'(unsigned'(k));
+      if (connect3[k]) connect_slot3 = SLOT_W'(unsigned'(k));
     end
     reach3 = ($signed(rel_end3_q[connect_slot3]) > 0) ? rel_end3_q[connect_slot3] : '0;
     for (int k = 0; k < SLOTS; k++) begin
@@ -288,7 +288,7 @@ module tmb_tcp_rx_hdr
         covered3 = 1'b1;
       end
       if (mine3_q[k] && rel_start3_q[k] <= SEQ_W'(adv3)) hole3 = 1'b1;
-      if (mine3_q[k] && SLOT_W'(k) != connect_slot3 && $signed(
+      if (mine3_q[k] && SLOT_W'(unsigned'(k)) != connect_slot3 && $signed(
               rel_start3_q[k]
           ) <= $signed(
               reach3
