@@ -118,6 +118,12 @@ The parts of the requirements and plan that are not built are listed below.
 
    * - Feature
      - State
+   * - Source route in ICMP echo replies
+     - An echo request with a Loose or Strict Source Route option is answered
+       without the reversed route that Requirements for Internet Hosts --
+       Communication Layers (RFC 1122) section 3.2.2.6 requires, because the
+       reply carries no IP options. Record Route and Timestamp are not
+       updated either.
 
 4 Weaknesses
 ============
@@ -202,10 +208,12 @@ below with their effect.
        IP) goes to the host by the dispatch rule of interface section
        12.3.2, so a next hop that announces a new MAC that way is learned
        only at the next refresh (ARP_REFRESH).
-   * - ARP requests on one VLAN
+   * - ARP cache keyed by address
      - The cache is keyed by next-hop address alone. Its requests carry the
-       tags of the session that took the entry, so two sessions that reach
-       one next hop over different VLANs share the first one's VLAN.
+       tags of the session that took the entry, and two sessions that reach
+       one overlapping address over different VLANs share one entry, so one
+       of them is sent the MAC learned on the other VLAN (review finding
+       TS-14).
    * - ARP refresh by broadcast
      - A refresh is a broadcast request like the first one, where
        Requirements for Internet Hosts -- Communication Layers (RFC 1122)
@@ -245,12 +253,6 @@ below with their effect.
    * - Opens in ARP mode
      - One lookup runs at a time, so a burst of ARP-mode opens is taken at
        one per eight cycles or so.
-   * - Source route in an echo request
-     - An echo request with a Loose or Strict Source Route option is answered
-       without the reversed route that Requirements for Internet Hosts --
-       Communication Layers (RFC 1122) section 3.2.2.6 requires,
-       because the reply carries no IP options. Record Route and Timestamp
-       are not updated either.
    * - Descriptor queue under a stalled TCB
      - When tmb_tcp_state holds ``seg_ready`` low for long, tmb_rx_parse
        drops session frames once its 8-entry descriptor queue is full. This
@@ -259,10 +261,6 @@ below with their effect.
      - Once all eight reorder slots are taken, the receive tests compare the
        payload stream with the peer's stream only and skip the ACK-timing
        rules, and say so in their logs.
-   * - File length
-     - tmb_tcp_state.sv and tmb_spec_ctx.sv hold about 650 and 630
-       non-blank lines before their assertions, ports included, a little
-       past the split limit of about 600 lines of logic.
    * - Timer hand held by arms
      - An arm of the session the hand is about to read holds the hand for
        one cycle, so arms of that session on every cycle would stop the
@@ -270,35 +268,51 @@ below with their effect.
        gives one expiry a cycle, so 320 timers due at once take at least
        320 cycles.
    * - Pipeline model of tmb_tcp_state
-     - ``model/tmb_pipeline.m`` does not include the input registers of
+     - ``model/tmb_pipeline.m`` models the ring credit of a write-back that
+       meets a requested retransmission, but not the input registers of
        segments, commits and expiries or the registered ``spec_busy`` added
-       for timing. Its hazard rules are unchanged, but the model was not run
-       again on them.
+       for timing. Its hazard rules are unchanged by them.
    * - FIN after the last order
      - ``spec_busy`` is registered in tmb_tcp_state before the FIN pick. The
        FIN is safe because its write-back comes at least 7 cycles after the
        CLOSE write-back that ends admission. No assertion checks this.
    * - Paths between units
      - Some paths run combinationally from one unit's input to its output
-       and fail the unit port budget by construction: the ready outputs of
-       tmb_tx_sched, the read ports between tmb_host and the two mirror
-       owners, lane 1 of the receive-mirror write-back, the direct abort path
-       and the checksum patch sum from tmb_spec_tx into the scheduler. They
-       are timed only in the top-level run with the units' timing models,
-       which lacks the five large units.
-   * - Three header builders
-     - tmb_spec_tx, tmb_retx_buf and tmb_tcp_state each form the Ethernet,
-       IPv4 and TCP header of their frames and its checksums in their own
-       code. A shared header package would remove the repetition.
+       and fail the unit port budget by construction: the read ports between
+       tmb_host and the two mirror owners, lane 1 of the receive-mirror
+       write-back, the direct abort path and the checksum patch sum from
+       tmb_spec_tx into the scheduler. They are timed only in the top-level
+       run with the units' timing models, on an earlier RTL, which lacks the
+       five large units.
+   * - Two header builders
+     - tmb_retx_buf and tmb_tcp_state place the Ethernet, IPv4 and TCP
+       header of their frames with the functions of ``tmb_hdr_pkg``, but
+       tmb_spec_tx forms the header beats of order frames in its own code.
    * - Mutants
      - Two survivors (M010, M011) are waived as equivalent by argument. eqy
        was tried and is not a usable check for them, because its register
        matching ignores reset values. A SymbiYosys miter of M011 passed BMC to
        depth 12 and was undecided by PDR after 20 minutes.
-   * - slang warnings
-     - ``make lint`` runs slang with ``-Wextra``. Its stricter sign-compare
-       and sign-conversion warnings are not addressed.
    * - Message model size
      - ``model/tmb_commit.m`` with three orders per session does not finish
        in 300 s, so ``make model`` also checks a copy with a ring and window
        of one unit, which is the smallest size that shows the pin case.
+   * - Configuration write in tmb_host
+     - tmb_host applies a session configuration write one edge later than
+       interface section 6.5 states (the edge that ends its access cycle).
+       Found by reading the RTL and not confirmed by a test. The top-level
+       tests of configuration writes pass.
+   * - Persist expiry after a reopen
+     - An expiry of the persist timer armed before a close can add one
+       window probe after the session is opened again. Interface section
+       10.5.1 states it.
+   * - Pick of an order offer one cycle ahead
+     - The scheduler picks the source of an idle port one cycle ahead and
+       takes an order offer as fixed unless an abort arrives. tmb_spec_tx
+       withdraws an offered order on STALE, CLOSED, WINDOW or a change of
+       template. test_tx_offer_aborts and test_tx_change_sweep pass with both
+       changes, but no proof covers a withdrawal that meets the pick.
+   * - Timer property at other seeds
+     - The unit bench formal_props fails ``a_within_bound`` of the timer
+       checker with seed 4, where ``make test`` runs it with its default
+       seed. Found by a probe and not analysed.
