@@ -197,6 +197,7 @@ RetransmitDue TcpModel::acknowledged(int s, const Segment& f) {
     session.cwnd = std::min<uint32_t>(session.cwnd, 1u << 30);
     if (session.snd_una == session.snd_max) session.retransmits_owed = 0;
     session.duplicate_acks = 0;
+    session.duplicate_cycles.clear();
     session.backoff        = 0;
     session.peer_window    = send_window;
     return due;
@@ -209,6 +210,8 @@ RetransmitDue TcpModel::acknowledged(int s, const Segment& f) {
   session.peer_window = send_window;
   if (!duplicate) return due;
   session.duplicate_acks++;
+  session.duplicate_cycles.push_back(now);
+  while (session.duplicate_cycles.size() > 16) session.duplicate_cycles.pop_front();
   if (session.duplicate_acks == 3 && !session.recovery) {
     uint32_t flight  = session.snd_max - session.snd_una;
     session.ssthresh = std::max<uint32_t>(flight / 2, 2u * session.mss);
@@ -223,6 +226,17 @@ RetransmitDue TcpModel::acknowledged(int s, const Segment& f) {
   } else if (session.recovery) {
     session.cwnd += session.mss;
   }
+  return due;
+}
+
+RetransmitDue TcpModel::timeout(int s, uint32_t seq, uint64_t start) {
+  ModelSession& session = sessions_.at(s);
+  bool          replay  = seq_lt(seq, session.snd_una);
+  RetransmitDue due     = timeout(s, seq);
+  uint64_t      from    = start > expiry_window ? start - expiry_window : 0;
+  while (!replay && !session.duplicate_cycles.empty() && session.duplicate_cycles.front() < from)
+    session.duplicate_cycles.pop_front();
+  session.duplicate_acks = int(session.duplicate_cycles.size());
   return due;
 }
 

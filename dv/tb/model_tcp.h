@@ -61,6 +61,8 @@ struct ModelSession {
     int      backoff;  // before the ACK
   };
   std::deque<NewAck> new_acks;
+  // End cycles of the duplicate ACKs since the last new ACK
+  std::deque<uint64_t> duplicate_cycles;
 
   uint64_t rule_count[4] = {0, 0, 0, 0};
   // Set when a segment found every reorder slot taken. The engine frees a
@@ -112,6 +114,14 @@ class TcpModel {
   // ACKs that moved snd_una past seq, and those ACKs are applied after it.
   RetransmitDue timeout(int session);
   RetransmitDue timeout(int session, uint32_t seq);
+  // As above for a timeout whose retransmission has its /S/ in cycle
+  // `start`. The expiry is taken an unknown number of cycles before, so a
+  // duplicate ACK that ended within expiry_window cycles before `start`
+  // counts after the expiry's clear of the duplicate-ACK count.
+  RetransmitDue timeout(int session, uint32_t seq, uint64_t start);
+  uint64_t expiry_window = 0;
+  // End cycle of the segment passed to acknowledged()
+  uint64_t now = 0;
   // A retransmission seen on the wire that no duplicate or partial ACK asked
   // for is a timeout's. Takes one owed request otherwise.
   bool retransmission_is_timeout(int session);

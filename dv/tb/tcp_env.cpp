@@ -608,6 +608,7 @@ void TcpEnv::on_rx_sent(const tmb_tb::RxSent& sent) {
   event.cycle   = sent.end_cycle;
   event.session = s;
   event.rule    = model.receive(s, f);
+  model.now     = sent.end_cycle;
   event.due     = acceptable ? model.acknowledged(s, f) : RetransmitDue();
   event.seq     = f.seq;
   event.ack     = f.ack;

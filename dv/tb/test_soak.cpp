@@ -51,6 +51,9 @@ constexpr uint64_t SETTLE_CYCLES  = 256;
 // A retransmission timeout is seen only when its frame leaves, so a WINDOW
 // answer that the model explains by a retransmission this close is taken.
 constexpr uint64_t RTO_SLACK      = 3000;
+// Duplicate ACKs that ended this close before a timeout retransmission's /S/
+// were seen counted after the expiry (up to 118 cycles on an idle link)
+constexpr uint64_t EXPIRY_WINDOW  = 128;
 
 std::string text(const char* format, ...) __attribute__((format(printf, 1, 2)));
 std::string text(const char* format, ...) {
@@ -265,6 +268,7 @@ Soak::Soak(TbEnv& environment)
   t_.orders->compensation_variants = true;
   t_.header_slack_cycles = SETTLE_CYCLES;
   t_.model.free_on_delivery = true;
+  t_.model.expiry_window    = EXPIRY_WINDOW;
   t_.rto_init_ticks = 100;
   t_.rto_min_ticks  = 60;
   t_.persist_ticks  = 40;
@@ -1307,7 +1311,7 @@ void Soak::on_frame(const tmb_tb::TxFrame& frame) {
     rto_seen_++;
     if (env_.has_plusarg("trace"))
       env_.note("session %d: retransmission seq %u taken as a timeout", s, parsed.segment.seq);
-    t_.model.timeout(s, parsed.segment.seq);
+    t_.model.timeout(s, parsed.segment.seq, frame.start_cycle);
     t_.sync_order_model(s);
   }
 }
