@@ -32,11 +32,13 @@ run outside ``make test`` and are listed here only.
        explains only by an ingress drop it does not track (weaknesses,
        ingress drops in the soak's model).
    * - tcp_soak 108 with ``+known_issues=1`` (``make perf``)
-     - Session 57 is answered ACCEPTED at cycle 510,024 where the model
-       expects WINDOW. CREDIT shows a cwnd of ssthresh plus three SMSS,
-       that is fast recovery, while the model took the retransmission at
-       cycle 505,508 as a timeout (weaknesses, timeouts in the soak's
-       model).
+     - Session 26 is answered ACCEPTED at cycle 671,639 where the model
+       expects WINDOW. The model holds cwnd 1,551, one SMSS plus 91 bytes
+       acknowledged since it took the retransmission at cycle 666,366 as a
+       timeout, while CREDIT shows cwnd 2,920, the ssthresh at the end of a
+       recovery. Eight retransmissions of the session left between cycles
+       643,261 and 666,366, and the model keeps at most two partial-ACK
+       retransmissions owed (weaknesses, timeouts in the soak's model).
 
 2 Missed or unmeasured targets
 ==============================
@@ -227,7 +229,9 @@ below with their effect.
        count. One session also showed cwnd at one SMSS with no
        retransmission on the wire, as after an expiry whose retransmit
        request was dropped because flight became 0, which the model cannot
-       see. tcp_soak 108 of section 1 fails on the first case.
+       see. The soak counts duplicate ACKs that ended within 128 cycles
+       before a timeout retransmission after the clear, and tcp_soak 108 of
+       section 1 still fails on a session with many retransmissions.
    * - Ingress drops in the soak's model
      - The soak's model does not track the ingress buffer (interface
        section 12.3.3), so a peer segment that the engine drops for want of

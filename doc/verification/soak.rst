@@ -232,7 +232,12 @@ that no third duplicate ACK and no partial ACK asked for is taken as a
 timeout, also in recovery, and clears the duplicate-ACK count (interface
 section 10.4.3). A timeout retransmission that starts below the model's
 SND_UNA expired before the ACKs that moved SND_UNA past its start, so the
-model applies the expiry first and those ACKs after it.
+model applies the expiry first and those ACKs after it. The specification
+does not bound the cycles from an expiry to its retransmission on XGMII TX,
+and the engine was seen to count a duplicate ACK that ended up to 118 cycles
+before the retransmission's /S/ after the clear. The model therefore counts
+every duplicate ACK that ended within 128 cycles before that /S/ after the
+clear.
 
 1.5 Runs
 --------
@@ -315,11 +320,18 @@ of the top-level list not run with them.
      - Pass
      - 375,854 to 460,310
      - 10 to 11 s each
-   * - ``make perf`` soak, with ARP mode
-     - 22 of 24 pass. Seeds 105 and 108 fail on limits of the model and are
-       listed in the known issues
+   * - ``make perf`` soak, with ARP mode, before the 128-cycle expiry
+       window of section 1.4
+     - 22 of 24 pass. Seeds 105 and 108 fail
      - 1,126,437 to 1,219,288 for the passes
      - 247 s for the 24 seeds, three at a time
+   * - ``make perf`` soak, with ARP mode and every model change above
+     - 22 of 24 pass, the make test seeds above unchanged. Seed 108 gets
+       past its earlier failure and fails later on another session. Seeds
+       105 and 108 fail on limits of the model and are listed in the known
+       issues
+     - 1,126,437 to 1,219,288 for the passes
+     - 223 s for the 24 seeds, three at a time
 
 2 Busy target
 =============
