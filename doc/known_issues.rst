@@ -316,6 +316,13 @@ below with their effect.
        withdraws an offered order on STALE, CLOSED, WINDOW or a change of
        template. test_tx_offer_aborts and test_tx_change_sweep pass with both
        changes, but no proof covers a withdrawal that meets the pick.
+   * - Release of an aborted order's reservation
+     - The reservation of an aborted frame reaches the credit table two
+       cycles after its end event is queued, so a request of the same session
+       in the cycle of the end event can still be refused WINDOW or RING by
+       those bytes. Interface section 3.2 counts only live contexts and does
+       not say whether that cycle is included. Found by reasoning, not by a
+       test.
    * - Timer property at other seeds
      - The unit bench formal_props fails ``a_within_bound`` of the timer
        checker with seed 4, where ``make test`` runs it with its default
