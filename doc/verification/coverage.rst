@@ -150,10 +150,10 @@ causes. The eight cover points of the formal property modules
 3 Results
 =========
 
-The figures below were measured by ``make coverage`` with two jobs on the
-design with ARP next-hop resolution. The run merged the twelve unit
-testbenches and the top-level runs of every list in ``dv/tests``, the listed
-known failures included, and took about ten minutes.
+The figures below were measured by ``make coverage`` with eight jobs in a
+clean checkout of the final design. The run merged the twelve unit
+testbenches and the top-level runs of every list in ``dv/tests``, and its
+tests took 284 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -169,9 +169,9 @@ known failures included, and took about ten minutes.
      - 34 of 34
      - 100.0%
    * - ctl_proto
-     - 95 of 95
+     - 96 of 96
      - 100.0%
-     - 192 of 192
+     - 186 of 186
      - 100.0%
    * - host
      - 237 of 240
@@ -179,8 +179,8 @@ known failures included, and took about ten minutes.
      - 196 of 196
      - 100.0%
    * - mac
-     - 56 of 57
-     - 98.2%
+     - 66 of 70
+     - 94.3%
      - 146 of 146
      - 100.0%
    * - mem
@@ -189,20 +189,20 @@ known failures included, and took about ten minutes.
      - 8 of 8
      - 100.0%
    * - retx_buf
-     - 116 of 116
+     - 114 of 114
      - 100.0%
      - 156 of 156
      - 100.0%
    * - rx_parse
-     - 91 of 91
+     - 98 of 98
      - 100.0%
-     - 165 of 166
-     - 99.4%
+     - 186 of 190
+     - 97.9%
    * - spec_tx
-     - 185 of 188
-     - 98.4%
-     - 303 of 314
-     - 96.5%
+     - 206 of 208
+     - 99.0%
+     - 307 of 310
+     - 99.0%
    * - tag
      - 11 of 12
      - 91.7%
@@ -214,34 +214,34 @@ known failures included, and took about ten minutes.
      - 119 of 122
      - 97.5%
    * - tcp_state
-     - 188 of 197
+     - 187 of 196
      - 95.4%
-     - 352 of 370
-     - 95.1%
+     - 364 of 382
+     - 95.3%
    * - timer
      - 24 of 24
      - 100.0%
      - 44 of 44
      - 100.0%
    * - tx_sched
-     - 37 of 37
+     - 41 of 41
      - 100.0%
-     - 30 of 30
+     - 36 of 36
      - 100.0%
    * - Total
-     - 1115 of 1133
-     - 98.4%
-     - 1779 of 1812
-     - 98.2%
+     - 1155 of 1175
+     - 98.3%
+     - 1816 of 1844
+     - 98.5%
 
 Every unit and the total meet the target. In an earlier run without the
 top-level tests the branches of ``tcp_state`` were 87.2%. The lines of
 ``mac`` meet the target because the constant functions of
 ``tmb_crc32_step`` are excluded.
 
-All 119 cover points were hit, ``c_rto_order_overlap`` 1,410 times and
-``c_rto_bank_contention`` 28 times. tcp_rto_bank_sweep (seed 1) alone hits
-them 200 and 17 times. No cover point is excluded.
+All 122 cover points were hit. tcp_rto_bank_sweep (seed 1) alone hits
+``c_rto_order_overlap`` and ``c_rto_bank_contention`` 200 and 17 times. No
+cover point is excluded.
 
 4 Running
 =========
