@@ -53,14 +53,15 @@ timing-units:
 	  if [ -n "$$failed" ]; then echo "timing failed:$$failed"; exit 1; fi
 
 # Paths between units: the top with every unit replaced by its timing model.
-# OpenSTA reads no parameter values, so the parameter lists of the unit
-# instances are dropped from the netlist.
+# The units are emptied after elaboration (glue_blackbox.tcl), and their
+# instances are renamed from the elaborated names (tmb_tag$tmb_top.u_tag) to
+# the unit names of the timing models and unit netlists.
 GLUE = $(BUILD)/glue/results/asap7/tmb_top/base
 
 glue:
 	$(FLOW) UNIT=tmb_top WORK_HOME=$(BUILD)/glue SYNTH_HIERARCHICAL=0 \
-	  SYNTH_BLACKBOXES="$(UNITS)" $(GLUE)/1_2_yosys.v
-	perl -0pe 's/(tmb_\w+) #\(.*?\n\s*\) (u_\w+) \(/$$1 $$2 (/sg' $(GLUE)/1_2_yosys.v > $(GLUE)/glue.v
+	  SYNTH_CANONICALIZE_TCL=$(CURDIR)/glue_blackbox.tcl GLUE_UNITS="$(UNITS)" $(GLUE)/1_2_yosys.v
+	perl -pe 's/\\(tmb_\w+)\$$tmb_top\.u_\w+ /$$1/' $(GLUE)/1_2_yosys.v > $(GLUE)/glue.v
 	$(FLOW) UNIT=tmb_top WORK_HOME=$(BUILD)/glue OPENROAD_CMD="sta -exit -no_init -threads $(CORES)" \
 	  run RUN_SCRIPT=$(CURDIR)/glue_timing.tcl GLUE_NETLIST=$(GLUE)/glue.v \
 	  UNIT_MODELS="$(foreach unit,$(UNITS),$(BUILD)/$(unit)/timing.lib)" \
