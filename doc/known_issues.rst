@@ -59,13 +59,19 @@ is listed below with its best figure.
        the 64:1 select of the session record in the frame builder with about
        15,000 loads, buffered as a chain of about 30 cells. tmb_retx_buf,
        tmb_tcp_state and tmb_host were not timed on this RTL, because a
-       placement of 110,000 to 200,000 cells does not finish within a
+       placement of 120,000 to 320,000 cells does not finish within a
        session here. On the RTL before the
        write-back change they had 11,000 to 25,600 input port bits of
        per-session tables and their runs were stopped in the floorplan stage
        or after synthesis. Paths between units were timed only on that
        earlier RTL, and only between the units that had a timing model.
        Figures are in ``doc/timing.rst``.
+   * - Full-size synthesis of tmb_top in one run
+     - Not finished on the current RTL. ``make synth`` synthesized the
+       eleven units and the glue (1,129,505 cells, 263,302 um2 on commit
+       85236bc), but its single run of tmb_top was stopped after 9 minutes
+       to free memory for the gate-level test, and its unit timing and
+       top-level timing steps were not started.
    * - Reduced-size layout
      - ``SESSIONS`` is a package constant (64), so no unit has a
        reduced-size parameter, and units past about 60,000 cells cannot be
@@ -81,8 +87,8 @@ is listed below with its best figure.
        tmb_tx_sched, whose setup slack is negative before layout, was not
        started. Units past about 60,000 cells are not laid out.
    * - Gate-level test of the synthesized netlist from X in Icarus
-     - Passed on the netlists of the RTL before the table write-back change
-       (``make gate``, 140 checks). Not rerun on the current RTL.
+     - Passed on the netlists of commit 85236bc (``make gate``, 140
+       checks). The Icarus compile of the 1,129,505 cells needs 14.2 GB.
    * - Progress of the reorder slots
      - ``make formal`` proves that no reorder slot of tmb_tcp_rx is lost or
        handed out twice, but not that an owned slot is drained within a

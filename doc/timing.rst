@@ -112,7 +112,10 @@ The unit runs also write a timing model of each unit
 (``write_timing_model``). The top level is synthesized with every unit as a
 black box, so its netlist holds only the reset synchronizer and the OR of the
 statistics events, and OpenSTA then times it with the eleven models in place
-of the units (``syn/glue_timing.tcl``). A path between two units is then
+of the units (``syn/glue_timing.tcl``). yosys-slang refuses to black-box a
+module with type parameters, so the units are elaborated in full and emptied
+afterwards (``syn/glue_blackbox.tcl``), and their instances are renamed to the
+unit names before the netlist is timed. A path between two units is then
 timed from the driving unit's clock through its output logic, the top and the
 receiving unit's input logic. The wiring of the top is ideal in this run.
 
@@ -128,8 +131,9 @@ BC with the extracted parasitics (``scripts/pnr_report.py``).
 6 Gate-level test
 =================
 
-``make gate`` builds the synthesized tmb_top netlist with the ASAP7 RVT cell
-models, their empty physical cells and the macro models under
+``make gate`` builds the synthesized tmb_top netlist, which is the top-level
+netlist of section 4 with the synthesized netlist of every unit, with the
+ASAP7 RVT cell models, their empty physical cells and the macro models under
 ``rtl/macros`` in Icarus, together with ``dv/gate/tmb_gate_tb.sv``. Every
 flop starts at X and ``rst_n`` is unknown until the first clock edge. The
 bench checks that every ``tready``, ``tvalid``, ``pready``, ``pslverr``,
@@ -139,6 +143,137 @@ register returns 0x544D0100.
 
 7 Results
 =========
+
+7.1 Synthesis
+-------------
+
+The synthesis figures below were measured with the synthesis step of
+``make synth`` on the RTL of commit 85236bc. Each unit was taken through the
+flow call of its unit run as far as the Yosys netlist (``1_2_yosys.v``), with
+the settings of ``syn/config.mk``, three units at a time on a shared 8-core
+machine. The cell count is the number of leaf cells
+in the unit's whole hierarchy in ``synth_stat.txt``, RAM macros included, and
+the area includes the macros. Run time is the wall-clock time of the Yosys
+synthesis step, which depends on the load of the machine, so its CPU time is
+also given. The elaboration step before it took under 15 seconds per unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Macros
+     - Macro area (um2)
+     - Run time (min:s)
+     - CPU time (s)
+     - Peak memory (MB)
+   * - tmb_tag
+     - 1,558
+     - 207.0
+     - 0
+     - 0.0
+     - 0:07
+     - 4
+     - 161
+   * - tmb_tx_sched
+     - 6,300
+     - 836.2
+     - 0
+     - 0.0
+     - 0:16
+     - 13
+     - 173
+   * - tmb_mac
+     - 11,167
+     - 1,635.0
+     - 0
+     - 0.0
+     - 0:44
+     - 33
+     - 192
+   * - tmb_ctl_proto
+     - 31,671
+     - 4,937.3
+     - 2
+     - 550.4
+     - 1:02
+     - 55
+     - 204
+   * - tmb_timer
+     - 26,529
+     - 5,083.2
+     - 5
+     - 1,146.6
+     - 1:53
+     - 79
+     - 273
+   * - tmb_rx_parse
+     - 53,852
+     - 11,016.7
+     - 1
+     - 2,751.9
+     - 3:08
+     - 125
+     - 474
+   * - tmb_tcp_rx
+     - 61,030
+     - 13,252.7
+     - 2
+     - 5,503.8
+     - 2:54
+     - 84
+     - 258
+   * - tmb_host
+     - 123,070
+     - 18,012.7
+     - 8
+     - 2,201.5
+     - 5:20
+     - 196
+     - 429
+   * - tmb_retx_buf
+     - 213,688
+     - 114,591.1
+     - 32
+     - 88,060.3
+     - 9:48
+     - 233
+     - 534
+   * - tmb_spec_tx
+     - 281,670
+     - 51,016.3
+     - 6
+     - 16,511.3
+     - 16:41
+     - 477
+     - 756
+   * - tmb_tcp_state
+     - 318,846
+     - 42,702.7
+     - 8
+     - 1,834.6
+     - 17:17
+     - 486
+     - 789
+
+The top-level glue (the reset synchronizer and the OR of the statistics
+events) has 124 cells and 11.4 um2. The eleven units and the glue add up to
+1,129,505 cells and 263,302 um2, of which 118,560 um2 is the area of the 64
+RAM macros. On the RTL before the table write-back change the same sum was
+769,694 cells and 213,001 um2.
+
+``make synth`` did not run to the end on this RTL. The full-size synthesis of
+tmb_top in one run (``synth-top``) was stopped after 9 minutes, in the coarse
+optimization passes at 2.5 GB, to free memory for the gate-level test. The
+unit timing runs and the top-level timing of section 4 were not started, for
+lack of time, so the timing figures of sections 7.2 and 7.3 are from earlier
+RTL. The glue step failed on this RTL as first written, because of the
+black-box restriction described in section 4, and was run after the change
+described there.
+
+7.2 Unit timing
+---------------
 
 The unit figures below were measured on the RTL of commit 938581f, in which
 the per-session tables reach the units through narrow write-back ports and
@@ -273,9 +408,10 @@ was buffered by repair_design into a chain of about 30 cells.
 
 tmb_host, tmb_retx_buf, tmb_spec_tx and tmb_tcp_state were not timed on the
 current RTL, because their runs could not have finished in the time
-available. Their
-synthesis cell counts below are from the RTL before the table write-back
-change. At that time each had 11,000 to 25,600 input port bits of
+available. The
+cell counts and input port bits below are from their synthesis on the RTL
+before the table write-back change (the current counts are in section 7.1).
+At that time each had 11,000 to 25,600 input port bits of
 per-session tables. OpenSTA makes one tag for every input delay and keeps
 tags that differ only in their input delay in one hash bucket, so the first
 arrival update grows with the square of the input count. tmb_spec_tx and
@@ -303,6 +439,9 @@ stage after about 25 minutes and was stopped in macro placement at
      - 196,901
      - 11,336
 
+7.3 Paths between units
+-----------------------
+
 The top-level run of section 4 was made on the RTL before the table
 write-back change and has not been repeated on the current RTL. It used the
 models of tmb_tag, tmb_tx_sched, tmb_mac, tmb_ctl_proto, tmb_timer and
@@ -311,3 +450,29 @@ at WC was +839.6 ps (XGMII TX outputs of tmb_mac), and the worst path between
 two units had +1,159.4 ps (``arp_desc`` of tmb_ctl_proto through the
 scheduler's ``arp_ready`` and back). Paths through the black boxes were not
 timed.
+
+7.4 Gate-level test
+-------------------
+
+``make gate`` was run on the netlists of section 7.1 (commit 85236bc), with
+the glue netlist from the glue step as changed in section 4. It passed all
+140 checks. Every control output and the XGMII TX outputs were known and at
+their reset values in reset and stayed known for the 64 cycles after the
+release, and the ID register read as 0x544D0100. The run and its resources
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Run time (min:s)
+     - Peak memory (GB)
+   * - Icarus compile of 1,129,505 cells
+     - 2:48
+     - 14.2
+   * - Simulation (192 ns)
+     - 2:20
+     - 5.3
+   * - ``make gate`` in all
+     - 5:08
+     - 14.2

@@ -107,7 +107,7 @@ named in the last column.
 | Formal proofs | | 17 of 17 pass (15 unbounded, 2 bounded at 20 and 17 cycles) | `make formal` |
 | Mutants | 30, at most 2 waived | 28 of 30 rows killed, 2 waived (equivalent by argument, not proved) | `make mutants` |
 | Protocol models | | 4 runs, no error | `make model` |
-| Synthesis, ASAP7, full size | 390.625 MHz | 769,694 cells, 213,001 um2, the sum of the eleven unit syntheses and the top-level glue (RTL before the table write-back change) | `make synth` (unit steps) |
+| Synthesis, ASAP7, full size | 390.625 MHz | 1,129,505 cells, 263,302 um2 (118,560 um2 of it in 64 RAM macros), the sum of the eleven unit syntheses and the top-level glue, on commit 85236bc. The single full-size run of tmb_top and the timing steps were not finished | `make synth` (unit and glue steps) |
 
 Timing and layout run unit by unit from one configuration and constraint
 file (`syn/config.mk`, `syn/constraint.sdc`), because the design is far past
@@ -123,9 +123,9 @@ write-back ports of the per-session tables. tmb_spec_tx was timed once with
 narrow ports, before its last two changes (the decision port kept out of the
 offer pick and the builder's load sources chosen by the pick alone), and its
 worst path is the 64:1 select of the session record in the frame builder.
-The three units marked "not timed" were not run on the current RTL, and the
-cell counts of those and of tmb_spec_tx are from synthesis of the RTL before
-the table write-back change.
+The three units marked "not timed" were not run on the current RTL. The
+cell counts of those and of tmb_spec_tx are from `make synth` on commit
+85236bc, after synthesis and before placement.
 
 | Unit | Cells | Setup WNS at WC | Setup TNS at WC | Make target |
 |---|---|---|---|---|
@@ -136,10 +136,10 @@ the table write-back change.
 | tmb_timer | 32,841 | +239.0 ps | 0 | `make synth-unit UNIT=tmb_timer` |
 | tmb_rx_parse | 54,696 | -90.5 ps | -826.7 ps | `make synth-unit UNIT=tmb_rx_parse` |
 | tmb_tcp_rx | 64,691 | -1,749.8 ps | -1,267,837.3 ps | `make synth-unit UNIT=tmb_tcp_rx` |
-| tmb_host | 113,007 after synthesis (earlier RTL) | not timed | | `make synth-unit UNIT=tmb_host` |
-| tmb_retx_buf | 127,737 after synthesis (earlier RTL) | not timed | | `make synth-unit UNIT=tmb_retx_buf` |
-| tmb_spec_tx | 167,704 after synthesis (earlier RTL) | -4,673 ps on an intermediate RTL with narrow ports | | `make synth-unit UNIT=tmb_spec_tx` |
-| tmb_tcp_state | 196,901 after synthesis (earlier RTL) | not timed | | `make synth-unit UNIT=tmb_tcp_state` |
+| tmb_host | 123,070 after synthesis | not timed | | `make synth` |
+| tmb_retx_buf | 213,688 after synthesis | not timed | | `make synth` |
+| tmb_spec_tx | 281,670 after synthesis | -4,673 ps on an intermediate RTL with narrow ports | | `make synth` (cells), `make synth-unit UNIT=tmb_spec_tx` (slack) |
+| tmb_tcp_state | 318,846 after synthesis | not timed | | `make synth` |
 
 The worst paths of the failing units run from an input port
 (`pause_prio` to the ready outputs of tmb_tx_sched, `tx_beat` to the XGMII
