@@ -175,8 +175,8 @@ the units not listed have not passed (see `doc/known_issues.rst`).
 | tmb_tag | 4,909 | 2,266 | 0 | 0 | +391.4 / +721.5 ps | +5.3 / +8.5 ps | `make pnr UNIT=tmb_tag` |
 
 `make gate` runs the synthesized netlist from X in Icarus through reset and an APB read of the ID register
-(`dv/gate/tmb_gate_tb.sv`). On the netlists of the RTL before the table
-write-back change it passed all 140 checks: every control output known and at
+(`dv/gate/tmb_gate_tb.sv`). On the netlists of commit 85236bc from
+`make synth` it passed all 140 checks: every control output known and at
 its reset value in reset and for 64 cycles after it, and ID read as
 0x544D0100.
 
