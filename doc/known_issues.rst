@@ -66,12 +66,11 @@ is listed below with its best figure.
        or after synthesis. Paths between units were timed only on that
        earlier RTL, and only between the units that had a timing model.
        Figures are in ``doc/timing.rst``.
-   * - Full-size synthesis of tmb_top in one run
-     - Not finished on the current RTL. ``make synth`` synthesized the
-       eleven units and the glue (1,129,505 cells, 263,302 um2 on commit
-       85236bc), but its single run of tmb_top was stopped after 9 minutes
-       to free memory for the gate-level test, and its unit timing and
-       top-level timing steps were not started.
+   * - Timing steps of ``make synth`` on the current RTL
+     - Not run. On commit 85236bc the synthesis steps of ``make synth``
+       finished (1,133,840 cells in one run of tmb_top, and 1,129,505 cells
+       as the sum of the units and the glue), but the unit timing runs and
+       the top-level timing were not started, for lack of time.
    * - Reduced-size layout
      - ``SESSIONS`` is a package constant (64), so no unit has a
        reduced-size parameter, and units past about 60,000 cells cannot be

@@ -107,7 +107,7 @@ named in the last column.
 | Formal proofs | | 17 of 17 pass (15 unbounded, 2 bounded at 20 and 17 cycles) | `make formal` |
 | Mutants | 30, at most 2 waived | 28 of 30 rows killed, 2 waived (equivalent by argument, not proved) | `make mutants` |
 | Protocol models | | 4 runs, no error | `make model` |
-| Synthesis, ASAP7, full size | 390.625 MHz | 1,129,505 cells, 263,302 um2 (118,560 um2 of it in 64 RAM macros), the sum of the eleven unit syntheses and the top-level glue, on commit 85236bc. The single full-size run of tmb_top and the timing steps were not finished | `make synth` (unit and glue steps) |
+| Synthesis, ASAP7, full size | 390.625 MHz | 1,133,840 cells, 263,495 um2 (118,560 um2 of it in 64 RAM macros) in one run of tmb_top, and 1,129,505 cells, 263,302 um2 as the sum of the eleven unit syntheses and the top-level glue, on commit 85236bc. The timing steps were not run on this commit | `make synth` (synthesis steps) |
 
 Timing and layout run unit by unit from one configuration and constraint
 file (`syn/config.mk`, `syn/constraint.sdc`), because the design is far past
