@@ -63,10 +63,15 @@ is listed below with its best figure.
        through its 64:1 select to ``scfg_wr`` (-1,388.0 ps, register to
        output), and through the same select into the table's registered read
        port (-147.1 ps). tmb_retx_buf and tmb_tcp_state were not timed on this
-       RTL, because a placement of 110,000 to 200,000 cells does not finish
+       RTL, because a placement of 210,000 to 320,000 cells does not finish
        within a session here. Paths between
        units were timed only on an earlier RTL, and only between the units
        that had a timing model. Figures are in ``doc/timing.rst``.
+   * - Timing steps of ``make synth`` on the current RTL
+     - Not run. On commit 85236bc the synthesis steps of ``make synth``
+       finished (1,133,840 cells in one run of tmb_top, and 1,129,505 cells
+       as the sum of the units and the glue), but the unit timing runs and
+       the top-level timing were not started, for lack of time.
    * - Reduced-size layout
      - ``SESSIONS`` is a package constant (64), so no unit has a
        reduced-size parameter, and units past about 60,000 cells cannot be
@@ -85,8 +90,8 @@ is listed below with its best figure.
        documents were written. Units past about 60,000 cells are not laid
        out.
    * - Gate-level test of the synthesized netlist from X in Icarus
-     - Passed on the netlists of the RTL before the table write-back change
-       (``make gate``, 140 checks). Not rerun on the current RTL.
+     - Passed on the netlists of commit 85236bc (``make gate``, 140
+       checks). The Icarus compile of the 1,129,505 cells needs 14.2 GB.
    * - Progress of the reorder slots
      - ``make formal`` proves that no reorder slot of tmb_tcp_rx is lost or
        handed out twice, but not that an owned slot is drained within a

@@ -113,7 +113,7 @@ named in the last column.
 | Formal proofs | | 17 of 17 pass (15 unbounded, 2 bounded at 20 and 17 cycles) | `make formal` |
 | Mutants | 30, at most 2 waived | 28 of 30 rows killed, 2 waived (equivalent by argument, not proved) | `make mutants` |
 | Protocol models | | 4 runs, no error | `make model` |
-| Synthesis, ASAP7, full size | 390.625 MHz | 769,694 cells, 213,001 um2, the sum of the eleven unit syntheses and the top-level glue (RTL before the table write-back change) | `make synth` (unit steps) |
+| Synthesis, ASAP7, full size | 390.625 MHz | 1,133,840 cells, 263,495 um2 (118,560 um2 of it in 64 RAM macros) in one run of tmb_top, and 1,129,505 cells, 263,302 um2 as the sum of the eleven unit syntheses and the top-level glue, on commit 85236bc. The timing steps were not run on this commit | `make synth` (synthesis steps) |
 
 Timing and layout run unit by unit from one configuration and constraint
 file (`syn/config.mk`, `syn/constraint.sdc`), because the design is far past
@@ -129,9 +129,10 @@ after the changes listed in `doc/timing.rst` section 7, and tmb_tag,
 tmb_ctl_proto, tmb_timer and tmb_tcp_rx on commit 938581f, which has the
 narrow write-back ports of the per-session tables. tmb_spec_tx was run on
 commit c9fbc25 and stopped in the power grid step (PDN-0179) with 257,085
-instances, so its figure is still the one from an intermediate RTL. The three
-units marked "not timed" were not run on the current RTL, and the cell counts
-of those are from synthesis of the RTL before the table write-back change.
+instances, so its figure is still the one from an intermediate RTL. The two
+units marked "not timed" were not run on the current RTL. Their cell counts,
+and the synthesis count of tmb_spec_tx, are from `make synth` on commit
+85236bc, after synthesis and before placement.
 
 | Unit | Cells | Setup WNS at WC | Setup TNS at WC | Make target |
 |---|---|---|---|---|
@@ -143,15 +144,15 @@ of those are from synthesis of the RTL before the table write-back change.
 | tmb_rx_parse | 56,773 | +332.3 ps | 0 | `make synth-unit UNIT=tmb_rx_parse` |
 | tmb_tcp_rx | 64,691 | -1,749.8 ps | -1,267,837.3 ps | `make synth-unit UNIT=tmb_tcp_rx` |
 | tmb_host | 137,631 | -1,686.2 ps | -2,364,182.6 ps | `make synth-unit UNIT=tmb_host` |
-| tmb_retx_buf | 127,737 after synthesis (earlier RTL) | not timed | | `make synth-unit UNIT=tmb_retx_buf` |
-| tmb_spec_tx | 257,085 instances after synthesis (c9fbc25) | run stopped in the power grid step, -4,673 ps on an intermediate RTL | | `make synth-unit UNIT=tmb_spec_tx` |
-| tmb_tcp_state | 196,901 after synthesis (earlier RTL) | not timed | | `make synth-unit UNIT=tmb_tcp_state` |
+| tmb_retx_buf | 213,688 after synthesis | not timed | | `make synth` |
+| tmb_spec_tx | 281,670 after synthesis | run stopped in the power grid step on c9fbc25, -4,673 ps on an intermediate RTL | | `make synth` (cells), `make synth-unit UNIT=tmb_spec_tx` (slack) |
+| tmb_tcp_state | 318,846 after synthesis | not timed | | `make synth` |
 
 The worst paths of tmb_tcp_rx run from the input `rx_ctl` to `rxm_wr` and to
 the receive table, and were left unchanged (`doc/timing.rst` section 7.4). A
 path from an input straight to an output fails the port budget by 562 ps
-before any logic. The three units that were not timed were not started on
-the current RTL, because a placement of 110,000 to 200,000 cells does not
+before any logic. The two units that were not timed were not started on
+the current RTL, because a placement of 210,000 to 320,000 cells does not
 finish in the time available here. On the earlier RTL they had 11,000 to
 25,600 input port bits of per-session tables, and their runs were stopped in
 the floorplan stage or after synthesis.
@@ -180,8 +181,8 @@ and tmb_tx_sched on commit 034c6cc, and the units not listed have not passed
 | tmb_tx_sched | 19,627 | 9,741 | 0 | 0 | +429.3 / +724.1 ps | +17.4 / +10.7 ps | `make pnr UNIT=tmb_tx_sched` |
 
 `make gate` runs the synthesized netlist from X in Icarus through reset and an APB read of the ID register
-(`dv/gate/tmb_gate_tb.sv`). On the netlists of the RTL before the table
-write-back change it passed all 140 checks: every control output known and at
+(`dv/gate/tmb_gate_tb.sv`). On the netlists of commit 85236bc from
+`make synth` it passed all 140 checks: every control output known and at
 its reset value in reset and for 64 cycles after it, and ID read as
 0x544D0100.
 
