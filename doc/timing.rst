@@ -465,18 +465,6 @@ stage after about 25 minutes and was stopped in macro placement at
      - 196,901
      - 11,336
 
-7.3 Paths between units
------------------------
-
-The top-level run of section 4 was made on the RTL before the table
-write-back change and has not been repeated on the current RTL. It used the
-models of tmb_tag, tmb_tx_sched, tmb_mac, tmb_ctl_proto, tmb_timer and
-tmb_rx_parse, with the other five units as black boxes. Its worst setup slack
-at WC was +839.6 ps (XGMII TX outputs of tmb_mac), and the worst path between
-two units had +1,159.4 ps (``arp_desc`` of tmb_ctl_proto through the
-scheduler's ``arp_ready`` and back). Paths through the black boxes were not
-timed.
-
 7.6 Layout
 ----------
 
@@ -663,3 +651,15 @@ are listed below.
    * - ``make gate`` in all
      - 5:08
      - 14.2
+
+7.9 Paths between units
+-----------------------
+
+The top-level run of section 4 was made on the RTL before the table
+write-back change and has not been repeated on the current RTL. It used the
+models of tmb_tag, tmb_tx_sched, tmb_mac, tmb_ctl_proto, tmb_timer and
+tmb_rx_parse, with the other five units as black boxes. Its worst setup slack
+at WC was +839.6 ps (XGMII TX outputs of tmb_mac), and the worst path between
+two units had +1,159.4 ps (``arp_desc`` of tmb_ctl_proto through the
+scheduler's ``arp_ready`` and back). Paths through the black boxes were not
+timed.
