@@ -35,7 +35,7 @@ The sub-modules are listed below.
    * - Module
      - Contents
    * - tmb_spec_pkg
-     - Descriptor and load types, one's-complement helpers
+     - Descriptor and load types (the one's-complement functions are in tmb_pkg)
    * - tmb_spec_tpl
      - Template RAM (tmb_ram_sp 1024 x 256), two copies of the descriptor
        and field-sum RAM (tmb_ram_sp 256 x 256 each), valid bits, host
