@@ -319,8 +319,11 @@ below with their effect.
      - The scheduler picks the source of an idle port one cycle ahead and
        takes an order offer as fixed unless an abort arrives. tmb_spec_tx
        withdraws an offered order on STALE, CLOSED, WINDOW or a change of
-       template. test_tx_offer_aborts and test_tx_change_sweep pass with both
-       changes, but no proof covers a withdrawal that meets the pick.
+       template. tmb_spec_tx raises the abort a cycle before it withdraws
+       the offer, and the scheduler's assertion a_hold_valid, which allows a
+       withdrawal only after an abort, held in every unit and top-level test
+       (test_tx_offer_aborts and test_tx_change_sweep among them). No proof
+       covers a withdrawal that meets the pick.
    * - Release of an aborted order's reservation
      - The reservation of an aborted frame reaches the credit table two
        cycles after its end event is queued, so a request of the same session
