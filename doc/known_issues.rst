@@ -30,6 +30,15 @@ run outside ``make test`` and are listed here only.
        recovery. Eight retransmissions of the session left between cycles
        643,261 and 666,366, and the model keeps at most two partial-ACK
        retransmissions owed (weaknesses, timeouts in the soak's model).
+   * - formal_props with other seeds (``+verilator+seed+N``)
+     - Run outside ``make test``, which uses the default seed. With seeds 3,
+       6, 7 and 12 of the first twelve, ``a_within_bound`` of the timer
+       checker fails, so an expiry waited longer than the checker's bound.
+       With seeds 5, 9 and 11,
+       ``a_release_exact`` of the reset synchronizer checker fails in the
+       first cycle, before the checker's edge counter is defined. Neither is
+       analysed further. The CRC checker failed the same way in the first
+       cycle until the bench set its inputs before the first edge.
 
 2 Missed or unmeasured targets
 ==============================
@@ -331,7 +340,3 @@ below with their effect.
        those bytes. Interface section 3.2 counts only live contexts and does
        not say whether that cycle is included. Found by reasoning, not by a
        test.
-   * - Timer property at other seeds
-     - The unit bench formal_props fails ``a_within_bound`` of the timer
-       checker with seed 4, where ``make test`` runs it with its default
-       seed. Found by a probe and not analysed.
