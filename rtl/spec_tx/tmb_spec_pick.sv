@@ -59,8 +59,7 @@ module tmb_spec_pick
   // Internal aborts of queued and offered contexts
   // ===========================================================================
 
-  // The window counts as lost only in two cycles in a row, because the
-  // snd_max write-back of a commit comes one cycle before its release
+  // The window counts as lost only in two cycles in a row
   logic [CONTEXTS-1:0] win_seen_q;
   logic [CONTEXTS-1:0] waiting;
 

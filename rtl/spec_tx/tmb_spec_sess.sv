@@ -148,14 +148,12 @@ module tmb_spec_sess
           add = unsigned'(RES_W'(res_add_delta));
         if (res_rel_valid && (res_rel_session == SESSION_W'(unsigned'(s))))
           sub = RES_W'(res_rel_len);
-        if (commit_wb_valid && (commit_wb.session == SESSION_W'(unsigned'(s)))) begin
-          sub = sub + RES_W'(commit_wb.len);
-        end
+        if (wb_hit[s]) sub = sub + RES_W'(commit_wb.len);
         reserved_q[s] <= reserved_q[s] + add - sub;
 
         case ({
           out_valid && (out_session == SESSION_W'(unsigned'(s))),
-          commit_wb_valid && (commit_wb.session == SESSION_W'(unsigned'(s)))
+          wb_hit[s]
         })
           2'b10:   ocnt_q[s] <= ocnt_q[s] + 1'b1;
           2'b01:   ocnt_q[s] <= ocnt_q[s] - 1'b1;
