@@ -8,6 +8,12 @@ package tmb_pkg;
   // Configuration
   // ===========================================================================
 
+  // The session count of a build. A reduced build (8 sessions) is made by
+  // defining TMB_SESSIONS, and every session width and table follows it.
+`ifndef TMB_SESSIONS
+`define TMB_SESSIONS 64
+`endif
+
   typedef struct packed {
     int unsigned sessions;
     int unsigned templates;
@@ -24,7 +30,7 @@ package tmb_pkg;
   } tmb_cfg_t;
 
   localparam tmb_cfg_t TMB_CFG = '{
-      sessions: 64,
+      sessions: `TMB_SESSIONS,
       templates: 4,
       template_bytes: 128,
       fields: 8,
@@ -32,15 +38,14 @@ package tmb_pkg;
       ring_bytes: 4096,
       reorder_slots: 8,
       reorder_slot_bytes: 2048,
-      cam_entries: 64,
+      cam_entries: `TMB_SESSIONS,
       ingress_bytes: 8192,
       host_fifo_bytes: 4096,
       icmp_bytes: 2048
   };
 
-  // Field widths are sized for the largest build. A reduced build uses fewer
-  // entries at the same widths.
-  localparam int SESSION_W = 6;
+  localparam int SESSIONS = TMB_CFG.sessions;
+  localparam int SESSION_W = $clog2(SESSIONS);
   localparam int TPL_W = 2;
   localparam int FIELD_W = 3;
   localparam int CTX_W = 2;
@@ -52,7 +57,6 @@ package tmb_pkg;
   localparam int PLEN_W = 11;  // TCP payload bytes
   localparam int TICK_W = 24;  // timer deadlines in ticks
 
-  localparam int SESSIONS = 64;
   localparam int CONTEXTS = 4;
 
   // ===========================================================================

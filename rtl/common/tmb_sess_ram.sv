@@ -1,0 +1,150 @@
+// =============================================================================
+// tmb_sess_ram.sv : per-session table in register files
+// =============================================================================
+
+module tmb_sess_ram
+  import tmb_pkg::*;
+#(
+    parameter  type T       = logic [63:0],
+    parameter  int  ENTRIES = SESSIONS,
+    parameter  int  READS   = 1,
+    parameter  T    RESET   = T'('0),
+    localparam int  INDEX_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    output logic                           ready,
+    input  logic                           wr_valid,
+    input  logic [  INDEX_W-1:0]           wr_session,
+    input  T                               wr_data,
+    input  logic [    READS-1:0]           rd_valid,
+    input  logic [    READS-1:0][INDEX_W-1:0] rd_session,
+    output T     [    READS-1:0]           rd_data
+);
+
+  localparam int DATA_W = $bits(T);
+  localparam int RAM_W = ((DATA_W + 63) / 64) * 64;
+
+  // ===========================================================================
+  // Reset sweep
+  // ===========================================================================
+
+  // Register file contents are not reset, so every entry is written with its
+  // reset record, one per cycle, before the table is ready
+  logic               sweeping_q;
+  logic [INDEX_W-1:0] sweep_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweeping_q <= 1'b1;
+      sweep_q    <= '0;
+    end else if (sweeping_q) begin
+      sweep_q <= sweep_q + INDEX_W'(1);
+      if (32'(sweep_q) == ENTRIES - 1) sweeping_q <= 1'b0;
+    end
+  end
+
+  assign ready = !sweeping_q;
+
+  // ===========================================================================
+  // Write port
+  // ===========================================================================
+
+  logic               ram_we;
+  logic [INDEX_W-1:0] ram_waddr;
+  logic [  RAM_W-1:0] ram_wdata;
+
+  always_comb begin
+    ram_we    = sweeping_q || wr_valid;
+    ram_waddr = sweeping_q ? sweep_q : wr_session;
+    ram_wdata = RAM_W'(sweeping_q ? RESET : wr_data);
+  end
+
+  // ===========================================================================
+  // Read ports
+  // ===========================================================================
+
+  // One register file per read port, all written alike. A read that meets a
+  // write of its session in the same cycle takes the written record from a
+  // register at the output, because the register file returns undefined data
+  // for a read of the address being written.
+  for (genvar r = 0; r < READS; r++) begin : g_read
+    logic             hit;
+    logic             hit_q;
+    T                 bypass_q;
+    logic [RAM_W-1:0] ram_rdata;
+
+    assign hit = wr_valid && (wr_session == rd_session[r]);
+
+    tmb_ram_1r1w #(
+        .WIDTH(RAM_W),
+        .DEPTH(ENTRIES)
+    ) u_ram (
+        .clk  (clk),
+        .re   (rd_valid[r] && !hit && !sweeping_q),
+        .raddr(rd_session[r]),
+        .rdata(ram_rdata),
+        .we   (ram_we),
+        .waddr(ram_waddr),
+        .wdata(ram_wdata)
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        hit_q    <= 1'b0;
+        bypass_q <= RESET;
+      end else if (rd_valid[r]) begin
+        hit_q <= hit;
+        if (hit) bypass_q <= wr_data;
+      end
+    end
+
+    assign rd_data[r] = hit_q ? bypass_q : T'(ram_rdata[DATA_W-1:0]);
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_no_write_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) sweeping_q |-> !wr_valid)
+  else $error("tmb_sess_ram: write before the reset sweep ended");
+
+  a_no_read_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) sweeping_q |-> rd_valid == '0)
+  else $error("tmb_sess_ram: read before the reset sweep ended");
+
+  a_session_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_valid |-> 32'(wr_session) < 32'(unsigned'(ENTRIES)))
+  else $error("tmb_sess_ram: write to a session outside the table");
+
+  // Flop model of the table, to check every registered read against
+  T model[ENTRIES];
+
+  always_ff @(posedge clk) begin
+    if (ram_we) model[ram_waddr] <= T'(ram_wdata[DATA_W-1:0]);
+  end
+
+  for (genvar r = 0; r < READS; r++) begin : g_read_check
+    logic check_q;
+    T     expect_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        check_q <= 1'b0;
+      end else begin
+        check_q <= !sweeping_q && rd_valid[r];
+        if (ram_we && ram_waddr == rd_session[r]) expect_q <= T'(ram_wdata[DATA_W-1:0]);
+        else expect_q <= model[rd_session[r]];
+      end
+    end
+
+    a_read_current :
+    assert property (@(posedge clk) disable iff (!rst_n) check_q |-> rd_data[r] == expect_q)
+    else $error("tmb_sess_ram: registered read differs from the entry");
+  end
+`endif
+
+endmodule
