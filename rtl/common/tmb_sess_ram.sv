@@ -40,7 +40,7 @@ module tmb_sess_ram
       sweep_q    <= '0;
     end else if (sweeping_q) begin
       sweep_q <= sweep_q + INDEX_W'(1);
-      if (32'(sweep_q) == ENTRIES - 1) sweeping_q <= 1'b0;
+      if (32'(sweep_q) == 32'(unsigned'(ENTRIES - 1))) sweeping_q <= 1'b0;
     end
   end
 
@@ -72,7 +72,10 @@ module tmb_sess_ram
     logic             hit;
     logic             hit_q;
     T                 bypass_q;
+    // The padding above the record is written as zero and never read
+    // verilator lint_off UNUSEDSIGNAL
     logic [RAM_W-1:0] ram_rdata;
+    // verilator lint_on UNUSEDSIGNAL
 
     assign hit = wr_valid && (wr_session == rd_session[r]);
 
