@@ -231,7 +231,7 @@ most significant field first.
    * - ord_req
      - in
      - tag[7:0], session[5:0], tpl[1:0], urgency[2:0]
-     - high outside reset
+     - high outside reset and the reset sweep (section 8)
    * - ord_fld
      - in
      - tag[7:0], index[2:0], value[63:0]
@@ -915,6 +915,12 @@ last access cycle, so a read whose setup cycle follows that cycle returns the
 new value. The exceptions (LFSR_LO, the counters and IRQ_STATUS) are given
 with their registers.
 
+After reset the slave takes no transfer until the reset sweep of section 8
+has ended. The first setup cycle it takes is the 65th cycle after reset (the
+9th with 8 sessions). A transfer started earlier is held with ``pready`` low
+and completes with the wait states above counted as if its setup cycle were
+that cycle.
+
 The access types used in the tables are listed below.
 
 .. list-table::
@@ -951,7 +957,9 @@ PSLVERR returns 0.
 ---------------
 
 The address space is divided into the regions below. Every address outside
-the listed registers of a region is unmapped.
+the listed registers of a region is unmapped. In a build with fewer than 64
+sessions, the session, template descriptor and template payload blocks of
+every session number at or above the session count are unmapped too.
 
 .. list-table::
    :header-rows: 1
@@ -1923,7 +1931,44 @@ reads SESS_EVENT until it returns the empty value.
 rst_n is asserted asynchronously and released inside the block through a
 two-stage synchronizer. The internal reset ends at the second rising edge of
 clk after rst_n rises, and the cycle after that edge is the first cycle after
-reset. Every port accepts transfers from that cycle on.
+reset. In this section the first cycle after reset is called cycle 1.
+
+The per-session tables are register files, whose contents are not reset.
+After every reset each table writes its reset value into its entries, one
+entry per cycle, in cycles 1 to N, where N is the number of sessions (64, or
+8 in a build with 8 sessions). This is the reset sweep. During the sweep
+``ord_req_tready`` and ``pready`` stay low. Every other port behaves as
+after the sweep. The first cycle in which each port takes a transfer is
+listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - First cycle of a transfer
+   * - ord_req (``ord_req_tready``)
+     - N + 1 (cycle 65, or 9 with 8 sessions)
+   * - APB (``pready``)
+     - Setup cycle N + 1, so ``pready`` is high no earlier than cycle N + 3
+   * - ord_fld, ord_dec, htx, rxp, hrx
+     - 1
+   * - XGMII RX
+     - 1
+
+An APB transfer whose setup cycle falls in the sweep is held with ``pready``
+low. It completes as a transfer with the same address whose setup cycle is
+cycle N + 1 would, with the wait states of section 6.1 counted from that
+cycle, so a write of a session register has ``pready`` high in cycle N + 3
+and a read of a session register in cycle N + 4. The bound of section 6.6
+holds for a template access counted from cycle N + 2 in the same way. A
+request held on ord_req during the sweep transfers in cycle N + 1 and is
+answered as any request in that cycle (no session is ESTABLISHED, so it is
+refused NOT_EST).
+
+A frame on XGMII RX during the sweep is received and handled as usual. No
+session can be open in the sweep, because no CMD write can reach the block,
+so the frame matches no session and goes wherever section 12.3.2 sends a frame
+of no session (hrx, or tmb_ctl_proto for ARP and ICMP echo).
 
 While the internal reset is asserted, every ``tready`` output, ``pready``,
 ``ord_sts_tvalid``, ``rxp_tvalid``, ``hrx_tvalid`` and ``irq`` are low, and

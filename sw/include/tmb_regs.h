@@ -315,6 +315,10 @@
  */
 
 #define TMB_SESSIONS                64u
+
+/* After reset the session tables are written for TMB_SESSIONS cycles. APB
+ * and order requests are taken from the cycle after (interface section 8). */
+#define TMB_RESET_SWEEP_CYCLES      TMB_SESSIONS
 #define TMB_REG_SESSION             0x1000u
 #define TMB_SESS_BASE(s)            (0x1000u + 64u * (unsigned)(s))
 
