@@ -42,8 +42,8 @@ The sub-modules are listed below.
      - Global configuration, IRQ status and enable, session event queue,
        LFSR high-word latch
    * - tmb_host_sess
-     - Session configuration flops and their write-back, mirror read ports,
-       idle and pending-open tracking, command checks
+     - Session configuration table (register files) and its write-back,
+       mirror read ports, idle and pending-open tracking, command checks
    * - tmb_host_arp
      - Next hop of an ARP-mode OPEN, the session's link to its cache entry,
        the resolved MAC write, the delayed OPEN and the ARP_FAILED event
@@ -62,7 +62,8 @@ The sub-modules are listed below.
 -------------------
 
 A transfer starts in the first cycle in which ``psel`` is high while the
-slave is idle. That is normally the setup cycle. In that cycle only the
+slave is idle and the session table has finished its reset sweep
+(section 2.6). That is normally the setup cycle. In that cycle only the
 region is decoded from ``paddr[15:9]``, and the address, data and direction
 are registered. A template request is also registered in that cycle. In the
 first access cycle the register blocks decode the registered address and
@@ -109,9 +110,10 @@ each kind of transfer are listed below.
      - Error registered
      - pready and pslverr
 
-A transfer whose setup cycle fell in reset starts in its access cycle and
-completes one cycle later than usual, so the slave never hangs on a transfer
-that was in flight when reset ended. The state machine has six states (IDLE,
+A transfer whose setup cycle fell in reset or in the reset sweep starts in
+an access cycle, the first one after the sweep, and then takes its usual
+cycles, so the slave never hangs on a transfer that was in flight when reset
+ended. The state machine has six states (IDLE,
 ACCESS, SESS_READ, WAIT_CMD, WAIT_TPL, DONE). ``pready`` is the DONE state
 and ``prdata`` is a flop behind an AND with it.
 
@@ -135,8 +137,9 @@ access cycle.
 The session block answers a read in two cycles. In the first access cycle it
 decodes the session from ``req.addr[11:6]`` and the word, forms the error and
 registers the word. The registered session drives three registered read
-ports in every cycle: the APB port of its own configuration table (a
-tmb_sess_table), ``mir_rd_session`` into tmb_tcp_state and
+ports: the APB port of its own configuration table (a tmb_sess_ram, read
+in the first access cycle and while a command waits), ``mir_rd_session``
+into tmb_tcp_state and
 ``rxm_rd_session`` into tmb_tcp_rx. The two output ports have their own six
 flops, loaded only by session transfers, because the session bits inside the
 unit drive the select trees of the table and would leave no time for the
@@ -154,8 +157,11 @@ the unit from port to port.
 2.3 Configuration write-back
 ----------------------------
 
-The session configuration is a tmb_sess_table of tmb_sess_cfg_t, reset to
-SESS_CFG_RESET, and it is written only by its own write-back. The record is
+The session configuration is a tmb_sess_ram of tmb_sess_cfg_t (128 bits,
+8,192 bits for 64 sessions) with two read ports, the write port and the APB
+port. Each read port is its own copy of two fakeregfile_64x64 macros, so the
+table is four macros. It is written only by its own write-back and by the
+reset sweep, which writes SESS_CFG_RESET into every entry. The record is
 the session's whole configuration after the write, with a reserved tag mode
 stored as untagged. A 64-bit flag table keeps the reserved value for the VLAN
 read back. tmb_spec_tx, tmb_tcp_state and tmb_retx_buf keep copies of the
@@ -171,8 +177,14 @@ edge. The write read port is on the session of the registered transfer in
 the first access cycle of a session write and on ``mac_wr_session`` in every
 other cycle. Both read ports have a write bypass, and because it takes the
 second stage's write of the same cycle, two writes of one session in
-adjacent cycles never lose a field. The record leaves tmb_host from flops
-through one AND-OR level.
+adjacent cycles never lose a field. The record leaves tmb_host through one
+AND-OR level after the register file's read data (218 ps after the clock) or
+the bypass register. The merge must not be registered, because the record
+would then leave one cycle after the last access cycle and every copy would
+load one edge after the edge of interface section 6.5. Each read port is
+read only when its data is used: the write port for a taken configuration
+write or resolved MAC, the APB port in the first access cycle of a session
+transfer and while a command waits.
 
 A write that a configuration register takes (PEER_MAC_LO, PEER_MAC_HI,
 PEER_IP, PORTS, VLAN, MODE) is in its first stage in the first access cycle
@@ -219,8 +231,9 @@ bound) and the entry index of its next hop. Every lookup result and entry event 
 bitmaps hold the work that follows: MAC writes due, OPENs due and failure
 events due. Each has a one-entry slot fed by a lowest-first pick from its
 bitmap, refilled in the cycle it empties, so one item of each kind moves per
-cycle. The pick is a two-level search over eight groups of eight sessions,
-so no carry chain runs across the 64 bits. A session's OPEN becomes
+cycle. The pick is a two-level search over groups of eight sessions (one
+group with no outer level in a build of eight sessions), so no carry chain
+runs across the 64 bits. A session's OPEN becomes
 due only when its MAC write has been applied, so the SYN is built with the
 resolved MAC. The MAC is read from the cache's entry when the session is
 picked and held in the slot, so the write leaves tmb_host from flops. An
@@ -243,6 +256,69 @@ tmb_tcp_state reports no event, and it releases the pending-open flag only
 if the session has not been opened again meanwhile. The entries in use,
 which the cache must neither refresh without need nor reallocate, are the
 OR over sessions that are waiting or bound, registered once.
+
+2.6 Per-session tables and the reset sweep
+------------------------------------------
+
+The per-session state of the unit is listed below. Only the configuration
+table is over 4,096 bits, and it is the only one in register files. Every
+other table is read for all sessions at once (the idle vector, the entry
+compare of every session against an entry event, the in-use vector and the
+lowest-session picks) or is under 4,096 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Module
+     - Bits (64 sessions)
+     - Held in
+   * - Session configuration, tmb_sess_cfg_t
+     - tmb_host_sess
+     - 8,192
+     - tmb_sess_ram, two read ports
+   * - Reserved tag mode, ARP_EN
+     - tmb_host_sess
+     - 64 each
+     - Flops
+   * - Registered CLOSED, pending open
+     - tmb_host_sess
+     - 64 each
+     - Flops
+   * - Link state, entry index
+     - tmb_host_arp
+     - 128, 256
+     - Flops
+   * - MAC writes, OPENs and failures due, OPEN after write
+     - tmb_host_arp
+     - 64 each
+     - Flops
+
+The mirrors shown in the session registers are held by tmb_tcp_state and
+tmb_tcp_rx and read through their ports. tmb_host_apb holds one session
+number per transfer. The event queue (704 bits) and the counters are not per
+session.
+
+The register files are not reset. tmb_sess_ram writes the reset record into
+entries 0 to SESSIONS-1 in the first SESSIONS cycles after reset and raises
+``ready`` in cycle SESSIONS+1 (cycle 65, or 9 in the reduced build). The
+unit exports it as ``tables_ready``. tmb_host_apb starts no transfer while it
+is low, and tmb_top holds ``ord_req_tready`` and the request's ``tvalid``
+into tmb_spec_tx low with it. ``tables_ready`` is a flop, so the gate adds no
+path through the unit. No session can be opened during the sweep, so the
+resolver has no MAC to write, and no other port of tmb_host changes. A reset
+during the sweep starts it again from entry 0.
+
+The two read ports are kept because a resolved MAC can be taken in the first
+access cycle of a session read or during a command's wait, while the APB
+port is busy with another session. One port would have to hold the resolver
+in every first access cycle and capture the open's next hop in flops, which
+saves two macros but slows the MAC writes that interface section 11.3.7
+bounds.
+
+In a build with fewer than 64 sessions the address map keeps its 64 session
+and 256 template blocks, and tmb_host_apb answers an access to a block of a
+session the build does not have as unmapped.
 
 3 Statistics
 ============
@@ -322,7 +398,8 @@ compiled in every simulation.
        for a register access, the registered request equal to the bus, the
        read port session equal to the transfer's, one
        template request at a time and one response per request, cmd held
-       until ready and only in its transfer
+       until ready and only in its transfer, no transfer during the reset
+       sweep
    * - tmb_host_regs
      - No read and write in one cycle, no push into a full event queue, a
        lost event sets EVENT_OVERFLOW
@@ -332,7 +409,9 @@ compiled in every simulation.
        configuration write or a taken resolved MAC, a resolved MAC never
        taken with a register write, no session access in the cycle an APB
        write is applied, the merged record read from the written session, a
-       reserved tag mode stored as untagged
+       reserved tag mode stored as untagged, no session access, command or
+       resolved MAC during the reset sweep, the APB port read in the cycle
+       before every cycle a command waits
    * - tmb_host_arp
      - Lookup held until taken, one lookup outstanding, a result only for
        an outstanding lookup, the resolver's OPEN held until taken unless
@@ -349,8 +428,9 @@ compiled in every simulation.
      - No write into a full RAM, reads only of whole frames, prefetch room,
        hrx beats held until tready, no empty frame committed
    * - tmb_host
-     - Ports quiet in reset, stat_out carries only the unit's own counters,
-       an ARP-mode OPEN reads the configuration of its own session
+     - Ports quiet in reset, no pready during the reset sweep, stat_out
+       carries only the unit's own counters, an ARP-mode OPEN reads the
+       configuration of its own session
 
 7 Verification
 ==============
@@ -359,16 +439,19 @@ The unit testbench dv/unit/host_regs is a C++ Verilator harness around
 tmb_host alone, run by ``scripts/run_unit_tests.sh build/unit host_regs``.
 It takes every expected address, reset value and writable mask from the
 register header and the struct layouts from the package, and never reads
-state inside the design. Its steps are listed below.
+state inside the design. In every cycle up to cycle 65 after each reset it
+checks that ``tables_ready`` rises exactly in cycle 65 and that no pready,
+write-back, command, lookup or template request comes before it. Its steps
+are listed below.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
      - Checks
-   * - first_cycle_after_reset
-     - An APB read whose setup cycle is the first cycle after reset, with
-       one wait state
+   * - first_access_after_sweep
+     - An APB read whose setup cycle is the first cycle after the reset
+       sweep, with one wait state
    * - global_registers
      - Reset value, writable mask, pattern and read-only behaviour of every
        global register, and the mapping of every field onto glb_cfg
@@ -422,9 +505,18 @@ state inside the design. Its steps are listed below.
        drops, large frames
    * - reset_mid_traffic
      - Reset during both FIFOs' traffic and a template access, ports quiet
-       in reset, an APB setup, an htx beat and a ``raw_rx`` first beat in the
-       first cycle after reset (that frame is the only one on ``hrx``),
-       reset values
+       in reset, an htx beat and a ``raw_rx`` first beat in the first cycle
+       after reset (that frame is the only one on ``hrx``), an APB read set up
+       in that cycle completing in cycle 67, reset values
+   * - session_read_after_reset
+     - A session read set up in the first cycle after the sweep returns the
+       reset value after two wait states
+   * - reset_sweep
+     - Every session written, then a reset in the middle of the sweep. A
+       session write set up in the first cycle after reset completes in
+       cycle 67 and leaves on ``scfg_wr`` merged with the reset record, every
+       session reads its reset values, and a write and a read set up in cycle
+       65 take one and two wait states
 
 The value of the receive write pointer after a committed frame cannot be
 seen at the ports. Only a beat without ``first`` reads it, and every frame on

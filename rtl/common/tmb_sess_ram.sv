@@ -40,7 +40,7 @@ module tmb_sess_ram
       sweep_q    <= '0;
     end else if (sweeping_q) begin
       sweep_q <= sweep_q + INDEX_W'(1);
-      if (32'(sweep_q) == ENTRIES - 1) sweeping_q <= 1'b0;
+      if (32'(sweep_q) == 32'(unsigned'(ENTRIES - 1))) sweeping_q <= 1'b0;
     end
   end
 

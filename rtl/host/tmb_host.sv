@@ -24,6 +24,7 @@ module tmb_host
     // verilator lint_off SYNCASYNCNET
     input  logic                                     rst_n,
     // verilator lint_on SYNCASYNCNET
+    output logic                                     tables_ready,
     input  logic                                     psel,
     input  logic                                     penable,
     input  logic                                     pwrite,
@@ -113,6 +114,7 @@ module tmb_host
   ) u_apb (
       .clk          (clk),
       .rst_n        (rst_n),
+      .tables_ready (tables_ready),
       .psel         (psel),
       .penable      (penable),
       .pwrite       (pwrite),
@@ -182,7 +184,9 @@ module tmb_host
   ) u_sess (
       .clk           (clk),
       .rst_n         (rst_n),
+      .ready         (tables_ready),
       .sel           (sess_sel),
+      .cmd_wait      (apb_cmd_valid),
       .port_session  (sess_port),
       .req           (reg_req),
       .error         (sess_error),
@@ -350,6 +354,11 @@ module tmb_host
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !pready && !htx_tready && !hrx_tvalid && !host_valid)
   else $error("tmb_host: port active in reset");
+
+  // The order request channel is gated with tables_ready outside the unit
+  a_ready_after_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) !tables_ready |-> !pready)
+  else $error("tmb_host: APB transfer completed during the reset sweep");
 
   a_stat_registered :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -12,6 +12,7 @@ module tmb_host_apb
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
+    input  logic                           tables_ready,
     input  logic                           psel,
     input  logic                           penable,
     input  logic                           pwrite,
@@ -74,17 +75,32 @@ module tmb_host_apb
   logic          [31:0] rdata_q;
   logic                 error_q;
 
-  // A transfer starts in the first cycle of psel while the slave is idle.
-  // That is the setup cycle, or the access cycle of a transfer whose setup
-  // cycle fell in reset.
-  assign start   = psel && (state_q == APB_IDLE);
+  // A transfer starts in the first cycle of psel while the slave is idle and
+  // the session table has been written after reset. That is the setup
+  // cycle, or an access cycle of a transfer held by reset or by the sweep.
+  assign start   = psel && (state_q == APB_IDLE) && tables_ready;
   assign aligned = (paddr[1:0] == 2'b00);
+
+  // Block numbers of the address map, which has room for 64 sessions
+  localparam int SESSION_BLOCK_W = 6;
+  localparam int TPL_BLOCK_W = SESSION_BLOCK_W + TPL_W;
+
+  logic [SESSION_BLOCK_W-1:0] sess_block;
+  logic [    TPL_BLOCK_W-1:0] tpl_block;
+  logic                       sess_mapped;
+  logic                       tpl_mapped;
+
+  // Blocks of sessions the build does not have are unmapped
+  assign sess_block  = paddr[6+:SESSION_BLOCK_W];
+  assign tpl_block   = paddr[15] ? paddr[7+:TPL_BLOCK_W] : paddr[6+:TPL_BLOCK_W];
+  assign sess_mapped = 32'(sess_block) < 32'(unsigned'(SESSIONS));
+  assign tpl_mapped  = 32'(tpl_block[TPL_BLOCK_W-1:TPL_W]) < 32'(unsigned'(SESSIONS));
 
   // Region decode
   always_comb begin
-    if (paddr[15]) region = REGION_TPL_DATA;
-    else if (paddr[15:14] == 2'b01) region = REGION_TPL_DESC;
-    else if (paddr[15:12] == 4'h1) region = REGION_SESSION;
+    if (paddr[15]) region = tpl_mapped ? REGION_TPL_DATA : REGION_NONE;
+    else if (paddr[15:14] == 2'b01) region = tpl_mapped ? REGION_TPL_DESC : REGION_NONE;
+    else if (paddr[15:12] == 4'h1) region = sess_mapped ? REGION_SESSION : REGION_NONE;
     else if (paddr[15:9] == 7'd1) region = REGION_STATS;
     else if (paddr[15:9] == 7'd0) region = REGION_GLOBAL;
     else region = REGION_NONE;
@@ -132,30 +148,25 @@ module tmb_host_apb
   // Template request
   // ===========================================================================
 
-  localparam int TPL_INDEX_W = SESSION_W + TPL_W;
-
-  logic                       tpl_start;
-  TPL_REQ_T                   tpl_next;
-  logic     [TPL_INDEX_W-1:0] tpl_index;
+  logic     tpl_start;
+  TPL_REQ_T tpl_next;
 
   assign tpl_start = start && aligned &&
       ((region == REGION_TPL_DESC) || (region == REGION_TPL_DATA));
 
   always_comb begin
-    tpl_next       = '0;
-    tpl_next.write = pwrite;
-    tpl_next.wdata = pwdata;
+    tpl_next         = '0;
+    tpl_next.write   = pwrite;
+    tpl_next.wdata   = pwdata;
+    tpl_next.session = tpl_block[TPL_W+:SESSION_W];
+    tpl_next.tpl     = tpl_block[TPL_W-1:0];
     if (region == REGION_TPL_DATA) begin
-      tpl_index      = paddr[14:7];
       tpl_next.space = TPL_PAYLOAD;
       tpl_next.word  = paddr[6:2];
     end else begin
-      tpl_index      = paddr[13:6];
       tpl_next.space = TPL_DESCRIPTOR;
       tpl_next.word  = {1'b0, paddr[5:2]};
     end
-    tpl_next.session = tpl_index[TPL_INDEX_W-1:TPL_W];
-    tpl_next.tpl     = tpl_index[TPL_W-1:0];
   end
 
   // ===========================================================================
@@ -304,6 +315,11 @@ module tmb_host_apb
   assert property (@(posedge clk) disable iff (!rst_n)
       (state_q != APB_IDLE) && psel |-> (paddr == req_q.addr) && (pwrite == req_q.write))
   else $error("tmb_host_apb: registered request differs from the bus");
+
+  // Reset sweep
+  a_idle_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) !tables_ready |-> (state_q == APB_IDLE) && !pready)
+  else $error("tmb_host_apb: transfer taken before the session table was written");
 
   // Template requests
   a_tpl_one_request :

@@ -78,30 +78,42 @@ module tmb_host_arp
   } link_e;
 
   // Lowest set bit as a two-level search over groups of eight, with no
-  // carry chain across the 64 bits
-  localparam int GROUP = 8;
+  // carry chain across the whole vector. A build with eight sessions or
+  // fewer has one group and no outer level.
+  localparam int GROUP = (SESSIONS < 8) ? SESSIONS : 8;
   localparam int GROUPS = SESSIONS / GROUP;
-  localparam int GROUP_W = 3;
+  localparam int INNER_W = (GROUP > 1) ? $clog2(GROUP) : 1;
+  localparam int OUTER_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
 
-  function automatic logic [GROUP_W-1:0] lowest_of_eight(input logic [GROUP-1:0] bits);
-    logic [GROUP_W-1:0] index;
+  function automatic logic [INNER_W-1:0] lowest_in_group(input logic [GROUP-1:0] bits);
+    logic [INNER_W-1:0] index;
     index = '0;
     for (int i = GROUP - 1; i >= 0; i--) begin
-      if (bits[i]) index = GROUP_W'(unsigned'(i));
+      if (bits[i]) index = INNER_W'(unsigned'(i));
+    end
+    return index;
+  endfunction
+
+  function automatic logic [OUTER_W-1:0] lowest_group(input logic [GROUPS-1:0] bits);
+    logic [OUTER_W-1:0] index;
+    index = '0;
+    for (int i = GROUPS - 1; i >= 0; i--) begin
+      if (bits[i]) index = OUTER_W'(unsigned'(i));
     end
     return index;
   endfunction
 
   function automatic logic [SESSION_W-1:0] lowest_session(input logic [SESSIONS-1:0] vector);
     logic [ GROUPS-1:0]              any;
-    logic [ GROUPS-1:0][GROUP_W-1:0] inner;
-    logic [GROUP_W-1:0]              group;
+    logic [ GROUPS-1:0][INNER_W-1:0] inner;
+    logic [OUTER_W-1:0]              group;
     for (int g = 0; g < GROUPS; g++) begin
       any[g]   = |vector[GROUP*g+:GROUP];
-      inner[g] = lowest_of_eight(vector[GROUP*g+:GROUP]);
+      inner[g] = lowest_in_group(vector[GROUP*g+:GROUP]);
     end
-    group = lowest_of_eight(any);
-    return {group, inner[group]};
+    group = lowest_group(any);
+    if (GROUPS == 1) return SESSION_W'(inner[0]);
+    return SESSION_W'({group, inner[group]});
   endfunction
 
   // ===========================================================================

@@ -10,7 +10,9 @@ module tmb_host_sess
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
+    output logic                             ready,
     input  logic                             sel,
+    input  logic                             cmd_wait,
     input  logic             [SESSION_W-1:0] port_session,
     input  tmb_host_req_t                    req,
     output logic                             error,
@@ -144,8 +146,8 @@ module tmb_host_sess
   localparam int READ_WRITE = 0;
   localparam int READ_APB = 1;
 
-  tmb_sess_cfg_t [SESSIONS-1:0]                cfg_tab;
   tmb_sess_cfg_t [   READS-1:0]                cfg_rd;
+  logic          [   READS-1:0]                cfg_rd_valid;
   logic          [   READS-1:0][SESSION_W-1:0] cfg_rd_session;
   tmb_sess_cfg_t                               cfg_next;
   logic          [SESSIONS-1:0]                tag_reserved_q;
@@ -266,25 +268,37 @@ module tmb_host_sess
     end
   end
 
+  // The merge stays combinational from the read data, so the record leaves
+  // on scfg_wr in the last access cycle and loads every copy at the edge
+  // that ends it. A register here would apply the write one edge late.
   assign cfg_next                   = (cfg_rd[READ_WRITE] & ~wb_mask_q) | (wb_bits_q & wb_mask_q);
 
   assign scfg_wr_valid              = wb_valid_q;
   assign scfg_wr                    = '{session: wb_session_q, rec: cfg_next};
-  assign cfg_rd_session[READ_WRITE] = apb_slot ? session : mac_wr_session;
-  assign cfg_rd_session[READ_APB]   = session;
   assign open_cfg                   = cfg_rd[READ_APB];
 
-  tmb_sess_table #(
-      .T    (tmb_sess_cfg_t),
-      .READS(READS),
-      .RESET(SESS_CFG_RESET)
+  // Read ports
+  // The APB port is read in the first access cycle of every session
+  // transfer and in every cycle a command waits, because an ARP-mode OPEN
+  // forms its next hop from the record when the resolver takes it.
+  assign cfg_rd_valid[READ_WRITE]   = apb_take || mac_take;
+  assign cfg_rd_session[READ_WRITE] = apb_slot ? session : mac_wr_session;
+  assign cfg_rd_valid[READ_APB]     = sel || cmd_wait;
+  assign cfg_rd_session[READ_APB]   = session;
+
+  tmb_sess_ram #(
+      .T      (tmb_sess_cfg_t),
+      .ENTRIES(SESSIONS),
+      .READS  (READS),
+      .RESET  (SESS_CFG_RESET)
   ) u_cfg_tab (
       .clk       (clk),
       .rst_n     (rst_n),
+      .ready     (ready),
       .wr_valid  (wb_valid_q),
       .wr_session(wb_session_q),
       .wr_data   (cfg_next),
-      .entries   (cfg_tab),
+      .rd_valid  (cfg_rd_valid),
       .rd_session(cfg_rd_session),
       .rd_data   (cfg_rd)
   );
@@ -423,8 +437,17 @@ module tmb_host_sess
 
   a_reserved_is_untagged :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tag_reserved_q[session] && !wb_valid_q |-> cfg_tab[session].tag_mode == TAG_NONE)
+      sel && tag_reserved_q[session] |=> cfg_rd[READ_APB].tag_mode == TAG_NONE)
   else $error("tmb_host_sess: reserved tag mode not stored as untagged");
+
+  // Reset sweep
+  a_no_access_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) !ready |-> !sel && !cmd_wait && !mac_wr_valid)
+  else $error("tmb_host_sess: session access before the table is written");
+
+  a_open_cfg_read :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_wait |-> $past(cfg_rd_valid[READ_APB]))
+  else $error("tmb_host_sess: command waits without a read of its record");
 `endif
 
 endmodule

@@ -229,11 +229,20 @@ module tmb_top
   // Host interface and registers
   // ===========================================================================
 
+  // Order requests wait for the reset sweep of the host tables
+  logic                           host_tables_ready;
+  logic                           spec_req_tvalid;
+  logic                           spec_req_tready;
+
+  assign spec_req_tvalid = ord_req_tvalid && host_tables_ready;
+  assign ord_req_tready  = spec_req_tready && host_tables_ready;
+
   tmb_host #(
       .CFG(CFG)
   ) u_host (
       .clk             (clk),
       .rst_n           (rst_sync_n),
+      .tables_ready    (host_tables_ready),
       .psel            (psel),
       .penable         (penable),
       .pwrite          (pwrite),
@@ -302,8 +311,8 @@ module tmb_top
   ) u_spec_tx (
       .clk             (clk),
       .rst_n           (rst_sync_n),
-      .ord_req_tvalid  (ord_req_tvalid),
-      .ord_req_tready  (ord_req_tready),
+      .ord_req_tvalid  (spec_req_tvalid),
+      .ord_req_tready  (spec_req_tready),
       .ord_req_tdata   (ord_req_tdata),
       .ord_fld_tvalid  (ord_fld_tvalid),
       .ord_fld_tready  (ord_fld_tready),

@@ -274,6 +274,11 @@ class Tb {
   // Actions run at the start of a given cycle
   std::deque<std::pair<uint64_t, std::function<void()>>> at_cycle;
 
+  // Cycle count at the last release of reset; cycle 1 after reset runs with
+  // cyc equal to it
+  uint64_t release_cyc = 0;
+  bool released = false;
+
   // LFSR drive
   uint64_t lfsr_value(uint64_t c) const { return 0x9E3779B97F4A7C15ull * (c + 1) ^ (c << 7); }
 
@@ -359,6 +364,21 @@ class Tb {
 
     top->clk = 0;
     top->eval();
+
+    // Reset sweep: no APB completion, write-back or command until the table
+    // is ready, which is exactly cycle TMB_RESET_SWEEP_CYCLES + 1
+    if (released && cyc - release_cyc <= TMB_RESET_SWEEP_CYCLES) {
+      uint64_t after = cyc - release_cyc + 1;
+      bool want = after > TMB_RESET_SWEEP_CYCLES;
+      check(bool(top->tables_ready) == want,
+            "tables_ready " + std::to_string(int(top->tables_ready)) + " in cycle " + std::to_string(after) +
+                " after reset");
+      if (!top->tables_ready) {
+        check(!top->pready && !top->scfg_wr_valid && !top->cmd_valid && !top->tpl_req_valid &&
+                  !top->arp_lookup_valid,
+              "register access during the reset sweep, cycle " + std::to_string(after));
+      }
+    }
 
     if (top->arp_lookup_valid && top->arp_lookup_ready) {
       lookups++;
@@ -647,7 +667,10 @@ class Tb {
   // -------------------------------------------------------------------------
   // Reset
   // -------------------------------------------------------------------------
-  void reset(int n) {
+  // Reset for n cycles. With sweep set, the cycles of the reset sweep run
+  // idle as well, so the next access has its setup cycle in the first cycle
+  // the tables are ready.
+  void reset(int n, bool sweep = true) {
     // Asynchronous assertion between edges, from a high level so that the
     // model sees the falling edge also at power-up
     top->rst_n = 1;
@@ -700,6 +723,9 @@ class Tb {
     top->rst_n = 1;
     top->clk = 0;
     top->eval();
+    release_cyc = cyc;
+    released = true;
+    if (sweep) cycles(TMB_RESET_SWEEP_CYCLES);
   }
 
   void set_mirror(int s, int lsb, int width, uint64_t v) {
@@ -827,10 +853,11 @@ static std::vector<GlbMap> global_mapping() {
 // Tests
 // =============================================================================
 
-static void test_first_cycle_after_reset(Tb& tb) {
-  // An access whose setup cycle is the first cycle after reset
+static void test_first_access_after_sweep(Tb& tb) {
+  // An access whose setup cycle is the first cycle after the reset sweep
   Tb::ApbResult r = tb.apb(false, TMB_REG_ID);
-  tb.check(!r.error && r.rdata == TMB_ID_VALUE, "ID read in the first cycle after reset");
+  tb.check(r.setup == tb.release_cyc + TMB_RESET_SWEEP_CYCLES, "ID read not set up in the first cycle after the sweep");
+  tb.check(!r.error && r.rdata == TMB_ID_VALUE, "ID read in the first cycle after the sweep");
   tb.check(r.waits == 1, "global register read without exactly one wait state");
 }
 
@@ -1892,11 +1919,11 @@ static void test_reset_mid_traffic(Tb& tb) {
   tb.top->penable = 1;
   tb.cycles(3);
 
-  tb.reset(5);
+  tb.reset(5, false);
   int tpl_after_reset = tb.tpl_requests;
 
-  // First cycle after reset: an htx beat, a raw_rx first beat and an APB
-  // setup are all taken
+  // First cycle after reset: an htx beat and a raw_rx first beat are taken,
+  // and an APB setup waits out the reset sweep
   Frame f = random_frame(tb, 70);
   f.user = random_htx_user(tb);
   tb.htx_queue.push_back(f);
@@ -1908,25 +1935,17 @@ static void test_reset_mid_traffic(Tb& tb) {
   tb.rx_valid_prob = 1.0;
   tb.hrx_ready_prob = 1.0;
   int beats0 = tb.htx_beats_accepted;
-  tb.top->psel = 1;
-  tb.top->penable = 0;
-  tb.top->pwrite = 0;
-  tb.top->paddr = TMB_REG_MSS;
-  tb.cycle();
-  tb.check(tb.htx_beats_accepted == beats0 + 1, "htx beat not taken in the first cycle after reset");
-  tb.check(tb.rx_pos == 8, "raw_rx first beat not driven in the first cycle after reset");
-  tb.top->penable = 1;
-  tb.top->clk = 0;
-  tb.top->eval();
-  tb.check(!tb.top->pready, "APB access in the first cycle after reset without its wait state");
-  tb.cycle();
-  tb.top->clk = 0;
-  tb.top->eval();
-  tb.check(tb.top->pready && !tb.top->pslverr && tb.top->prdata == TMB_MSS_RESET,
-           "APB access in the first cycle after reset");
-  tb.cycle();
-  tb.top->psel = 0;
-  tb.top->penable = 0;
+  tb.at_cycle.push_back({tb.release_cyc + 1, [&tb, beats0] {
+                           tb.check(tb.htx_beats_accepted == beats0 + 1,
+                                    "htx beat not taken in the first cycle after reset");
+                           tb.check(tb.rx_pos == 8, "raw_rx first beat not driven in the first cycle after reset");
+                         }});
+  Tb::ApbResult held = tb.apb(false, TMB_REG_MSS);
+  tb.check(held.setup == tb.release_cyc, "APB setup not in the first cycle after reset");
+  tb.check(held.done == tb.release_cyc + TMB_RESET_SWEEP_CYCLES + 2,
+           "APB read set up in the first cycle after reset not done in cycle " +
+               std::to_string(TMB_RESET_SWEEP_CYCLES + 3) + " after reset");
+  tb.check(!held.error && held.rdata == TMB_MSS_RESET, "APB read set up in the first cycle after reset");
   tb.htx_valid_prob = 0.8;
   tb.rx_valid_prob = 0.9;
   tb.hrx_ready_prob = 0.8;
@@ -1948,17 +1967,92 @@ static void test_reset_mid_traffic(Tb& tb) {
 
 static void test_session_read_after_reset(Tb& tb) {
   // A session configuration written before a reset, then reads of session
-  // words whose setup cycle is the first cycle after reset. The owners'
-  // tables are at their reset value of 0.
+  // words whose setup cycle is the first cycle after the reset sweep. The
+  // owners' tables are at their reset value of 0.
   tb.wr(TMB_SESS_BASE(7) + TMB_SREG_VLAN, (1u << TMB_SESS_VLAN_TAG_MODE_SHIFT) | 100u);
   tb.wr(TMB_SESS_BASE(7) + TMB_SREG_MODE, 0);
   tb.reset(3);
   Tb::ApbResult r = tb.apb(false, TMB_SESS_BASE(7) + TMB_SREG_SND_MAX);
-  tb.check(!r.error && r.rdata == 0 && r.waits == 2, "SND_MAX read in the first cycle after reset");
+  tb.check(!r.error && r.rdata == 0 && r.waits == 2, "SND_MAX read in the first cycle after the sweep");
   tb.expect_rd(TMB_SESS_BASE(7) + TMB_SREG_VLAN, TMB_SESS_VLAN_RESET, "VLAN after reset");
   tb.expect_rd(TMB_SESS_BASE(7) + TMB_SREG_MODE, TMB_SESS_MODE_RESET, "MODE after reset");
   tb.check(tb.sess_cfg(7, layout::SC_TAG_MODE, 2) == 0 && tb.sess_cfg(7, layout::SC_SPEC_EN, 1) == 1,
            "configuration copy after reset");
+}
+
+// =============================================================================
+// Reset sweep of the session table
+// =============================================================================
+
+static uint32_t sweep_ip(int s) { return 0x0A000000u + 0x10101u * uint32_t(s + 1); }
+
+static uint32_t sweep_vlan(int s) {
+  return (2u << TMB_SESS_VLAN_TAG_MODE_SHIFT) | (uint32_t(s + 1) << TMB_SESS_VLAN_SVID_SHIFT) |
+         uint32_t(0x100 + s);
+}
+
+// Every session block read back at its reset values
+static void expect_session_reset(Tb& tb, const char* when) {
+  for (int s = 0; s < int(TMB_SESSIONS); s++) {
+    std::string what = std::string(when) + ", session " + std::to_string(s);
+    tb.expect_rd(TMB_SESS_BASE(s) + TMB_SREG_PEER_IP, 0, (what + " PEER_IP").c_str());
+    tb.expect_rd(TMB_SESS_BASE(s) + TMB_SREG_VLAN, TMB_SESS_VLAN_RESET, (what + " VLAN").c_str());
+    tb.expect_rd(TMB_SESS_BASE(s) + TMB_SREG_MODE, TMB_SESS_MODE_RESET, (what + " MODE").c_str());
+  }
+}
+
+static void test_reset_sweep(Tb& tb) {
+  tb.cmd_delay = 0;
+
+  // Every session written away from its reset values
+  for (int s = 0; s < int(TMB_SESSIONS); s++) {
+    tb.wr(TMB_SESS_BASE(s) + TMB_SREG_PEER_IP, sweep_ip(s));
+    tb.wr(TMB_SESS_BASE(s) + TMB_SREG_VLAN, sweep_vlan(s));
+    tb.wr(TMB_SESS_BASE(s) + TMB_SREG_MODE, TMB_SESS_MODE_ARP_EN_MASK | TMB_SESS_MODE_TS_EN_MASK);
+  }
+  tb.expect_rd(TMB_SESS_BASE(63) + TMB_SREG_VLAN, sweep_vlan(63), "VLAN before the reset");
+
+  // Reset again in the middle of the sweep. The sweep starts over, so the
+  // tables stay not ready for a whole sweep after the second release.
+  tb.reset(3, false);
+  tb.cycles(TMB_RESET_SWEEP_CYCLES / 2);
+  tb.reset(2, false);
+
+  // A session write set up in the first cycle after reset is held, then
+  // completes as a write set up in the first cycle after the sweep, with
+  // scfg_wr in its last access cycle only
+  std::vector<std::pair<uint64_t, int>> scfg_before = tb.scfg_log;
+  Tb::ApbResult held = tb.apb(true, TMB_SESS_BASE(9) + TMB_SREG_PEER_MAC_LO, 0x0A0B0C0Du);
+  tb.check(held.setup == tb.release_cyc, "held write not set up in the first cycle after reset");
+  tb.check(!held.error && held.done == tb.release_cyc + TMB_RESET_SWEEP_CYCLES + 2,
+           "write set up in the first cycle after reset done in cycle " +
+               std::to_string(held.done - tb.release_cyc + 1) + " after reset");
+  size_t fresh = tb.scfg_log.size() - scfg_before.size();
+  tb.check(fresh == 1 && tb.scfg_log.back().first == held.done && tb.scfg_log.back().second == 9,
+           "held write not sent on scfg_wr in its last access cycle");
+  tb.check(tb.sess_cfg(9, layout::SC_PEER_MAC, 32) == 0x0A0B0C0Du && tb.sess_cfg(9, layout::SC_PEER_IP, 32) == 0,
+           "held write merged with a record other than the reset record");
+  tb.expect_rd(TMB_SESS_BASE(9) + TMB_SREG_PEER_MAC_LO, 0x0A0B0C0Du, "PEER_MAC_LO after the held write");
+  tb.wr(TMB_SESS_BASE(9) + TMB_SREG_PEER_MAC_LO, 0);
+  expect_session_reset(tb, "after a reset in mid-sweep");
+
+  // A write set up in the first cycle after the sweep
+  tb.reset(3);
+  Tb::ApbResult w = tb.apb(true, TMB_SESS_BASE(63) + TMB_SREG_VLAN, sweep_vlan(63));
+  tb.check(w.setup == tb.release_cyc + TMB_RESET_SWEEP_CYCLES && !w.error && w.waits == 1,
+           "session write in the first cycle after the sweep");
+  tb.check(!tb.scfg_log.empty() && tb.scfg_log.back().first == w.done && tb.scfg_log.back().second == 63,
+           "write in the first cycle after the sweep not on scfg_wr in its last access cycle");
+  tb.expect_rd(TMB_SESS_BASE(63) + TMB_SREG_VLAN, sweep_vlan(63), "VLAN after the first write");
+  tb.wr(TMB_SESS_BASE(63) + TMB_SREG_VLAN, TMB_SESS_VLAN_RESET);
+
+  // A read set up in the first cycle after the sweep returns the reset
+  // record, not the value written before the reset
+  tb.wr(TMB_SESS_BASE(62) + TMB_SREG_PEER_IP, sweep_ip(62));
+  tb.reset(3);
+  Tb::ApbResult r = tb.apb(false, TMB_SESS_BASE(62) + TMB_SREG_PEER_IP);
+  tb.check(r.setup == tb.release_cyc + TMB_RESET_SWEEP_CYCLES && !r.error && r.waits == 2 && r.rdata == 0,
+           "session read in the first cycle after the sweep");
 }
 
 // =============================================================================
@@ -1999,7 +2093,7 @@ int main(int argc, char** argv) {
     void (*fn)(Tb&);
   };
   const Step steps[] = {
-      {"first_cycle_after_reset", test_first_cycle_after_reset},
+      {"first_access_after_sweep", test_first_access_after_sweep},
       {"global_registers", test_global_registers},
       {"unmapped", test_unmapped},
       {"lfsr", test_lfsr},
@@ -2014,6 +2108,7 @@ int main(int argc, char** argv) {
       {"host_rx", test_host_rx},
       {"reset_mid_traffic", test_reset_mid_traffic},
       {"session_read_after_reset", test_session_read_after_reset},
+      {"reset_sweep", test_reset_sweep},
   };
   int failed_steps = 0;
   for (const auto& st : steps) {
