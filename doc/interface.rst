@@ -918,8 +918,8 @@ with their registers.
 After reset the slave takes no transfer until the reset sweep of section 8
 has ended. The first setup cycle it takes is the 65th cycle after reset (the
 9th with 8 sessions). A transfer started earlier is held with ``pready`` low
-and completes with the wait states above counted as if its setup cycle were
-that cycle.
+and completes as a transfer with its setup cycle in that cycle would, with
+the same wait states and data.
 
 The access types used in the tables are listed below.
 
