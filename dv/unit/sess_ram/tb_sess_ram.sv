@@ -62,6 +62,8 @@ module tb_sess_ram;
   rec_t ref_table[SESSIONS];
   rec_t expect_q[READS];
   logic check_q[READS];
+  logic last_wr_valid = 1'b0;
+  logic [SESSION_W-1:0] last_wr_session;
 
   task automatic fail(input string what);
     $display("ERROR cycle %0d: %s", cyc, what);
@@ -80,9 +82,13 @@ module tb_sess_ram;
         check_q[r] = rd_valid[r];
         expect_q[r] = (wr_valid && wr_session == rd_session[r]) ? wr_data : ref_table[rd_session[r]];
         if (rd_valid[r] && wr_valid && wr_session == rd_session[r]) bypassed++;
-        if (rd_valid[r] && wr_valid && wr_session == rd_session[r] - 1'b1) next_cycle++;
+        if (rd_valid[r] && last_wr_valid && last_wr_session == rd_session[r]) next_cycle++;
       end
       if (wr_valid) ref_table[wr_session] = wr_data;
+      last_wr_valid   = wr_valid;
+      last_wr_session = wr_session;
+    end else begin
+      last_wr_valid = 1'b0;
     end
   end
 
@@ -173,9 +179,11 @@ module tb_sess_ram;
     go_idle();
     repeat (3) @(negedge clk);
 
-    if (bypassed == 0 || next_cycle == 0) fail("no read met a write of its session");
+    if (bypassed == 0) fail("no read met a write of its session in the same cycle");
+    if (next_cycle == 0) fail("no read followed a write of its session in the next cycle");
     if (errors != 0) $fatal(1, "tb_sess_ram: %0d errors", errors);
-    $display("PASS tb_sess_ram (%0d reads, %0d met a write)", reads, bypassed);
+    $display("PASS tb_sess_ram (%0d reads, %0d met a write, %0d followed one)", reads, bypassed,
+             next_cycle);
     $finish;
   end
 
