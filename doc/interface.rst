@@ -1933,13 +1933,27 @@ two-stage synchronizer. The internal reset ends at the second rising edge of
 clk after rst_n rises, and the cycle after that edge is the first cycle after
 reset. In this section the first cycle after reset is called cycle 1.
 
+While the internal reset is asserted, every ``tready`` output, ``pready``,
+``ord_sts_tvalid``, ``rxp_tvalid``, ``hrx_tvalid`` and ``irq`` are low, and
+XGMII TX carries idle characters. A frame that was on XGMII TX is cut and
+never ends with /T/, so the link partner discards it. An APB transfer in
+progress is abandoned with no response, and the master must start it again.
+
+Reset returns every register of section 6 to its reset value, every session
+to CLOSED, every counter to 0 and every order context to free, and empties
+every FIFO and queue. Frames in the host FIFOs, order frames in flight and
+unacknowledged bytes in the retransmit buffer are lost. No status event is
+sent for an order that was live. The template and payload RAMs keep their
+contents, but every template is invalid until it is published again. The LFSR
+restarts from its reset value.
+
 The per-session tables are register files, whose contents are not reset.
 After every reset each table writes its reset value into its entries, one
 entry per cycle, in cycles 1 to N, where N is the number of sessions (64, or
 8 in a build with 8 sessions). This is the reset sweep. During the sweep
-``ord_req_tready`` and ``pready`` stay low. Every other port behaves as
-after the sweep. The first cycle in which each port takes a transfer is
-listed below.
+``ord_req_tready`` and ``pready`` stay low. Every other port, the output
+streams rxp and hrx included, behaves as after the sweep. The first cycle in
+which each input port takes a transfer is listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1950,7 +1964,7 @@ listed below.
      - N + 1 (cycle 65, or 9 with 8 sessions)
    * - APB (``pready``)
      - Setup cycle N + 1, so ``pready`` is high no earlier than cycle N + 3
-   * - ord_fld, ord_dec, htx, rxp, hrx
+   * - ord_fld, ord_dec, htx
      - 1
    * - XGMII RX
      - 1
@@ -1969,20 +1983,6 @@ A frame on XGMII RX during the sweep is received and handled as usual. No
 session can be open in the sweep, because no CMD write can reach the block,
 so the frame matches no session and goes wherever section 12.3.2 sends a frame
 of no session (hrx, or tmb_ctl_proto for ARP and ICMP echo).
-
-While the internal reset is asserted, every ``tready`` output, ``pready``,
-``ord_sts_tvalid``, ``rxp_tvalid``, ``hrx_tvalid`` and ``irq`` are low, and
-XGMII TX carries idle characters. A frame that was on XGMII TX is cut and
-never ends with /T/, so the link partner discards it. An APB transfer in
-progress is abandoned with no response, and the master must start it again.
-
-Reset returns every register of section 6 to its reset value, every session
-to CLOSED, every counter to 0 and every order context to free, and empties
-every FIFO and queue. Frames in the host FIFOs, order frames in flight and
-unacknowledged bytes in the retransmit buffer are lost. No status event is
-sent for an order that was live. The template and payload RAMs keep their
-contents, but every template is invalid until it is published again. The LFSR
-restarts from its reset value.
 
 9 Concurrency
 =============
