@@ -118,6 +118,8 @@ void ApbMaster::sample(TbEnv& env) {
   }
   if (phase_ != Phase::ACCESS) return;
   if (!d.pready) {
+    // A transfer started during the reset sweep waits for it uncounted
+    if (env.in_reset_sweep()) return;
     if (++waited_ > timeout_) {
       char text[80];
       std::snprintf(text, sizeof text, "APB access to 0x%04x saw no pready in %u cycles",

@@ -13,6 +13,7 @@
 #include <vector>
 
 #include "Vtmb_top.h"
+#include "tmb_regs.h"
 #include "verilated.h"
 
 namespace tmb_tb {
@@ -146,6 +147,12 @@ class TbEnv {
   }
   uint64_t reset_release_cycle() const { return release_cycle_; }
   uint64_t first_cycle_after_reset() const { return release_cycle_ + SYNC_CYCLES; }
+  // The session tables write their reset values in the first
+  // SWEEP_CYCLES cycles after reset, and ord_req and APB take transfers
+  // from the cycle after (interface section 8)
+  static constexpr unsigned SWEEP_CYCLES = TMB_RESET_SWEEP_CYCLES;
+  uint64_t first_access_cycle() const { return first_cycle_after_reset() + SWEEP_CYCLES; }
+  bool     in_reset_sweep() const { return !in_internal_reset() && cycle_ < first_access_cycle(); }
 
   // Random numbers
   uint64_t         seed() const { return seed_; }

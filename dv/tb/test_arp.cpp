@@ -856,7 +856,8 @@ TB_TEST(arp_reset_pending) {
   env.step(t.reset_end() - env.cycle());
   uint64_t release = env.cycle();
 
-  // First cycle after reset, then the reset values of interface section 6
+  // First cycle after reset, held by the reset sweep, then the reset values
+  // of interface section 6
   tmb_tb::ApbResult retry;
   bool              done = false;
   t.apb.post(false, TMB_REG_ARP_RETRY, 0, [&](const tmb_tb::ApbResult& result) {
@@ -864,7 +865,8 @@ TB_TEST(arp_reset_pending) {
     done  = true;
   });
   env.wait_until([&]() { return done; }, 100, "ARP_RETRY read after reset");
-  env.check(retry.cycle == release + 2 && !retry.error && retry.data == 0x00030064u,
+  env.check(retry.cycle == release + TbEnv::SWEEP_CYCLES + 2 && !retry.error &&
+                retry.data == 0x00030064u,
             "ARP_RETRY read in the first cycle after reset returned " + std::to_string(retry.data));
   const std::pair<uint32_t, uint32_t> resets[] = {
       {TMB_REG_SUBNET_MASK, 0},           {TMB_REG_GATEWAY, 0},

@@ -101,7 +101,8 @@ TB_TEST(cfg_write_edge) {
   env.step(8);
 
   // Cycles from posting a session write to its last access cycle (pready),
-  // which sets the edge the write takes effect at
+  // which sets the edge the write takes effect at. The write is set up in
+  // the cycle it is posted and has one wait state (interface section 6.1).
   ApbResult probe;
   bool      probe_done = false;
   uint64_t  posted = env.cycle();
@@ -112,7 +113,9 @@ TB_TEST(cfg_write_edge) {
                  });
   env.wait_until([&] { return probe_done; }, 64, "probe configuration write");
   const uint64_t lead = probe.cycle - posted;
-  if (probe.error || lead < 1) env.fail("probe configuration write failed");
+  if (probe.error || lead != 2)
+    env.fail(text("probe configuration write failed or took %llu cycles, not 2",
+                  (unsigned long long)lead));
   env.note("a session write completes %llu cycles after it is posted", (unsigned long long)lead);
   env.step(8);
 
@@ -303,6 +306,9 @@ TB_TEST(cfg_write_spec_edge) {
         env.wait_until([&] { return done; }, 64, "probe MODE write");
         lead = result.cycle - posted;
         done = false;
+        if (result.error || lead != 2)
+          env.fail(text("probe MODE write failed or took %llu cycles, not 2",
+                        (unsigned long long)lead));
       }
       if (env.cycle() + lead > access) env.fail("MODE write planned in the past");
       env.step(access - lead - env.cycle());

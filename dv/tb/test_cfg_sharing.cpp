@@ -476,13 +476,14 @@ TB_TEST(reset_cfg_copies) {
 // Session word reads after reset and at a write-back
 // =============================================================================
 
-// Each session word is read with its setup in the first cycle after a reset
-// that cut an open session with data sent, and returns its reset value after
-// two wait states. Then SND_MAX and CREDIT are read back to back across an
-// order's commit, and SND_UNA and CREDIT across the peer's ACK of it, in two
-// rounds one cycle apart. Every read completes after two wait states and
-// returns the model's old or new value, and all reads of both words and both
-// rounds agree on one setup cycle from which the new values are seen.
+// Each session word is read with its setup in the first cycle after the reset
+// sweep of a reset that cut an open session with data sent, and returns its
+// reset value after two wait states. Then SND_MAX and CREDIT are read back to
+// back across an order's commit, and SND_UNA and CREDIT across the peer's ACK
+// of it, in two rounds one cycle apart. Every read completes after two wait
+// states and returns the model's old or new value, and all reads of both
+// words and both rounds agree on one setup cycle from which the new values
+// are seen.
 TB_TEST(apb_sess_read_timing) {
   TxBench bench(env);
   bench.start();
@@ -506,7 +507,7 @@ TB_TEST(apb_sess_read_timing) {
     bench.model.reset();
     env.step(16);
     env.set_reset(false);
-    uint64_t first = env.first_cycle_after_reset();
+    uint64_t first = env.first_access_cycle();
     env.step(first - env.cycle());
     ApbResult result;
     bool      done = false;
@@ -517,11 +518,11 @@ TB_TEST(apb_sess_read_timing) {
     env.wait_until([&] { return done; }, 64, "session read after reset");
     uint32_t expected = 0;
     env.check(result.cycle == first + 3,
-              text("%s read in the first cycle after reset took %llu wait states", names[w],
-                     (unsigned long long)(result.cycle - first - 1)));
+              text("%s read in the first cycle after the reset sweep took %llu wait states",
+                     names[w], (unsigned long long)(result.cycle - first - 1)));
     env.check(!result.error && result.data == expected,
-              text("%s read in the first cycle after reset returned 0x%08x (0x%08x before the "
-                     "reset)",
+              text("%s read in the first cycle after the reset sweep returned 0x%08x (0x%08x "
+                     "before the reset)",
                      names[w], result.data, before));
   }
 

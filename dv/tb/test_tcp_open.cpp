@@ -182,12 +182,12 @@ TB_TEST(tcp_open_peer_plain) {
 
 // LFSR_LO returns state bits 31:0 of its setup cycle and latches bits 63:32
 // of the same cycle for LFSR_HI. Reads at random gaps, the first one in the
-// first cycle after reset, are compared with the model bit for bit.
+// first cycle after the reset sweep, are compared with the model bit for bit.
 TB_TEST(tcp_lfsr_stream) {
   TcpEnv    t(env);
   LfsrModel lfsr;
   env.reset(8);
-  env.step(t.reset_end() - env.cycle());
+  env.step(env.first_access_cycle() - env.cycle());
   uint64_t zero  = t.reset_end();
   int      reads = int(env.plusarg_int("reads", 200));
   int      wrong = 0;

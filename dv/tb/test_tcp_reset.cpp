@@ -9,8 +9,9 @@ using tmb_tb::TbEnv;
 namespace tmb_tcp_tb {
 
 // Reset is asserted while four sessions receive data. Every ready stays low in
-// reset, the first cycle after it takes an APB read and a raw frame on XGMII
-// RX, every session reads CLOSED, and a new open carries data again.
+// reset. A raw frame on XGMII RX in the first cycle after it is received
+// during the reset sweep, an APB read set up in that cycle completes after
+// the sweep, every session reads CLOSED, and a new open carries data again.
 TB_TEST(tcp_reset_mid_traffic) {
   TcpEnv                    t(env);
   tmb_tb::ResetReadyChecker ready_check(env);
@@ -60,9 +61,10 @@ TB_TEST(tcp_reset_mid_traffic) {
     if (sent.bytes.size() == raw.size() + 4) raw_start = sent.start_cycle;
   };
   t.inject(raw);
-  env.wait_until([&]() { return id_done; }, 100, "ID read after reset");
-  env.check(id.cycle == release + 2 && !id.error && id.data == TMB_ID_VALUE,
-            "ID read in the first cycle after reset failed");
+  env.wait_until([&]() { return id_done; }, TbEnv::SWEEP_CYCLES + 100, "ID read after reset");
+  env.check(id.cycle == release + TbEnv::SWEEP_CYCLES + 2 && !id.error && id.data == TMB_ID_VALUE,
+            "ID read set up in the first cycle after reset did not complete as one set up after "
+            "the reset sweep");
   env.step(3000);
   bool first_raw = std::find(t.raw_frames.begin(), t.raw_frames.end(), raw) != t.raw_frames.end();
   env.check(first_raw, "raw frame with /S/ " + std::to_string(raw_start - release) +
