@@ -316,6 +316,12 @@ in every first access cycle and capture the open's next hop in flops, which
 saves two macros but slows the MAC writes that interface section 11.3.7
 bounds.
 
+With the table in register files the unit meets timing at the slow corner
+after global placement and ``repair_design`` with a worst setup slack of
++176.8 ps at 65,015 cells (``make synth-unit UNIT=tmb_host``, commit
+a60c738). The worst path runs from the bypass select of the write port
+through the merge to ``scfg_wr``.
+
 In a build with fewer than 64 sessions the address map keeps its 64 session
 and 256 template blocks, and tmb_host_apb answers an access to a block of a
 session the build does not have as unmapped.
