@@ -59,11 +59,11 @@ module tb_sess_ram;
   int   reads = 0;
   int   bypassed = 0;
   int   next_cycle = 0;
-  logic last_wr_valid = 1'b0;
-  logic [SESSION_W-1:0] last_wr_session;
   rec_t ref_table[SESSIONS];
   rec_t expect_q[READS];
   logic check_q[READS];
+  logic last_wr_valid = 1'b0;
+  logic [SESSION_W-1:0] last_wr_session;
 
   task automatic fail(input string what);
     $display("ERROR cycle %0d: %s", cyc, what);
@@ -87,6 +87,8 @@ module tb_sess_ram;
       if (wr_valid) ref_table[wr_session] = wr_data;
       last_wr_valid   = wr_valid;
       last_wr_session = wr_session;
+    end else begin
+      last_wr_valid = 1'b0;
     end
   end
 
