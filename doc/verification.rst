@@ -50,6 +50,8 @@ documents listed below.
    * - Protocol models
      - ``doc/models.rst``
 
+The limits of the testbench's models are listed in ``doc/verification/limits.rst``.
+
 3 Unit testbenches
 ==================
 

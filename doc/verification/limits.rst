@@ -1,0 +1,145 @@
+=====================================
+Tombolo-TOE Testbench Model Limits
+=====================================
+
+1 Soak model
+============
+
+The soak compares the engine with a transaction-level model over 64
+sessions and an impaired link (``doc/verification/soak.rst``). Where the
+specification gives no cycle for an effect at the ports, the model accepts
+any outcome inside a window. The windows are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 15 40
+
+   * - Check
+     - Window
+     - Reason
+   * - Admission code, ACK and TSecr of an order frame against the model's
+       credit and receive state
+     - 256 cycles
+     - No cycle from a peer segment on XGMII RX to the admission credit or
+       to the ACK and TSecr of an order frame is specified
+   * - Admission RING, or a WINDOW answer not otherwise explained, after a
+       retransmission of the session
+     - 3,000 cycles
+     - A timeout is seen only when its frame leaves
+   * - Duplicate ACK counted after the clear of an expiry
+     - 128 cycles before the retransmission's /S/
+     - No bound from an expiry to its retransmission on XGMII TX is
+       specified (118 cycles seen)
+   * - RX_INGRESS_DROP pulse after a segment
+     - 64 cycles after its last FCS byte
+     - No cycle from a segment's /T/ to its drop pulse is specified
+   * - Admission NO_CONTEXT after a commit
+     - 64 cycles
+     - Committed frames wait for tmb_tcp_state
+
+The limits of the model that remain are listed below with their effect.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Limit
+     - Effect
+   * - Timeouts learned from the wire
+     - A fast or partial-ACK retransmission whose frame is held for RTO_MIN
+       or longer (for example behind a long pause of its priority) is taken
+       as a timeout.
+   * - Expiry next to a third duplicate ACK
+     - The model takes the request and keeps the expiry as a second
+       reading, which it adopts when a later admission answer or WINDOW end
+       shows it (seeds 132 and 140 of the long soak needed it). A case that
+       no later answer shows can leave the model in the wrong congestion
+       state until both readings agree again.
+   * - Ingress drops not placed
+     - A drop among several segments that ended within the 64-cycle window
+       is placed only when the drops equal the segments with payload.
+       Otherwise it is counted in the summary, and the ACK check of those
+       sessions takes any value from the rcv_nxt before them (6 of 152 drops
+       in a run of seed 201). Drops occur only with ``+rxp_stall=1``.
+   * - ACK timing
+     - The soak does not check when each owed ACK leaves, because pause
+       frames hold ACKs for long times. The receive tests check it.
+   * - Refusal when a pin moves
+     - Interface section 10.4.2 states that a retransmit pin changes no
+       admission answer by itself. Because RING is accepted for 3,000 cycles
+       after a retransmission, the soak would not catch a design that
+       refused the pinned session with RING when a pin is set or moved.
+   * - Peer resends in the stimulus phase
+     - The peer resends its whole unacknowledged stream after each silence
+       of its resend time. With many sessions behind, these resends queue
+       before XGMII RX for longer than that time and are queued again, which
+       can run the drain out of cycles. Pacing them as in the drain moves
+       every seed onto another path, on which seeds 104, 105, 109, 111, 125
+       and 136 failed, so it is used in the drain only.
+   * - ARP next hops never change
+     - Up to 12 sessions open in ARP mode and every request is answered, but
+       no host changes its MAC during a run, so the rewrite of PEER_MAC in
+       bound sessions (interface section 11.3.5) is checked only by the ARP
+       tests.
+
+2 Top-level test models
+=======================
+
+The limits of the models of the directed top-level tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Limit
+     - Effect
+   * - Reorder model
+     - Once all eight reorder slots are taken, the receive tests compare the
+       payload stream with the peer's stream only and skip the ACK-timing
+       rules, and say so in their logs.
+   * - Offer cycle of the order model
+     - The offer cycle of an order behind a frame does not cover a frame
+       ahead that is withdrawn (STALE, CLOSED, WINDOW, or a change of
+       template in its grant cycle or the next).
+
+3 Unit benches and property checkers
+====================================
+
+The limits of the unit-level checkers are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Limit
+     - Effect
+   * - Window of the timer property checker
+     - An expiry that can be either the late expiry of a replaced deadline
+       or the expiry of the new one is counted as the late one, and the new
+       deadline is then allowed once more within its bound, so the delivery
+       and exactly-once checks are weaker in that window. Only the case of
+       tb_timer catches the old hold of the timer hand.
+   * - Reversed routes in the ctl_proto bench
+     - The random option lists must reverse at least 15 routes per run. The
+       default seed gives 30 and seed 11 gives 21.
+
+4 Protocol models
+=================
+
+The limits of the Murphi models of ``make model`` are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Limit
+     - Effect
+   * - Size of the message model
+     - ``model/tmb_commit.m`` with three orders per session does not finish
+       in 300 s, so ``make model`` also checks a copy with a ring and window
+       of one unit, the smallest size that shows the pin case.
+   * - Pipeline model of tmb_tcp_state
+     - ``model/tmb_pipeline.m`` models the ring credit of a write-back that
+       meets a requested retransmission, but not the input registers of
+       segments, commits and expiries or the registered ``spec_busy``. Its
+       hazard rules are unchanged by them.
