@@ -6,36 +6,39 @@ Tombolo-TOE Design Review
 ========
 
 The plan was reviewed before design work by reviewers who had no part in it
-and who read only the requirements and the plan. Each worked concrete cases
-through the plan step by step (operations that meet on the same state, full
-queues, errors and resets in mid-operation) and recomputed its budgets. Only
-faults shown by a failing case were recorded. A second review of the plan
-added five cases (R-1 to R-5). The message model found one more (M-1), and
-the pipeline model another (P-1). Both models are described in the protocol
-models document.
+and who read only the requirements and the plan. Each reviewer worked
+concrete cases through the plan step by step (operations that meet on the
+same state, full queues, errors and resets in mid-operation) and recomputed
+its budgets, and only faults shown by a failing case were recorded. Later
+changes to the architecture were reviewed in the same way (sections 3 to 5).
 
-2 Findings
-==========
+Every finding is given as its failing case, its severity, the fix or the
+reason for none, and the test or run that covers it. Names without a prefix
+are top-level tests in ``dv/tests/*.list``, names starting with ``tb_`` are
+unit testbenches under ``dv/unit``, and model runs are those of ``make
+model``.
 
-Each finding is listed below with its severity, the fix taken into the
-design, and the test or run that covers it. Names without a prefix are
-top-level tests in ``dv/tests/*.list``, names starting with ``tb_`` are unit
-testbenches under ``dv/unit``, and model runs are those of ``make model``.
+2 Review of the plan
+====================
+
+The findings of the first review (DR), of a second review of the plan (R),
+of the message model (M) and of the pipeline model (P) are listed below.
+Both models are described in ``doc/models.rst``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 8 34 32 20
+   :widths: 6 34 8 32 20
 
    * - Id
-     - Severity
      - Failing case
-     - Fix
+     - Severity
+     - Fix or reason
      - Covered by
    * - DR-1
-     - High
      - Orders A and B on one session back to back. B took its sequence number
        from the snd_max mirror before A's commit reached it, so B reused A's
        sequence numbers and overwrote A's ring bytes.
+     - High
      - tmb_spec_tx keeps a per-session next sequence number, advanced at the
        outcome and bound when beat 4 leaves. Reservations are released at the
        write-back, in the same credit table update that takes the mirror's
@@ -43,131 +46,131 @@ testbenches under ``dv/unit``, and model runs are those of ``make model``.
      - test_tx_back_to_back, test_tx_window_turn, tb_spec_tx (commit credit),
        pipeline model (SPEC_NEXT_SEQ, RELEASE_AT_WB)
    * - DR-2
-     - High
      - With B waiting for A's outcome, B's /S/ slipped by 2 to 6 cycles and
        the link was busy 80 to 97.5% of cycles.
+     - High
      - B may start before A resolves, because B's beat 4 always leaves after
        A's decision deadline. An assertion in tmb_spec_tx checks this.
      - test_tx_saturation (busy measured), test_tx_back_to_back, assertion in tmb_spec_tx
    * - DR-3
-     - High
      - Abort of B while committed frame A was still ending put /E/ into A.
+     - High
      - The direct abort path acts only on the aborted frame's own beats. A
        frame whose /S/ is not yet on the wire is squashed whole.
      - test_tx_abort_behind, tb_mac
    * - DR-4
-     - High
      - A capture into a ring word shared with unacknowledged bytes wrote the
        whole word, and a later retransmit sent corrupted bytes under a valid
        checksum.
+     - High
      - The first and last words of every capture are read and merged.
      - tb_retx_buf (captures beside pre-filled bytes)
    * - DR-5
-     - High
      - A change of template before the IP length beat was taken without a new
        admission and wrote past the reservation and the peer's window.
+     - High
      - A change of template passes admission again or aborts (TEMPLATE).
      - test_tx_change, tb_spec_tx
    * - DR-6
-     - High
      - A paused head context, or one waiting for a commit with speculation
        off, blocked every later context.
+     - High
      - Oldest eligible context first, request order within a session, the
        speculation mode latched at admission, and a stale bound.
      - test_tx_pause_head, test_tx_spec_off, tb_spec_tx (STALE, WINDOW, CLOSED)
    * - DR-7
-     - High
      - Software rewrote a template while an order using it was past its
        checksum beat.
+     - High
      - Per-template in-use count from admission to outcome. A write to a
        valid or in-use template returns PSLVERR.
      - test_tx_template_busy, tb_spec_tx
    * - DR-8
-     - High
      - A fast retransmit summed its range and then waited. An ACK freed the
        ring, a new order was captured over the range, and the second pass
        sent new bytes under the old checksum.
+     - High
      - A pending retransmit pins its range from its first pass to its frame's
        end, and the ring credit counts space only from the pin.
      - tcp_fast_retransmit_loaded, tcp_rto_bank_contention, tb_retx_buf, message model (CLIP_PIN)
    * - DR-9
-     - Medium
      - Four duplicate ACKs queued, then rcv_nxt advanced, and four ACKs of the
        new rcv_nxt went out, three of them duplicates.
+     - Medium
      - The duplicate count is cleared when rcv_nxt advances. A segment that
        fills a hole requests an immediate ACK.
      - tb_tcp_state (duplicates after rcv_nxt advances), rx_out_of_order
    * - DR-10
-     - Medium
      - At 98% load the MAC had no gap in which to insert XOFF.
+     - Medium
      - Pause frames are a scheduler class above SPEC, granted at the next
        frame boundary.
      - tb_mac (XOFF, refresh and XON)
    * - DR-11
-     - High
      - A late field in the TCP checksum beat left no time for the port to
        checksum path in one cycle.
+     - High
      - Fields are registered at the port. The checksum patch is a 16-bit
        sideband applied in the scheduler stage.
      - test_tx_late_field, test_tx_late_field_ts, tb_spec_tx
    * - DR-12
-     - High
      - The third duplicate ACK behind a full-size segment reached the TCB
        about 170 cycles late, or never with the ingress buffer full.
+     - High
      - Descriptors carry the parsed header. tmb_tcp_rx has a header stage at
        one descriptor per 8 cycles and a separate payload mover.
      - tcp_fast_retransmit_loaded (cycles measured), tb_tcp_rx (header rate)
    * - DR-13
-     - High
      - Admission as a mux, a subtraction and a minimum took about 3.3 ns.
+     - High
      - Credits less reservations are held in flops updated off the request
        path, so admission is a mux and a compare.
      - test_tx_latency, tb_spec_tx, pipeline model (ADM_INFLIGHT)
    * - R-1
-     - High
      - An order committed early and aborted by a late field left a sequence
        gap, and its bytes were later retransmitted as valid data.
+     - High
      - The next sequence number advances only when the decision deadline has
        passed with a commit.
      - test_tx_back_to_back, tb_spec_tx, message model (DEADLINE_ADVANCE)
    * - R-2
-     - High
      - Two sessions to one gateway drew the same ephemeral port.
+     - High
      - The candidate 4-tuple is compared with every session that is not
        CLOSED, and a match draws another sample.
      - tcp_open_port_collision, tcp_open_port_collision_time_wait, tb_tcp_state
    * - R-3
-     - High
      - An order admitted before a retransmit's pin took effect overwrote the
        range between the two passes.
+     - High
      - The pin clips its start to the snd_una used for admission.
      - tb_retx_buf (clipping), tcp_retx_pin_ack_race, message model (CLIP_PIN)
    * - R-4
-     - High
      - A FIN built while an order was on the wire took the order's sequence
        number.
+     - High
      - On close, unstarted contexts are aborted (CLOSED) and the FIN waits
        until no order of the session is open.
      - tcp_fin_after_order, message model (FIN_WAITS)
    * - R-5
-     - Medium
      - A lost window update left a session refusing orders, with nothing to
        arm the persist timer.
+     - Medium
      - Persist is armed whenever nothing is in flight and the peer window is
        below the largest template payload.
      - tcp_persist_small_window, tcp_zero_window_persist
    * - M-1
-     - High
      - A queued context started after its session had been closed, so a
        commit reached the TCB after the FIN.
+     - High
      - A context never starts once its session has left ESTABLISHED.
      - tb_spec_tx (CLOSED), message model
    * - P-1
-     - High
      - A retransmit's first pass clipped its pin to the mirror snd_una in the
        cycle an ACK of its session was written back. The mirror counted ring
        space from the new snd_una until a refresh passed the pipeline, and an
        order was admitted over the pinned range.
+     - High
      - The write-back also counts ring space from the seq of a retransmit
        request presented in its stage E, so the mirrored credit never counts
        bytes that a pin holds or is about to hold. Admission uses that credit
@@ -179,74 +182,72 @@ testbenches under ``dv/unit``, and model runs are those of ``make model``.
 3 Review of the per-session table sharing
 =========================================
 
-The way units share the per-session tables was changed for timing closure.
-Before the change, the session configuration, the TCB mirror
-and the receive mirror left their owners as whole 64-entry arrays, about
-26,000 wires into five units. After it, each owner sends every write as one
-record with its session index, and each consumer keeps its own copy of the
-fields it uses. The changed plan was reviewed in the same way as the first,
-by a reviewer who read only the requirements and the plans. The findings are
-listed below with the fix built and the test or run that covers each.
+The session configuration, the TCB mirror and the receive mirror once left
+their owners as whole 64-entry arrays, about 26,000 wires into five units.
+For timing closure, each owner now sends every write as one record with its
+session index, and each consumer keeps its own copy of the fields it uses.
+The changed plan was reviewed by a reviewer who read only the requirements
+and the plans. The findings are listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 8 34 32 20
+   :widths: 6 34 8 32 20
 
    * - Id
-     - Severity
      - Failing case
-     - Fix
+     - Severity
+     - Fix or reason
      - Covered by
    * - TS-1
-     - High
      - A consumer that registers its selected record one cycle early loses a
        write of the same session in that cycle. An RST write-back meeting an
        order request admitted the order of a closed session.
+     - High
      - The table copy has registered read ports that take a write of the
        same cycle, highest lane first. Every early select uses them.
      - formal proof of tmb_sess_table, assertion a_read_current, cfg_write_meets_request
    * - TS-2
-     - Medium
      - A broadcast sent from a flop one cycle after the owner's edge let
        spec_tx release a reservation before its copied credit fell, and an
        order beyond the peer's window was admitted.
+     - Medium
      - The broadcast is the owner's own write, unregistered. An owner that
        delays it delays its own entry by the same cycle.
      - spec_window_release_edge
    * - TS-3
-     - Medium
      - A register-file copy keeps old values across a reset, so a session
        reopened with only its peer fields written kept its old tag and
        speculation mode.
+     - Medium
      - Configuration copies are flops reset to the owner's reset value.
      - reset_cfg_copies
    * - TS-4
-     - Medium
      - Two receive-mirror writers naming one session in one cycle leave the
        copies with a record the owner does not hold.
+     - Medium
      - The two lanes never name one session in a cycle, and tmb_tcp_rx
        asserts that each lane's record is the owner's next entry.
      - tb_tcp_rx (lane clashes), assertions a_lanes_disjoint and a_lane1_is_next_entry
    * - TS-5
-     - Medium
      - A configuration write landing between the beats of one frame gave it
        half the old and half the new destination address under one
        checksum.
+     - Medium
      - Each frame builder latches the session fields once per frame. The
        interface specification states which orders a write applies to.
      - cfg_write_mid_frame
    * - TS-6
-     - Low
      - An early register of a select whose index comes from an arbitration
        in the same cycle adds a cycle to that path.
+     - Low
      - Each unit document lists its registered selects and the source of
        each index. The fast retransmit takes 32 cycles, one of them spent
        by the scheduler's pick of an idle port one cycle ahead.
      - tcp_fast_retransmit, tcp_fast_retransmit_loaded
    * - TS-7
-     - Low
      - The read-port plan added an APB wait state that the APB setup phase
        makes unnecessary, and stated two different cycles for the value read.
+     - Low
      - The read ports are addressed from PADDR in the setup phase. A read
        returns the table as of its setup cycle, with no added wait state.
      - tb host_regs, apb_sess_read_timing
@@ -254,85 +255,90 @@ listed below with the fix built and the test or run that covers each.
 4 Review of the order path, ARP, ring credit and scheduler changes
 ==================================================================
 
-Four changes to the plan were reviewed together, by a reviewer who read only
-the requirements, the plans and the changed sections of the specification:
-a change of template taken up to S+1 with a second admission and the
-withdrawal of offered frames (STALE, CLOSED, WINDOW), ARP next-hop
-resolution with a cache in tmb_ctl_proto and the open held in tmb_host, the
-ring credit counted from a retransmit request in the cycle before its pin,
-and a scheduler whose ready outputs come from registers. The findings are
-listed below with the fix built and the test or run that covers each. The
-ring credit change met every case worked against it, DR-8 included.
+Four changes to the plan were reviewed together by a reviewer who read only
+the requirements, the plans and the changed sections of the specification.
+They are listed below.
+
+* A change of template taken up to S+1 with a second admission, and the
+  withdrawal of offered frames (STALE, CLOSED, WINDOW)
+* ARP next-hop resolution with a cache in tmb_ctl_proto and the open held
+  in tmb_host
+* The ring credit counted from a retransmit request in the cycle before its
+  pin
+* A scheduler whose ready outputs come from registers
+
+The ring credit change met every case worked against it, DR-8 included.
+The findings are listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 8 34 32 20
+   :widths: 6 34 8 32 20
 
    * - Id
-     - Severity
      - Failing case
-     - Fix
+     - Severity
+     - Fix or reason
      - Covered by
    * - TS-8
-     - High
      - A lookup that matches a pending entry in the cycle the aging scan
        reads it gets its answer after the scan has freed the entry for a
        failed resolution. The session misses ARP_FAILED, waits on a free
        entry for ever, and is later bound to the MAC of another next hop
        that reuses the entry.
+     - High
      - A lookup reads its entry again in the cycle it acts, and the aging
        scan drops its decision on an entry that a lookup or a learned frame
        acted on meanwhile. Interface section 9 states the order.
      - tb_ctl_proto sweeps of lookups around a failure and an expiry
    * - TS-9
-     - Medium
      - The same window with a hit that meets an expiry binds a session to a
        freed entry, so a later next hop's MAC change rewrites that session's
        PEER_MAC.
+     - Medium
      - As TS-8.
      - tb_ctl_proto expiry sweep, arp_refresh_unanswered
    * - TS-10
-     - Medium
      - The offer cycle at which an order takes the session configuration was
        stated only for a frame ahead that runs to its last beat. Behind a
        frame withdrawn in S or S+1 the order is offered about 20 cycles
        earlier, so a tag-mode write in between gave it the old mode where
        the specification gave the new one.
+     - Medium
      - Interface section 6.5 gives the offer cycle for every way the frame
        ahead ends, and the tag mode is taken once, at the offer, for both
        the frame length and the deadlines.
      - tb_spec_tx (offer after an aborted frame, tag write while waiting), cfg_write_queued_order
    * - TS-11
-     - Low
      - CLOSED or WINDOW met in the grant cycle and a change of template in
        S+1 whose second admission fails gave two different end codes for
        one order.
+     - Low
      - The condition's code wins over TEMPLATE, stated in sections 3.5, 3.6
        and 9.
      - tb_spec_tx (condition meeting a change)
    * - TS-12
-     - Medium
      - The scheduler and MAC changes left the unit documents describing a
        combinational grant, a same-cycle pause and a start_ok that no longer
        exist, and the fast retransmit figure at 31 cycles.
+     - Medium
      - The unit documents, interface sections 5.2.5 and 5.3.2 and the
        figures were rewritten for the registered pick. The fast retransmit
        is now 32 cycles, within its limit of 32.
      - formal tmb_tx_sched proofs, test_tx_latency, tcp_fast_retransmit
    * - TS-13
-     - Low
      - On an idle port, an XOFF offered in the cycle an order frame is
        offered follows that order frame, where the old grant sent it first.
+     - Low
      - Not changed in the design, because a combinational override would
        bring back an input-to-output path. Interface section 5.2.5 states
        it, and the high mark already allows one maximum frame ahead of the
        pause frame.
      - tb_tx_sched, tcp_pfc_pause_acks
    * - TS-14
-     - Low
      - The ARP cache is keyed by the IPv4 address alone, so two sessions on
        different VLANs that open to one overlapping address share an entry
        and one of them is sent the other VLAN's MAC.
+     - Low
      - Not changed. Interface section 11.3.3 states that entries are keyed
        by address, and the limit is listed in doc/known_issues.rst.
      - none
@@ -341,31 +347,35 @@ ring credit change met every case worked against it, DR-8 included.
 =======================================================================================
 
 Three further changes to the plan were made for a hang found by a test and
-for timing. A change of template now waits at most one cycle and takes the
+for timing. A change of template waits at most one cycle and takes the
 admission cycle from a request, which is refused with CHANGE. tmb_host
 registers its APB transfer in the setup cycle and answers with wait states.
 ``rx_ctl`` leaves the write-back stage of tmb_tcp_state and is registered in
-tmb_tcp_rx, whose descriptor ready now comes from flops. The control-segment
-source of tmb_tcp_state now registers its pick, and its open interlock counts
-the retransmit pin from a register. The faults that the
-designers found in their own changes are listed below with their fixes.
+tmb_tcp_rx, whose descriptor ready comes from flops. The control-segment
+source of tmb_tcp_state registers its pick, and its open interlock counts
+the retransmit pin from a register.
+
+5.1 Designers' findings
+-----------------------
+
+The faults that the designers found in their own changes are listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 8 34 32 20
+   :widths: 6 34 8 32 20
 
    * - Id
-     - Severity
      - Failing case
-     - Fix
+     - Severity
+     - Fix or reason
      - Covered by
    * - TS-15
-     - High
      - A change of template for a queued order arrives with a request, and
        the strategy sends a request in every later cycle. The change waited
        for a cycle without a request, so the order was never granted and
        held its context and reservation until STALE, or for ever with STALE
        at 0.
+     - High
      - A change that waited enters admission in the next cycle and takes
        that cycle from the request, which is refused with the new code
        CHANGE. A change accepted in cycle t is checked in t+1 or t+2
@@ -377,7 +387,6 @@ designers found in their own changes are listed below with their fixes.
        against requests and template accesses, change bound monitor),
        a_change_waits_once, test_tx_change_fields
    * - TS-16
-     - High
      - tmb_host missed timing at WC by 1,686 ps, because the read select ran
        from ``paddr`` to the response flops in the setup cycle and the
        session configuration left on ``scfg_wr`` through a 64:1 select.
@@ -389,6 +398,7 @@ designers found in their own changes are listed below with their fixes.
        a SESS_EVENT read would return an event of its own setup cycle, a
        counter event would become visible one cycle earlier, and an
        ARP-mode OPEN could form its next hop from another session's record.
+     - High
      - The transfer is registered in its setup cycle, reads take one wait
        state (two for session registers) and writes take effect at the
        edge that ends the last access cycle (interface sections 6.1 and
@@ -399,7 +409,6 @@ designers found in their own changes are listed below with their fixes.
        open's record comes from the read port of the command's session.
      - host_regs (write_edge, interrupts, sessions, arp), cfg.list, tcp.list
    * - TS-17
-     - High
      - ``rx_ctl`` registered inside tmb_tcp_rx alone. The write-back of a
        SYN-ACK requests an ACK and sends OPEN. The control-segment builder of
        tmb_tcp_state picks the session in the next cycle and loads its
@@ -407,6 +416,7 @@ designers found in their own changes are listed below with their fixes.
        ACK carries the rcv_nxt of the previous connection (0 after reset).
        The order frames of tmb_spec_tx, retransmitted frames and an APB read
        of RCV_NXT see the same one-cycle lag.
+     - High
      - tmb_tcp_state drives ``rx_ctl`` from its write-back stage, from
        flops, and tmb_tcp_rx registers it and applies it in the next cycle.
        Lane 1 of ``rxm_wr`` then reaches every receive table on the same edge
@@ -416,33 +426,33 @@ designers found in their own changes are listed below with their fixes.
      - tb_tcp_state (lane 1 one cycle after ``rx_ctl``), a_ctl_read,
        a_lane1_is_next_entry, tcp_open_mss, tcp_orders_acked, tcp_soak
    * - TS-18
-     - Medium
      - A second change of template accepted in the cycle in which the
        order's first change entered admission set the waiting bit that the
        entry cleared at the same edge. The second change was lost, and the
        order was sent on the first change's template.
+     - Medium
      - The entry clears the waiting bit ahead of the decision port, so the
        second change waits and is checked in the cycle after the first
        (interface section 3.5).
      - tb_spec_tx (change under a request in every cycle, which sends second
        changes to orders whose change waits or is being checked)
    * - TS-19
-     - Low
      - ``rxd_ready`` combinational from ``rxd_valid`` and ``seg_ready``
        fails the port budget by construction (-891.8 ps on 938581f). Taken
        from flops alone, a descriptor can no longer be taken in the cycle
        its predecessor's segment event leaves.
+     - Low
      - Accepted. A descriptor now takes 6 cycles where it took 5, and 5
        more for each stored segment it connects (interface section 12.5.4).
        The 64-byte receive target needs one per 10.5 cycles.
      - tb_tcp_rx header rate (6 cycles), rx_rate_64b
    * - TS-20
-     - Medium
      - A descriptor of a session is in the header stage when a registered
        OPEN or CLOSE of the session is applied. Killing by the arrival cycle
        would let an event whose H4 falls in the apply cycle write lane 0
        beside lane 1, and an event issued in the apply cycle would read the
        entry without the change.
+     - Medium
      - Every kill, slot clear and check clear uses the registered change, so
        the rules are those of the apply cycle. An event issued then reads
        the table after the change, in its H1. Interface section
@@ -451,7 +461,6 @@ designers found in their own changes are listed below with their fixes.
        every offset from -2 to 6 cycles), a_lanes_disjoint, formal
        tmb_tcp_rx_slots
    * - TS-21
-     - Medium
      - The control-segment source of tmb_tcp_state failed timing by
        1,522.6 ps (``make synth-unit UNIT=tmb_tcp_ctrl_wrap`` on 0d15a2c).
        The table read ports were addressed by the round-robin pick through
@@ -462,6 +471,7 @@ designers found in their own changes are listed below with their fixes.
        request flops. Registering the pick delays every control frame by
        one cycle, which must not break the SYN-ACK case of TS-17 or the
        back-to-back offer of control frames.
+     - Medium
      - The pick is registered with a one-hot copy, and the table reads are
        addressed from that register. The session is served two cycles after
        its pick (interface section 10.3.2), so the ACK of a SYN-ACK reads
@@ -474,11 +484,11 @@ designers found in their own changes are listed below with their fixes.
      - tb_tcp_state, a_one_frame, a_sel_hot, a_pick_idle, tcp.list,
        soak.list, ``make synth-unit UNIT=tmb_tcp_ctrl_wrap``
    * - TS-22
-     - Low
      - ``retx_pin`` reached the open event's issue combinationally through
        ``retx_busy``, and from there the session-table read ports and the
        TCB read address (-901.0 ps from the port to ``retx_busy`` alone in
        ``make synth-unit UNIT=tmb_tcp_pipe_wrap`` on 0d15a2c).
+     - Low
      - ``retx_busy`` counts the pin from its registered copy. A new pin
        always comes from the request accepted two cycles before it, which
        ``retx_busy`` still counts in the cycle the pin appears, so no cycle
@@ -488,7 +498,7 @@ designers found in their own changes are listed below with their fixes.
        a_pin_from_request, tcp_retx_pin_ack_race
 
 The cases below were worked through for the bounded change of template
-while it was designed, and none showed a fault beyond TS-18.
+while it was designed. None showed a fault beyond TS-18.
 
 .. list-table::
    :header-rows: 1
@@ -518,101 +528,117 @@ while it was designed, and none showed a fault beyond TS-18.
        order whose change is in its checks reads the length those checks
        write at the same edge.
 
+5.2 Independent review
+----------------------
+
 The three changes were then read by a reviewer who had no part in them,
 from the requirements, the plan, the changed sections of the specification
 and the RTL differences. Unit benches and the cfg, tcp and tx lists were run
 on a copy of the integration, and two findings were reproduced or measured
-in simulation. The findings are listed below with their outcome.
+in simulation. The findings are listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 8 34 32 20
+   :widths: 6 34 8 32 20
 
    * - Id
-     - Severity
      - Failing case
-     - Fix
+     - Severity
+     - Fix or reason
      - Covered by
-   * - R-1
-     - High
+   * - IR-1
      - The merge of the frame builder change dropped the end of a task in
        the spec_tx unit bench, which then did not build, so none of its
        cases ran on the integration.
+     - High
      - The two lines were restored, and every merge runs the unit benches
        before it lands.
      - make test (tb_spec_tx)
-   * - R-2
-     - Medium
+   * - IR-2
      - A second change waits behind a request while the order's first
        change fails its checks (or a field ends the order). The waiting
        change does not enter in the next cycle and the request of that
        cycle is admitted, where section 3.5 said it was refused with CHANGE.
+     - Medium
      - The design is kept, because admitting the request is the better
        outcome. Section 3.5 and the table of section 9 now state it.
      - tb_spec_tx (waiting change of an ended order: a first change that
        fails its checks, and a field beside the entering change)
-   * - R-3
-     - Low
+   * - IR-3
      - A descriptor whose segment connects stored segments takes 5 cycles
        more for each of them (6, 11, 16 and 21 cycles measured for 0 to 3),
        while section 12.5.4 gave at most 8 cycles without exception.
+     - Low
      - Section 12.5.4 and the unit document give 6 cycles plus 5 for each
        connected segment.
      - tb_tcp_rx connect rate (0 to 3 connected segments)
-   * - R-4
-     - Low
+   * - IR-4
      - The wait-state table of section 6.1 gave at least one wait state for
        a CMD write, where the design and section 6.5 give two.
+     - Low
      - The table says at least 2.
      - host_regs (CMD write wait states)
-   * - R-5
-     - Low
+   * - IR-5
      - Three review rows stood outside their table and did not render.
+     - Low
      - The rows of this section are in one table.
      - none
-   * - R-6
-     - Low
+   * - IR-6
      - a_change_wait_bound held by construction, and a_change_waits_once
        looked only at queued contexts, so a pending change bit left set on
        an offered or started context was not checked.
+     - Low
      - a_change_wait_bound is removed, and a_change_waits_once is written
        on the pending bits of every live context.
      - tb_spec_tx, the tx list and make formal pass with it
 
-The reviewer found no fault in the other cases worked: changes and requests
-in every cycle, a second change in the entry cycle of the first, an abort,
-STALE or WINDOW withdrawal at the entry, a grant or offer in the cycle of a
-change, APB transfers back to back, every PSLVERR case, a CMD write waiting
-for ``cmd_ready``, a resolver MAC write against an APB write of the same
-session, the IRQ_STATUS, SESS_EVENT and counter rules, and descriptors of a
-session before, in and after the apply cycle of a registered OPEN or CLOSE.
-Timing of the new paths, the ARP bounds of section 11.3 after the resolver's
-inputs gained a register, and the input registers of the host FIFOs were not
-reviewed.
+The reviewer found no fault in the other cases worked, which are listed
+below.
+
+* Changes and requests in every cycle, a second change in the entry cycle
+  of the first, and an abort, STALE or WINDOW withdrawal at the entry
+* A grant or offer in the cycle of a change
+* APB transfers back to back, every PSLVERR case and a CMD write waiting
+  for ``cmd_ready``
+* A resolver MAC write against an APB write of the same session, and the
+  IRQ_STATUS, SESS_EVENT and counter rules
+* Descriptors of a session before, in and after the apply cycle of a
+  registered OPEN or CLOSE
+
+Timing of the new paths, the ARP bounds of section 11.3 after the
+resolver's inputs gained a register, and the input registers of the host
+FIFOs were not reviewed.
+
+5.3 Review of the timing and echo option changes
+------------------------------------------------
 
 A later set of changes, made for timing and for the echo options, was read
-in the same way by a reviewer who had no part in it. It covers the
-registered control-segment pick and the open interlock of tmb_tcp_state
-(TS-21, TS-22), the per-context session fields, frame register loads and
-patch trees of tmb_spec_tx with the SPEC_EN admission edge of interface
-section 6.5, the Record Route and Timestamp updates, unanswered requests and
-reply latency bound of tmb_ctl_proto (sections 11.4 and 11.6), the split
-request end of tmb_retx_buf, and the one-hot read ports of tmb_tcp_rx. The
-unit benches of tcp_state, spec_tx, ctl_proto and retx_buf were run on copies
-of the changed units and passed, the spec_tx and ctl_proto benches with
-added cases. The finding is listed below.
+in the same way by a reviewer who had no part in it. The changes read are
+listed below.
+
+* The registered control-segment pick and the open interlock of
+  tmb_tcp_state (TS-21, TS-22)
+* The per-context session fields, frame register loads and patch trees of
+  tmb_spec_tx, with the SPEC_EN admission edge of interface section 6.5
+* The Record Route and Timestamp updates, unanswered requests and reply
+  latency bound of tmb_ctl_proto (interface sections 11.4 and 11.6)
+* The split request end of tmb_retx_buf
+* The one-hot read ports of tmb_tcp_rx
+
+The unit benches of tcp_state, spec_tx, ctl_proto and retx_buf were run on
+copies of the changed units and passed, the spec_tx and ctl_proto benches
+with added cases. The finding is listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 8 34 32 20
+   :widths: 6 34 8 32 20
 
    * - Id
-     - Severity
      - Failing case
-     - Fix
+     - Severity
+     - Fix or reason
      - Covered by
-   * - R-7
-     - Low
+   * - IR-7
      - Section 11.6 bounds the reply's /S/ at 48 cycles after the request's
        /T/ on an idle transmit port with no other frame waiting or being
        sent, and section 11.4.5 relies on that bound for the timestamp
@@ -622,6 +648,7 @@ added cases. The finding is listed below.
        tmb_tx_sched for about 512 cycles while the port is idle. A pause of
        the priority of CTRL_URGENCY (802.3x, or 802.1Qbb on its PCP) holds
        the reply in the same way.
+     - Low
      - Section 11.6 now gives the bound only while the CTRL bucket allows a
        start and neither an 802.3x pause nor a PFC pause holds the priority
        of CTRL_URGENCY, and says that an empty bucket or a pause holds the
@@ -631,44 +658,62 @@ added cases. The finding is listed below.
        its unit document (section 4). Not simulated. ctl_reply_latency runs
        with the buckets disabled and no pause.
 
-The reviewer found no fault in the other cases worked. For tmb_tcp_state
-these were a control-segment request meeting a RESET written back in the
-pick, read or serve cycle of its session, an OPEN held across the hand-over
-from the request flags to the frame count, which happens at one edge, back
-to back control frames (the next frame reaches the last stage in the cycle
-in which an 8-beat frame ends), the ACK of a SYN-ACK, which now reads the
-receive mirror two cycles after the OPEN lane is written, the FIN hold
-decided in stage E, and an open event ready in every cycle from the last
-cycle of a pin to two cycles after it, with a new pin that always follows
-the request accepted two cycles before. For tmb_spec_tx they were a MODE
-write of SPEC_EN whose last access cycle is R - 1, R or R + 1 against
-requests of one session in R and R + 1 (simulated, the order of R takes the
-new value for R - 1 and R only, and the order of R + 1 always), the
-per-context copies against writes in the allocation cycle and a context
-released and allocated again, a field two, one and zero cycles before the
-beat that carries it, patch lanes decoded one beat ahead, and TSval and the
-header sum one phase later, which are read in S + 4 or later. For
-tmb_ctl_proto they were Record Route, Timestamp and a complete or incomplete
-source route in one request, Record Route and Timestamp full, with partial
-room and with overflow counts 14 and 15, a listed Timestamp address,
-partial room before a malformed option, unanswered requests back to back
-with an ARP request and ahead of a routed echo (simulated, with the
-expected replies of the bench's serial walk, whose outcomes were checked
-against section 11.4 by hand), and two requests committed 8 cycles apart
-against the view. For tmb_retx_buf the range end was worked across the 2^32
-wrap, where the carry of the 12-bit low sum selects the incremented upper
-bits and a length below 2,048 bytes never carries twice, and the unit
-bench's session near the wrap passes. For tmb_tcp_rx a read port addressed
-by registered lines returns the entry a registered read with a bypass of
-the address cycle would give, in the apply cycle of a control change too.
-The fast retransmit, the request to /S/ and the reply bound of tmb_ctl_proto
-were recomputed. None of the changes adds a cycle on the first two paths,
-and the unit offer of an echo reply was measured at 15 of its 16 cycles.
+The reviewer found no fault in the other cases worked, which are listed
+below by unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Unit
+     - Cases worked
+   * - tmb_tcp_state
+     - A control-segment request meeting a RESET written back in the pick,
+       read or serve cycle of its session. An OPEN held across the hand-over
+       from the request flags to the frame count, which happens at one edge.
+       Back-to-back control frames (the next frame reaches the last stage in
+       the cycle in which an 8-beat frame ends). The ACK of a SYN-ACK, which
+       reads the receive mirror two cycles after the OPEN lane is written.
+       The FIN hold decided in stage E. An open event ready in every cycle
+       from the last cycle of a pin to two cycles after it, with a new pin
+       that always follows the request accepted two cycles before.
+   * - tmb_spec_tx
+     - A MODE write of SPEC_EN whose last access cycle is R - 1, R or R + 1
+       against requests of one session in R and R + 1 (simulated: the order
+       of R takes the new value for R - 1 and R only, and the order of
+       R + 1 always). The per-context copies against writes in the
+       allocation cycle and a context released and allocated again. A field
+       two, one and zero cycles before the beat that carries it. Patch lanes
+       decoded one beat ahead, and TSval and the header sum one phase later,
+       which are read in S + 4 or later.
+   * - tmb_ctl_proto
+     - Record Route, Timestamp and a complete or incomplete source route in
+       one request. Record Route and Timestamp full, with partial room and
+       with overflow counts 14 and 15. A listed Timestamp address. Partial
+       room before a malformed option. Unanswered requests back to back with
+       an ARP request and ahead of a routed echo (simulated, with the
+       expected replies of the bench's serial walk, whose outcomes were
+       checked against section 11.4 by hand). Two requests committed 8
+       cycles apart against the view.
+   * - tmb_retx_buf
+     - The range end across the 2^32 wrap, where the carry of the 12-bit low
+       sum selects the incremented upper bits and a length below 2,048 bytes
+       never carries twice. The unit bench's session near the wrap passes.
+   * - tmb_tcp_rx
+     - A read port addressed by registered lines returns the entry that a
+       registered read with a bypass of the address cycle would give, in the
+       apply cycle of a control change too.
+
+The fast retransmit, the request to /S/ and the reply bound of
+tmb_ctl_proto were recomputed. None of the changes adds a cycle on the
+first two paths, and the unit offer of an echo reply was measured at 15 of
+its 16 cycles.
+
 The five changes were then run together, on the integration at e4880f4
 with tmb_tcp_state of cb1a1f6, and lint, elab and the tx, tcp, cfg and soak
-lists (122 runs) passed. The runs measured 4 cycles from request to /S/,
-an abort in 1 beat, fast retransmits in 30, 30 and 31 cycles, a busy link
-of 100%, and echo and ARP replies at most 39 cycles after the request's
-/T/. The formal proofs and the timing runs were not rerun, and the timing
+lists (122 runs) passed. The runs measured 4 cycles from request to /S/, an
+abort in 1 beat, fast retransmits in 30, 30 and 31 cycles, a busy link of
+100%, and echo and ARP replies at most 39 cycles after the request's /T/.
+The formal proofs and the timing runs were not rerun, and the timing
 figures and wrappers, the constraint change, the mutant table and the known
 issues edits of these changes were not reviewed.
