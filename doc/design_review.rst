@@ -679,7 +679,7 @@ below by unit.
        that always follows the request accepted two cycles before.
    * - tmb_spec_tx
      - A MODE write of SPEC_EN whose last access cycle is R - 1, R or R + 1
-       against requests of one session in R and R + 1 (simulated: the order
+       against requests of one session in R and R + 1 (simulated, the order
        of R takes the new value for R - 1 and R only, and the order of
        R + 1 always). The per-context copies against writes in the
        allocation cycle and a context released and allocated again. A field

@@ -87,7 +87,7 @@ in the last column.
 | Transmit link busy, committed 128-byte orders | at least 98% | 100%, average gap 12.000 bytes | `make test` (test_tx_saturation) |
 | Transmit link busy, committed 128-byte orders and coalesced ACKs | at least 98% | 100% over 1,750 frames, 309 of them ACKs | `make test` (tcp_busy_orders_acks) |
 | Fast retransmit after the third duplicate ACK | at most 32 cycles | 31 cycles for a full-size segment, 30 for a 512-byte range | `make test` (tcp_fast_retransmit_full, tcp_fast_retransmit, tcp_fast_retransmit_loaded) |
-| Receive of 64-byte segments over 64 sessions | 37.2 Mpps, 200,000 frames, no drop | 37.20 Mpps, 200,000 frames, no drop | `make perf` |
+| Receive of 64-byte segments over 64 sessions | 37.2 Mpps, 200,000 frames, no drop | 37.20 Mpps, 200,000 frames, no drop | `make perf` (rx_rate_64b) |
 | Random soak over 64 sessions and an impaired link | | seeds 1, 2, 3, 11, 12 and 13 pass | `make test` (tcp_soak) |
 | Long random soak, 1,000,000 stimulus cycles per seed | | seeds 101 to 172 pass (72 of 72) | `make perf`, with `SOAK_FIRST=125` and `SOAK_FIRST=149` for the later sets |
 | APB template access under a request in every cycle | at most 40 wait states | 33 wait states | `make test` (tb_spec_tx, test_tx_apb_every_cycle) |
