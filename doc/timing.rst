@@ -377,8 +377,9 @@ machines. The last whole run of tmb_spec_tx stopped in the power grid step
 with PDN-0179 at 257,085 instances. Earlier runs of tmb_spec_tx and
 tmb_retx_buf were stopped in the first timing update, whose time grows with
 the square of the input port count (11,000 to 25,600 bits), and that of
-tmb_tcp_state in macro placement. The three units are timed submodule by submodule with ``make synth-unit
-UNIT=<wrapper>``, through the wrappers of ``syn/wrap``. A wrapper holds in
+tmb_tcp_state in macro placement. The three units are timed submodule by
+submodule with ``make synth-unit UNIT=<wrapper>``, through the wrappers of
+``syn/wrap``. A wrapper holds in
 flops what its submodule reads from the registers of its neighbours and
 keeps the RAM macros outside, so a path that crosses from one wrapper into
 another is timed only up to those flops. The wrappers are listed below.
