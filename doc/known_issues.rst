@@ -9,7 +9,7 @@ No test of ``make test`` fails on the current design, so
 ``dv/tests/known_failures.list`` is empty. A test that fails is named there,
 alone or with its seed, so that ``make test`` reports it without failing, and
 is listed below with its reason. The long soak of ``make perf`` passes seeds
-101 to 172. The limits of the testbench's models are listed in
+101 to 172 (``SOAK_FIRST=125`` and ``SOAK_FIRST=149`` for the later sets). The limits of the testbench's models are listed in
 ``doc/verification/limits.rst``.
 
 2 Issues
@@ -33,12 +33,12 @@ weakness of the design is listed below, with its reason or effect.
    * - Missed target
      - Order contexts of tmb_spec_tx miss setup by 2,941.3 ps
      - The request and decision ports select about 270 bits of session
-       copies from 64 entries in admission cycle 0. The buffer chain of that
-       select, and the paths from ``pause_prio`` and the context registers
-       through the pick to the builder load, fail in every class (``make
-       synth-unit UNIT=tmb_spec_ctx_wrap``). The direct path from ``ord_fld`` to
-       spec_abort alone has about 1,160 ps of logic against the 974 ps that
-       the port budget leaves.
+       copies from 64 entries in admission cycle 0, and the buffer chain of
+       that select fails in every class, as do the paths from ``pause_prio``
+       and the context registers through the pick to the builder load
+       (``make synth-unit UNIT=tmb_spec_ctx_wrap``). The direct path from
+       ``ord_fld`` to spec_abort alone has about 1,160 ps of logic, more than
+       the 974 ps that the port budget leaves.
    * - Missed target
      - Frame builder of tmb_spec_tx misses setup by 813.6 ps
      - Only its two paths without a register fail, ``abort_ctx`` to
