@@ -8,8 +8,11 @@ set build [expr {[info exists ::env(ELAB_DIR)] ? $::env(ELAB_DIR) : "build/elab"
 set files [exec scripts/flatten_f.sh rtl/tmb.f]
 set macros [exec scripts/flatten_f.sh rtl/macros/macros.f]
 
-# Read the design with the macro simulation models
-read_slang -D SYNTHESIS --top tmb_top {*}$files {*}$macros
+# Read the design with the macro simulation models, at the reduced size when
+# ELAB_SESSIONS is set
+set defines [list -D SYNTHESIS]
+if {[info exists ::env(ELAB_SESSIONS)]} { lappend defines -D TMB_SESSIONS=$::env(ELAB_SESSIONS) }
+read_slang {*}$defines --top tmb_top {*}$files {*}$macros
 hierarchy -check -top tmb_top
 
 # Undriven bits

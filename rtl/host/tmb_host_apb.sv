@@ -146,11 +146,11 @@ module tmb_host_apb
     tpl_next.write = pwrite;
     tpl_next.wdata = pwdata;
     if (region == REGION_TPL_DATA) begin
-      tpl_index      = paddr[14:7];
+      tpl_index      = paddr[TPL_INDEX_W+6:7];
       tpl_next.space = TPL_PAYLOAD;
       tpl_next.word  = paddr[6:2];
     end else begin
-      tpl_index      = paddr[13:6];
+      tpl_index      = paddr[TPL_INDEX_W+5:6];
       tpl_next.space = TPL_DESCRIPTOR;
       tpl_next.word  = {1'b0, paddr[5:2]};
     end

@@ -82,6 +82,7 @@ module tmb_host_arp
   localparam int GROUP = 8;
   localparam int GROUPS = SESSIONS / GROUP;
   localparam int GROUP_W = 3;
+  localparam int GROUP_SEL_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
 
   function automatic logic [GROUP_W-1:0] lowest_of_eight(input logic [GROUP-1:0] bits);
     logic [GROUP_W-1:0] index;
@@ -95,13 +96,13 @@ module tmb_host_arp
   function automatic logic [SESSION_W-1:0] lowest_session(input logic [SESSIONS-1:0] vector);
     logic [ GROUPS-1:0]              any;
     logic [ GROUPS-1:0][GROUP_W-1:0] inner;
-    logic [GROUP_W-1:0]              group;
+    logic [GROUP_SEL_W-1:0]          group;
     for (int g = 0; g < GROUPS; g++) begin
       any[g]   = |vector[GROUP*g+:GROUP];
       inner[g] = lowest_of_eight(vector[GROUP*g+:GROUP]);
     end
-    group = lowest_of_eight(any);
-    return {group, inner[group]};
+    group = GROUP_SEL_W'(lowest_of_eight(GROUP'(any)));
+    return SESSION_W'({group, inner[group]});
   endfunction
 
   // ===========================================================================

@@ -22,16 +22,19 @@ package tmb_tcp_rx_pkg;
   // Session decode
   // ===========================================================================
 
-  localparam int SESSION_PAIRS = SESSION_W / 2;
+  localparam int SESSION_PAIRS = (SESSION_W + 1) / 2;
 
   // One line per session. The address is predecoded in pairs of bits first,
-  // so an address bit drives four gates and a pair line sixteen.
+  // so an address bit drives four gates and a pair line sixteen. An odd
+  // width is padded with a zero bit.
   function automatic logic [SESSIONS-1:0] session_lines(logic [SESSION_W-1:0] session);
-    logic [SESSION_PAIRS-1:0][3:0] pair;
-    logic [     SESSIONS-1:0]      lines;
+    logic [ 2*SESSION_PAIRS-1:0]      padded;
+    logic [   SESSION_PAIRS-1:0][3:0] pair;
+    logic [        SESSIONS-1:0]      lines;
+    padded = (2 * SESSION_PAIRS)'(session);
     for (int q = 0; q < SESSION_PAIRS; q++) begin
       for (int v = 0; v < 4; v++) begin
-        pair[q][v] = (session[2*q+:2] == 2'(unsigned'(v)));
+        pair[q][v] = (padded[2*q+:2] == 2'(unsigned'(v)));
       end
     end
     for (int e = 0; e < SESSIONS; e++) begin

@@ -24,10 +24,6 @@ module tmb_tcp_rx_table
 
   localparam int W = $bits(T);
 
-  if (SESSION_W % 2 != 0) begin : g_width_check
-    $error("tmb_tcp_rx_table: SESSION_W must be even");
-  end
-
   // ===========================================================================
   // Entries
   // ===========================================================================

@@ -322,6 +322,7 @@ package tmb_tcp_pkg;
   localparam int PICK_GROUP = 8;
   localparam int PICK_GROUPS = SESSIONS / PICK_GROUP;
   localparam int PICK_GROUP_W = $clog2(PICK_GROUP);
+  localparam int PICK_SEL_W = (PICK_GROUPS > 1) ? $clog2(PICK_GROUPS) : 1;
 
   // Groups of eight are encoded in parallel and the lowest group with a set
   // bit selects its index, so the encoder is two short chains and a mux
@@ -329,7 +330,7 @@ package tmb_tcp_pkg;
   function automatic logic [SESSION_W:0] first_set(logic [SESSIONS-1:0] vec);
     logic [           PICK_GROUPS-1:0]                   group_any;
     logic [           PICK_GROUPS-1:0][PICK_GROUP_W-1:0] group_index;
-    logic [SESSION_W-PICK_GROUP_W-1:0]                   group;
+    logic [PICK_SEL_W-1:0]                               group;
     for (int g = 0; g < PICK_GROUPS; g++) begin
       group_any[g]   = |vec[g*PICK_GROUP+:PICK_GROUP];
       group_index[g] = '0;
@@ -339,9 +340,9 @@ package tmb_tcp_pkg;
     end
     group = '0;
     for (int g = PICK_GROUPS - 1; g >= 0; g--) begin
-      if (group_any[g]) group = (SESSION_W - PICK_GROUP_W)'(unsigned'(g));
+      if (group_any[g]) group = PICK_SEL_W'(unsigned'(g));
     end
-    return {|group_any, group, group_index[group]};
+    return {|group_any, SESSION_W'({group, group_index[group]})};
   endfunction
 
 endpackage
