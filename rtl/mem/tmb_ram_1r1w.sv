@@ -17,13 +17,16 @@ module tmb_ram_1r1w #(
 );
 
   localparam bit USE_128X64 = (WIDTH % 64 == 0) && (DEPTH % 128 == 0);
-  localparam bit USE_64X64 = (WIDTH % 64 == 0) && (DEPTH == 64);
+  // A table shallower than one macro but too large for flops (the reduced
+  // build) takes one macro with its upper words unused.
+  localparam bit USE_64X64 = (WIDTH % 64 == 0) &&
+      ((DEPTH == 64) || ((DEPTH < 64) && (WIDTH * DEPTH > 4096)));
   localparam int MACRO_DEPTH = USE_128X64 ? 128 : 64;
   localparam int MACRO_AW = $clog2(MACRO_DEPTH);
 
   generate
     if (USE_128X64 || USE_64X64) begin : g_macro
-      localparam int ROWS = DEPTH / MACRO_DEPTH;
+      localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
       localparam int COLS = WIDTH / 64;
       localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
@@ -46,10 +49,10 @@ module tmb_ram_1r1w #(
                 .rclk     (clk),
                 .wclk     (clk),
                 .ren_in   (row_re[r]),
-                .raddr_in (raddr[MACRO_AW-1:0]),
+                .raddr_in (MACRO_AW'(raddr)),
                 .rdata_out(row_rdata[r][c]),
                 .wen_in   (row_we[r]),
-                .waddr_in (waddr[MACRO_AW-1:0]),
+                .waddr_in (MACRO_AW'(waddr)),
                 .wdata_in (wdata[c*64+:64]),
                 .wmask_in ({64{1'b1}})
             );
@@ -58,10 +61,10 @@ module tmb_ram_1r1w #(
                 .rclk     (clk),
                 .wclk     (clk),
                 .ren_in   (row_re[r]),
-                .raddr_in (raddr[MACRO_AW-1:0]),
+                .raddr_in (MACRO_AW'(raddr)),
                 .rdata_out(row_rdata[r][c]),
                 .wen_in   (row_we[r]),
-                .waddr_in (waddr[MACRO_AW-1:0]),
+                .waddr_in (MACRO_AW'(waddr)),
                 .wdata_in (wdata[c*64+:64]),
                 .wmask_in ({64{1'b1}})
             );

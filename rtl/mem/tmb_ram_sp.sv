@@ -15,14 +15,17 @@ module tmb_ram_sp #(
     output logic [ WIDTH-1:0] rdata
 );
 
-  localparam bit USE_256X256 = (WIDTH % 256 == 0) && (DEPTH % 256 == 0);
+  // A RAM shallower than one macro but too large for flops (the reduced
+  // build) takes one macro with its upper rows unused.
+  localparam bit USE_256X256 = (WIDTH % 256 == 0) &&
+      ((DEPTH % 256 == 0) || ((DEPTH < 256) && (WIDTH * DEPTH > 4096)));
   localparam bit USE_256X128 = (WIDTH == 128) && (DEPTH == 256);
   localparam bit USE_256X64 = (WIDTH == 64) && (DEPTH == 256);
   localparam bit USE_FLOPS = !USE_256X256 && !USE_256X128 && !USE_256X64;
 
   generate
     if (USE_256X256) begin : g_256x256
-      localparam int ROWS = DEPTH / 256;
+      localparam int ROWS = (DEPTH + 255) / 256;
       localparam int COLS = WIDTH / 256;
       localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
@@ -41,7 +44,7 @@ module tmb_ram_sp #(
               .clk    (clk),
               .ce_in  (row_ce[r]),
               .we_in  (we),
-              .addr_in(addr[7:0]),
+              .addr_in(8'(addr)),
               .wd_in  (wdata[c*256+:256]),
               .rd_out (row_rdata[r][c])
           );
