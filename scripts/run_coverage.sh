@@ -7,6 +7,7 @@ set -uo pipefail
 build=$(realpath -m "${1:-build/coverage}")
 jobs=${COVERAGE_JOBS:-4}
 known=dv/tests/known_failures.list
+sessions=64  # full-size build, the default of tmb_pkg
 
 fail() { echo "coverage: FAIL ($*)"; exit 1; }
 for tool in verilator verilator_coverage python3; do
@@ -16,7 +17,7 @@ for file in rtl/tmb.f rtl/macros/macros.f dv/coverage/cover.f dv/coverage/exclus
   [ -f "$file" ] || fail "$file not found"
 done
 rm -rf "$build" && mkdir -p "$build/unit" "$build/top/data"
-export build
+export build sessions
 export VFLAGS="--assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM
   --x-assign unique --x-initial unique --coverage-line --coverage-user -Irtl rtl/lint/waivers.vlt"
 
@@ -53,7 +54,8 @@ unit() {
 top_build() {
   # shellcheck disable=SC2086
   verilator --cc --exe --build $VFLAGS -f rtl/tmb.f -f rtl/macros/macros.f -f dv/coverage/cover.f \
-    --top-module tmb_top -CFLAGS "-O1 -std=c++17 -I$PWD/dv/tb -I$PWD/sw/include" -LDFLAGS -lz \
+    +define+TMB_SESSIONS="$sessions" --top-module tmb_top \
+    -CFLAGS "-O1 -std=c++17 -I$PWD/dv/tb -I$PWD/sw/include -DTMB_BUILD_SESSIONS=$sessions" -LDFLAGS -lz \
     --build-jobs 2 --Mdir "$build/top/obj" -o "$build/top/Vtmb_top" \
     "$PWD"/dv/tb/*.cpp "$PWD/dv/coverage/write_coverage.cpp" >"$build/top/build.log" 2>&1
 }
@@ -81,7 +83,7 @@ builder=$!
 ls dv/unit | xargs -P "$jobs" -I{} bash -c 'unit {}' >"$build/results.txt"
 if wait $builder; then
   for list in dv/tests/*.list; do
-    [ "$list" != "$known" ] && grep -v '^#' "$list" | grep -v '^[[:space:]]*$'
+    [ "$list" != "$known" ] && [ "$list" != dv/tests/reduced.list ] && grep -v '^#' "$list" | grep -v '^[[:space:]]*$'
   done |
     xargs -P "$jobs" -L 1 bash -c 'top_test "$@"' _ >>"$build/results.txt"
 else

@@ -2,9 +2,20 @@
 # Run every top-level test named in dv/tests/*.list and report the totals.
 # A test named in the known-failures list, alone or with one seed, is reported
 # but does not fail the run. Text after # in that list is its reason.
+# Lists given after the known-failures list are run instead, so the reduced
+# build runs dv/tests/reduced.list, which the full-size run leaves out.
 set -uo pipefail
 build=$1
 known=$2
+shift 2
+if [ $# -gt 0 ]; then
+  lists=("$@")
+else
+  lists=()
+  for list in dv/tests/*.list; do
+    [ "$list" = "$known" ] || [ "$list" = dv/tests/reduced.list ] || lists+=("$list")
+  done
+fi
 jobs=${TOP_JOBS:-1}
 sim=$build/Vtmb_top
 [ -x "$sim" ] || { echo "run_top_tests: $sim missing"; exit 1; }
@@ -29,8 +40,10 @@ run_one() {
 export -f run_one
 export build known
 
-for list in dv/tests/*.list; do
-  [ "$list" = "$known" ] && continue
+for list in "${lists[@]}"; do
+  [ -f "$list" ] || { echo "run_top_tests: $list missing"; exit 1; }
+done
+for list in "${lists[@]}"; do
   grep -v '^#' "$list" | grep -v '^[[:space:]]*$'
 done | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | tee "$build/results.txt"
 

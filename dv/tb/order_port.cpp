@@ -172,7 +172,7 @@ void OrderPort::drive(TbEnv& env) {
       d.ord_req_tvalid = 1;
       put_bits(d.ord_req_tdata, BitPacker()
                                     .field(plan.tag, 8)
-                                    .field(uint64_t(plan.session), 6)
+                                    .field(uint64_t(plan.session), kSessionBits)
                                     .field(uint64_t(plan.tpl), 2)
                                     .field(uint64_t(plan.urgency), 3)
                                     .value());

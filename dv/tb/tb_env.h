@@ -15,7 +15,16 @@
 #include "Vtmb_top.h"
 #include "verilated.h"
 
+// Session count of the model. The build passes the value it gave the RTL's
+// TMB_SESSIONS define.
+#ifndef TMB_BUILD_SESSIONS
+#error "TMB_BUILD_SESSIONS must give the session count of the model"
+#endif
+
 namespace tmb_tb {
+
+constexpr int kSessions    = TMB_BUILD_SESSIONS;
+constexpr int kSessionBits = kSessions > 1 ? 32 - __builtin_clz(unsigned(kSessions - 1)) : 1;
 
 // printf-style text of any length
 std::string text(const char* pattern, ...) __attribute__((format(printf, 1, 2)));
