@@ -10,12 +10,19 @@ RTL_F        := rtl/tmb.f
 MACRO_F      := rtl/macros/macros.f
 RTL_SRCS     := $(shell scripts/flatten_f.sh $(RTL_F) 2>/dev/null) $(shell scripts/flatten_f.sh $(MACRO_F) 2>/dev/null)
 
+# Session counts of the two shipped builds. The full build is the default of
+# tmb_pkg, and the reduced build sets TMB_SESSIONS. SESSIONS=8 on the command
+# line runs synth, synth-unit and pnr at the reduced size.
+FULL_SESSIONS    := 64
+REDUCED_SESSIONS := 8
+SESSIONS         ?=
+
 VERILATOR    ?= verilator
 VFLAGS_COMMON := -Wall -Wno-fatal --assert -Irtl rtl/lint/waivers.vlt
 VFLAGS_BUILD := --x-assign unique --x-initial unique -O2 -CFLAGS "-O2 -std=c++17" \
                 --build-jobs $(JOBS)
 
-.PHONY: all lint lint-verilator lint-slang test test-unit test-top perf elab model \
+.PHONY: all help lint lint-verilator lint-slang test test-unit test-top test-reduced perf elab model \
         synth synth-unit pnr gate coverage formal mutants clean
 
 all: lint test elab
@@ -29,24 +36,31 @@ lint: lint-verilator lint-slang
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall -Irtl rtl/lint/waivers.vlt \
 	  -f $(RTL_F) -f $(MACRO_F) --top-module $(TOP)
+	$(VERILATOR) --lint-only -Wall -Irtl rtl/lint/waivers.vlt +define+TMB_SESSIONS=$(REDUCED_SESSIONS) \
+	  -f $(RTL_F) -f $(MACRO_F) --top-module $(TOP)
+
+SLANG_FLAGS := -Wextra -Wsign-compare -Wsign-conversion -Werror \
+               $(shell grep -v '^\#' rtl/lint/slang_waivers.txt | grep -v '^$$')
 
 lint-slang:
-	slang -f $(RTL_F) -f $(MACRO_F) --top $(TOP) -Wextra -Wsign-compare -Wsign-conversion -Werror \
-	  $(shell grep -v '^#' rtl/lint/slang_waivers.txt | grep -v '^$$')
+	slang -f $(RTL_F) -f $(MACRO_F) --top $(TOP) $(SLANG_FLAGS)
+	slang -f $(RTL_F) -f $(MACRO_F) --top $(TOP) -DTMB_SESSIONS=$(REDUCED_SESSIONS) $(SLANG_FLAGS)
 
 # =============================================================================
 # Elaboration checks
 # =============================================================================
 
 elab:
-	mkdir -p $(BUILD)/elab
+	mkdir -p $(BUILD)/elab $(BUILD)/elab_s$(REDUCED_SESSIONS)
 	TMPDIR=/tmp ELAB_DIR=$(BUILD)/elab yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
+	TMPDIR=/tmp ELAB_DIR=$(BUILD)/elab_s$(REDUCED_SESSIONS) ELAB_SESSIONS=$(REDUCED_SESSIONS) \
+	  yosys -q -l $(BUILD)/elab_s$(REDUCED_SESSIONS)/elab.log -c syn/elab.tcl
 
 # =============================================================================
 # Simulation
 # =============================================================================
 
-test: test-unit test-top
+test: test-unit test-top test-reduced
 
 test-unit:
 	UNIT_JOBS=$(JOBS) UNIT_BUILD_JOBS=2 scripts/run_unit_tests.sh $(BUILD)/unit
@@ -57,15 +71,30 @@ TB_HDRS := $(wildcard dv/tb/*.h) sw/include/tmb_regs.h
 BIND_F       := dv/bind/bind.f
 BIND_SRCS    := $(shell scripts/flatten_f.sh $(BIND_F) 2>/dev/null)
 
-$(BUILD)/top/Vtmb_top: $(RTL_SRCS) $(BIND_SRCS) $(TB_SRCS) $(TB_HDRS)
-	mkdir -p $(BUILD)/top
-	$(VERILATOR) --cc --exe --build $(VFLAGS_COMMON) $(VFLAGS_BUILD) \
+# The harness takes the session count of its model from TMB_BUILD_SESSIONS,
+# set from the same variable as the RTL define.
+# verilate_top <folder> <sessions>
+define verilate_top
+	mkdir -p $(1)
+	$(VERILATOR) --cc --exe --build $(VFLAGS_COMMON) $(VFLAGS_BUILD) +define+TMB_SESSIONS=$(2) \
 	  -f $(RTL_F) -f $(MACRO_F) -f $(BIND_F) --top-module $(TOP) \
-	  -CFLAGS "-I$(CURDIR)/dv/tb -I$(CURDIR)/sw/include" -LDFLAGS "-lz" \
-	  --Mdir $(BUILD)/top/obj -o $(abspath $@) $(addprefix $(CURDIR)/,$(TB_SRCS))
+	  -CFLAGS "-I$(CURDIR)/dv/tb -I$(CURDIR)/sw/include -DTMB_BUILD_SESSIONS=$(2)" -LDFLAGS "-lz" \
+	  --Mdir $(1)/obj -o $(abspath $(1))/Vtmb_top $(addprefix $(CURDIR)/,$(TB_SRCS))
+endef
+
+$(BUILD)/top/Vtmb_top: $(RTL_SRCS) $(BIND_SRCS) $(TB_SRCS) $(TB_HDRS)
+	$(call verilate_top,$(BUILD)/top,$(FULL_SESSIONS))
+
+$(BUILD)/top_s$(REDUCED_SESSIONS)/Vtmb_top: $(RTL_SRCS) $(BIND_SRCS) $(TB_SRCS) $(TB_HDRS)
+	$(call verilate_top,$(BUILD)/top_s$(REDUCED_SESSIONS),$(REDUCED_SESSIONS))
 
 test-top: $(BUILD)/top/Vtmb_top
 	TOP_JOBS=$(JOBS) scripts/run_top_tests.sh $(BUILD)/top dv/tests/known_failures.list
+
+# Reduced build: the tests of dv/tests/reduced.list
+test-reduced: $(BUILD)/top_s$(REDUCED_SESSIONS)/Vtmb_top
+	TOP_JOBS=$(JOBS) scripts/run_top_tests.sh $(BUILD)/top_s$(REDUCED_SESSIONS) \
+	  dv/tests/known_failures.list dv/tests/reduced.list
 
 # Full-length target measurements (outside CI)
 perf: $(BUILD)/top/Vtmb_top
@@ -100,35 +129,76 @@ model:
 # Synthesis and layout (outside CI)
 # =============================================================================
 
-# Full-size synthesis and the timing of every unit
+# Flow runs at the reduced size (SESSIONS=8) build in their own folders
+SYN_BUILD := $(abspath $(BUILD))/syn$(if $(SESSIONS),_s$(SESSIONS))
+PNR_BUILD := $(abspath $(BUILD))/pnr$(if $(SESSIONS),_s$(SESSIONS))
+
+# Synthesis and the timing of every unit
 synth:
-	$(MAKE) -C syn synth BUILD=$(abspath $(BUILD))/syn CORES=$(JOBS)
+	$(MAKE) -C syn synth BUILD=$(SYN_BUILD) CORES=$(JOBS) SESSIONS=$(SESSIONS)
 
 # One unit through global placement and repair_design (UNIT=tmb_tag)
 synth-unit:
-	$(MAKE) -C syn timing BUILD=$(abspath $(BUILD))/syn UNIT=$(UNIT) CORES=$(JOBS)
+	$(MAKE) -C syn timing BUILD=$(SYN_BUILD) UNIT=$(UNIT) CORES=$(JOBS) SESSIONS=$(SESSIONS)
 
 # Unit layouts, or one with UNIT=tmb_tag
 pnr:
-	$(MAKE) -C syn $(if $(UNIT),pnr-unit UNIT=$(UNIT),pnr) BUILD=$(abspath $(BUILD))/pnr CORES=$(JOBS)
+	$(MAKE) -C syn $(if $(UNIT),pnr-unit UNIT=$(UNIT),pnr) BUILD=$(PNR_BUILD) CORES=$(JOBS) \
+	  SESSIONS=$(SESSIONS)
 
-# Gate-level reset and register read (outside CI). The netlist is the
-# top-level glue of the timing run of the top and the synthesized netlist of
-# every unit, all from make synth.
-UNITS        := tmb_host tmb_spec_tx tmb_tx_sched tmb_tag tmb_mac tmb_rx_parse tmb_tcp_rx \
-                tmb_tcp_state tmb_timer tmb_retx_buf tmb_ctl_proto
-SYN_RESULTS   = $(abspath $(BUILD))/syn/$(1)/results/asap7/$(2)/base
-GATE_NETLIST := $(call SYN_RESULTS,glue,tmb_top)/glue.v \
-                $(foreach unit,$(UNITS),$(call SYN_RESULTS,$(unit),$(unit))/1_2_yosys.v)
-ASAP7_MODELS  = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
-                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+# =============================================================================
+# Gate-level test (outside CI)
+# =============================================================================
+
+# The netlist is tmb_top synthesized at the reduced size, because the
+# full-size netlist does not fit the build machines. The C++ harness runs the
+# tests of dv/gate/tests.list on it in Verilator, with two-state models of
+# the sequential cells, and Icarus runs the reset from X with the PDK models.
+GATE_SESSIONS := $(REDUCED_SESSIONS)
+GATE_DIR      := $(abspath $(BUILD))/gate
+GATE_NETLIST  := $(GATE_DIR)/syn/tmb_top/results/asap7/tmb_top/base/1_2_yosys.v
+ASAP7_CELLS   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+ASAP7_COMB     = $(foreach group,AO OA INVBUF SIMPLE,$(wildcard $(ASAP7_CELLS)/asap7sc7p5t_$(group)_RVT_*.v))
+ASAP7_MODELS   = $(wildcard $(ASAP7_CELLS)/*RVT*.v) $(ASAP7_CELLS)/empty.v
+GATE_VFLAGS   := -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-MULTIDRIVEN \
+                 --x-assign unique --x-initial unique -CFLAGS "-O1 -std=c++17" --build-jobs $(JOBS)
 
 gate:
-	mkdir -p $(BUILD)/gate
-	iverilog -g2012 -s tmb_gate_tb -o $(BUILD)/gate/tmb_gate_tb dv/gate/tmb_gate_tb.sv \
+	@test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME not set"; exit 1; }
+	rm -rf $(GATE_DIR) && mkdir -p $(GATE_DIR)/harness
+	$(MAKE) -C syn synth-top BUILD=$(GATE_DIR)/syn SESSIONS=$(GATE_SESSIONS) CORES=$(JOBS)
+	test -s $(GATE_NETLIST)
+	$(VERILATOR) --cc --exe --build $(GATE_VFLAGS) $(GATE_NETLIST) $(ASAP7_COMB) \
+	  $(ASAP7_CELLS)/empty.v dv/gate/tmb_gate_cells.v $(shell scripts/flatten_f.sh $(MACRO_F)) \
+	  --top-module $(TOP) -CFLAGS "-I$(CURDIR)/dv/tb -I$(CURDIR)/sw/include -DTMB_BUILD_SESSIONS=$(GATE_SESSIONS)" \
+	  -LDFLAGS "-lz" --Mdir $(GATE_DIR)/harness/obj -o $(GATE_DIR)/harness/Vtmb_top \
+	  $(addprefix $(CURDIR)/,$(TB_SRCS)) > $(GATE_DIR)/harness/build.log 2>&1 \
+	  || { tail -n 20 $(GATE_DIR)/harness/build.log; exit 1; }
+	TOP_JOBS=1 scripts/run_top_tests.sh $(GATE_DIR)/harness dv/tests/known_failures.list dv/gate/tests.list
+	iverilog -g2012 -s tmb_gate_tb -o $(GATE_DIR)/tmb_gate_tb dv/gate/tmb_gate_tb.sv \
 	  $(GATE_NETLIST) $(ASAP7_MODELS) $(shell scripts/flatten_f.sh $(MACRO_F))
-	cd $(BUILD)/gate && vvp -n tmb_gate_tb | tee gate.log
-	grep -q '^TEST PASSED' $(BUILD)/gate/gate.log
+	cd $(GATE_DIR) && vvp -n tmb_gate_tb | tee gate.log
+	grep -q '^TEST PASSED' $(GATE_DIR)/gate.log
 
 clean:
 	rm -rf $(BUILD)
+
+help:
+	@echo "CI targets"
+	@echo "  lint          Verilator -Wall and slang at 64 and 8 sessions"
+	@echo "  test          unit tests, top-level tests, and the reduced build (8 sessions)"
+	@echo "                with dv/tests/reduced.list (test-unit, test-top, test-reduced)"
+	@echo "  elab          Yosys elaboration checks at 64 and 8 sessions"
+	@echo "  coverage      line, branch and cover-point coverage"
+	@echo "  formal        SymbiYosys proofs"
+	@echo "  mutants       mutants against their tests"
+	@echo "Outside CI"
+	@echo "  perf          full-length target measurements"
+	@echo "  model         Murphi models"
+	@echo "  synth         synthesis of tmb_top and the timing of every unit"
+	@echo "  synth-unit    one unit to placement and repair_design (UNIT=tmb_tag)"
+	@echo "  pnr           unit layouts, or one with UNIT=tmb_tag"
+	@echo "                synth, synth-unit and pnr take SESSIONS=8 for the reduced size"
+	@echo "  gate          reduced-size netlist: one top-level test in Verilator and"
+	@echo "                the reset from X in Icarus"
+	@echo "Variables: BUILD (build), JOBS (compile jobs), FLOW_HOME (OpenROAD flow)"

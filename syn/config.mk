@@ -18,6 +18,13 @@ export VERILOG_FILES      = $(addprefix $(TMB_ROOT)/,$(shell cd $(TMB_ROOT) && s
 export VERILOG_FILES     += $(wildcard $(TMB_ROOT)/syn/wrap/$(UNIT).sv)
 export SDC_FILE           = $(TMB_ROOT)/syn/constraint.sdc
 
+# Reduced size
+# SESSIONS sets the session count of every unit, and with it the session
+# tables, the CAM and the timer wheel. Empty is the full size.
+ifneq ($(SESSIONS),)
+export VERILOG_DEFINES   += -D TMB_SESSIONS=$(SESSIONS)
+endif
+
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc

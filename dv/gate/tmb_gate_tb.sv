@@ -26,6 +26,7 @@ module tmb_gate_tb;
   logic        ord_fld_tready;
   logic        ord_dec_tready;
   logic        ord_sts_tvalid;
+  logic [66:0] ord_sts_tdata;
   logic        rxp_tvalid;
   logic        htx_tready;
   logic        hrx_tvalid;
@@ -55,7 +56,7 @@ module tmb_gate_tb;
       .ord_dec_tready(ord_dec_tready),
       .ord_dec_tdata ('0),
       .ord_sts_tvalid(ord_sts_tvalid),
-      .ord_sts_tdata (),
+      .ord_sts_tdata (ord_sts_tdata),
       .rxp_tvalid    (rxp_tvalid),
       .rxp_tready    (1'b1),
       .rxp_tdata     (),
@@ -102,11 +103,14 @@ module tmb_gate_tb;
 
   // Icarus misreads $isunknown of a wide concatenation, so X is found by
   // reduction of a copy instead.
+  // The valid bits of the order status are adm_valid, start_valid and
+  // end_valid of tmb_ord_sts_t.
   task automatic check_known(input string when);
-    logic [9:0]  control;
+    logic [12:0] control;
     logic [71:0] xgmii;
     control = {ord_req_tready, ord_fld_tready, ord_dec_tready, ord_sts_tvalid, rxp_tvalid,
-               htx_tready, hrx_tvalid, pready, pslverr, irq};
+               htx_tready, hrx_tvalid, pready, pslverr, irq, ord_sts_tdata[66],
+               ord_sts_tdata[53], ord_sts_tdata[44]};
     xgmii   = {xgmii_txd, xgmii_txc};
     expect_true((^control) !== 1'bx, $sformatf("control outputs %b unknown %s", control, when));
     expect_true((^xgmii) !== 1'bx, $sformatf("XGMII TX %h unknown %s", xgmii, when));
@@ -146,6 +150,7 @@ module tmb_gate_tb;
     end
     expect_true(xgmii_txd == IdleTxd && xgmii_txc == IdleTxc, "XGMII TX not idle after reset");
     expect_true({ord_sts_tvalid, rxp_tvalid, hrx_tvalid} == '0, "tvalid high on an idle port");
+    expect_true(ord_req_tready === 1'b1, "order request tready low after the session table sweep");
 
     // ID register read
     paddr = 16'h0000;
