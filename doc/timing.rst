@@ -32,7 +32,18 @@ The make targets are listed below.
      - Stock flow to the final layout of one unit, or of tmb_tag,
        tmb_tx_sched, tmb_ctl_proto and tmb_mac
    * - ``make gate``
-     - Gate-level test of the synthesized tmb_top netlist in Icarus
+     - Synthesis of tmb_top at 8 sessions, one top-level test of the C++
+       testbench on its netlist in Verilator, and the reset from X in Icarus
+
+``SESSIONS=8`` on the command line of ``make synth``, ``make synth-unit`` or
+``make pnr`` builds at the reduced size. ``syn/config.mk`` then adds
+``-D TMB_SESSIONS=8`` to the flow's ``VERILOG_DEFINES``, so the run uses the
+same configuration and constraint file as the full size, in its own build
+folder (``build/syn_s8``, ``build/pnr_s8``). The per-session tables, the CAM
+and the session bitmaps of the timer wheel follow the define. A RAM whose
+depth follows it and whose reduced contents exceed the 4,096 bits the flow
+accepts in flops takes one macro with its upper words unused
+(``tmb_ram_sp``, ``tmb_ram_1r1w``).
 
 Every target ends in a check script that reads the flow's reports. A missing
 report, a missing section or a line it cannot parse fails the target. So does
@@ -147,6 +158,18 @@ buffer, and the pins are placed one track apart to fit the wide ports on the
 die edge, so the router cannot leave the pin without a spacing violation
 against the neighbouring pins.
 
+Macros are placed with a halo of 5 um on every side (``MACRO_PLACE_HALO``),
+so two macros are at least 10 um apart. The power grid leaves out its M5
+straps within 2 um of a macro, and the standard-cell rows stop 2 um from it
+(the platform's ``MACRO_ROWS_HALO_X`` and ``MACRO_ROWS_HALO_Y``). With the
+earlier halo of 2 um a channel between two macros could be only a little
+wider than 4 um, so it held a strip of rows on M1 and M2 with no M5 strap
+over it and too narrow for the grid to add one. The power grid step then
+stops with PDN-0179 (unable to repair all channels), as the whole-unit run
+of tmb_spec_tx did (section 7.5). With 10 um the rows of a channel are at
+least 6 um wide, more than the 5.4 um pitch of the M5 strap pairs, so every
+strip lies under a strap.
+
 The same run checks the port delays on the routed database. Each input is
 searched for a setup and a hold path starting at it, and each output for
 paths ending at it. A port that has one but not the other lacks a minimum or
@@ -157,15 +180,47 @@ and ``rst_n``, and their number is printed.
 6 Gate-level test
 =================
 
-``make gate`` builds the synthesized tmb_top netlist, which is the top-level
-netlist of section 4 with the synthesized netlist of every unit, with the
-ASAP7 RVT cell models, their empty physical cells and the macro models under
-``rtl/macros`` in Icarus, together with ``dv/gate/tmb_gate_tb.sv``. Every
-flop starts at X and ``rst_n`` is unknown until the first clock edge. The
-bench checks that every ``tready``, ``tvalid``, ``pready``, ``pslverr``,
-``irq`` and XGMII TX output is known and at its reset value in reset, stays
-known for 64 cycles after the release, and that an APB read of the ID
-register returns 0x544D0100.
+The full-size netlist (over a million cells) does not fit in the memory of
+the build machines for a simulation that runs a test, so the gate-level test
+runs the netlist of the reduced build. ``make gate`` starts from an empty
+``build/gate`` and runs three steps, and it fails when any of them cannot
+run or does not pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Step
+     - Run
+   * - Synthesis
+     - The synthesis step of ``make synth`` on tmb_top with ``SESSIONS=8``,
+       to the Yosys netlist ``1_2_yosys.v``
+   * - Top-level test
+     - The C++ testbench of ``dv/tb``, unchanged, built in Verilator over
+       the netlist, the ASAP7 RVT combinational cell models, the empty
+       physical cells, the macro models under ``rtl/macros`` and
+       ``dv/gate/tmb_gate_cells.v``, and run on the tests of
+       ``dv/gate/tests.list``
+   * - Reset from X
+     - ``dv/gate/tmb_gate_tb.sv`` with the netlist and the ASAP7 RVT cell
+       models, including the sequential ones, in Icarus
+
+The PDK's sequential cells are built from UDP tables fed by the delayed
+nets of their timing checks, which Verilator leaves undriven, so the
+Verilator build uses ``dv/gate/tmb_gate_cells.v``, a two-state model of each
+flop, latch and clock gate with the same ports and function. The testbench
+reaches no signal inside tmb_top, so it runs on the netlist as on the RTL,
+with flops and RAMs started from random values. The test is
+``reduced_orders_retx`` (``doc/verification.rst`` section 4.1): orders that
+are committed and acknowledged and a fast retransmission, with every check
+of the testbench.
+
+In Icarus every flop starts at X and ``rst_n`` is unknown until the first
+clock edge. The bench checks that every ``tready``, ``tvalid``, ``pready``,
+``pslverr``, ``irq``, the three valid bits of the order status and the
+XGMII TX outputs are known and at their reset values in reset, stay known
+for 64 cycles after the release, that ``ord_req_tready`` is high at the end
+of them, and that an APB read of the ID register returns 0x544D0100.
 
 7 Results
 =========
@@ -1170,28 +1225,37 @@ described there.
 7.8 Gate-level test
 -------------------
 
-``make gate`` was run on the netlists of section 7.7 (commit 85236bc), with
-the glue netlist from the glue step as changed in section 4. It passed all
-140 checks. Every control output and the XGMII TX outputs were known and at
-their reset values in reset and stayed known for the 64 cycles after the
-release, and the ID register read as 0x544D0100. The run and its resources
-are listed below.
+The reduced netlist was synthesized on the RTL of this change (the
+synthesis step of ``make gate``, tmb_top at 8 sessions). It has 529,344
+cells, 14 macros fakeram7_256x256 and 10 macros fakeregfile_128x64, and a
+cell area of 113,001 um2. The reset from X in Icarus passed all 143 checks.
+Every control output, the valid bits of the order status and the XGMII TX
+outputs were known and at their reset values in reset, stayed known for the
+64 cycles after the release, ``ord_req_tready`` was high after them, and the
+ID register read as 0x544D0100. The steps were run with the commands of the
+``gate`` recipe on the shared build machine (load average about 20 on 8
+cores), not as one ``make gate`` from an empty folder, for lack of time. The
+runs are listed below.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
-     - Run time (min:s)
+     - Wall time (min:s)
+     - CPU time (min:s)
      - Peak memory (GB)
-   * - Icarus compile of 1,129,505 cells
-     - 2:48
-     - 14.2
-   * - Simulation (192 ns)
-     - 2:20
-     - 5.3
-   * - ``make gate`` in all
-     - 5:08
-     - 14.2
+   * - Synthesis at 8 sessions
+     - 70:02
+     - 49:00
+     - 1.9
+   * - Icarus compile and reset from X (194.6 ns)
+     - 13:58
+     - 5:13
+     - 6.4
+
+The earlier run on the full-size netlists of commit 85236bc (1,129,505
+cells) passed the reset checks of that bench in 5 minutes 8 seconds with a
+peak of 14.2 GB.
 
 7.9 Paths between units
 -----------------------

@@ -112,14 +112,15 @@ The targets that run the checks are listed below. CI runs ``lint``, ``test``,
    * - Target
      - Runs
    * - ``make lint``
-     - Verilator ``-Wall`` and slang ``-Wextra`` on the whole design, with the
-       waivers in ``rtl/lint``
+     - Verilator ``-Wall`` and slang ``-Wextra`` on the whole design at 64
+       and at 8 sessions, with the waivers in ``rtl/lint``
    * - ``make test``
-     - Every unit testbench, then every top-level test in
-       ``dv/tests/*.list``
+     - Every unit testbench, every top-level test in ``dv/tests/*.list``
+       except ``reduced.list``, then the reduced build and the tests of
+       ``dv/tests/reduced.list`` on it
    * - ``make elab``
-     - Yosys elaboration: no latch, combinational loop, undriven or multiply
-       driven net
+     - Yosys elaboration at 64 and at 8 sessions: no latch, combinational
+       loop, undriven or multiply driven net
    * - ``make mutants``
      - The mutants of ``dv/mutants/mutants.tsv`` against their unit tests
    * - ``make formal``
@@ -132,3 +133,25 @@ The targets that run the checks are listed below. CI runs ``lint``, ``test``,
        seeds and longer runs (``scripts/run_soak.sh``)
    * - ``make model``
      - The Murphi models
+
+4.1 Reduced build
+-----------------
+
+The reduced build is the same RTL with ``TMB_SESSIONS`` set to 8, so every
+session table, the CAM and the session bitmaps of the timer wheel hold 8
+entries and the session fields are 3 bits wide. ``make test-reduced`` builds
+it in ``build/top_s8`` and runs the tests of ``dv/tests/reduced.list``. The
+Makefile passes the session count of each build to the harness as
+``TMB_BUILD_SESSIONS``, from the same make variable as the RTL define, and the
+harness sizes the session field of the order request and the sessions a
+test may use (``tmb_tb::kSessions``) from it. A build that does not pass it
+stops with a compile error.
+
+``reduced_orders_retx`` opens session 0 and the highest session of the
+build, commits three orders on each, which the peer acknowledges, then loses
+three orders of the highest session on the way to the peer. Three duplicate
+ACKs bring them back in one fast retransmission. The test runs with every
+check of the harness (FCS, IP and TCP checksums through tshark, the order
+and TCP models, and the invariant checkers), and uses no session above the
+build's count, so it runs on both builds. It is also the test of the
+gate-level run (``doc/timing.rst`` section 6).

@@ -35,7 +35,9 @@ TMB_MACROS                = fakeram7_256x256 fakeram_256x128 fakeram_256x64 \
                             fakeregfile_128x64 fakeregfile_64x64
 export ADDITIONAL_LEFS    = $(foreach m,$(TMB_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS    = $(foreach m,$(TMB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
-export MACRO_PLACE_HALO   = 2 2
+# Two macros are kept 10 um apart, so the rows of a channel between them
+# always lie under an M5 strap of the power grid (PDN-0179 otherwise).
+export MACRO_PLACE_HALO   = 5 5
 export GDS_ALLOW_EMPTY    = fake.*
 export ADDER_MAP_FILE    :=
 
