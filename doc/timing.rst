@@ -625,7 +625,18 @@ was buffered by repair_design into a chain of about 30 cells.
 c9fbc25. Synthesis gave 257,085 instances, the floorplan step took 15 minutes,
 and the run stopped in the power grid step (``2_4_floorplan_pdn``) with
 PDN-0179, because a channel between the RAM macros on M2 could not be
-repaired, after 26 minutes 31 seconds in all. It gave no slack figure.
+repaired, after 26 minutes 31 seconds in all. It gave no slack figure. Its log is not kept, and the cause in section 5
+is read from the flow's channel repair (PDN-0178 and PDN-0179) and the
+platform's grid and row settings. The floorplan steps of
+``make synth-unit UNIT=tmb_retx_buf SESSIONS=8`` (flow target
+``floorplan``) passed the power grid step with the 5 um halo: 98,348 cells
+and 8 macros fakeram7_256x256, no PDN-0178 or PDN-0179, and 109 warnings
+PDN-0110 (no via inserted between M4 and M5), all on one vertical line at
+x = 82.458 um, in 34 minutes 43 seconds from synthesis to the grid on the shared
+machine. The same steps from the same floorplan with the earlier 2 um halo
+also passed, with no PDN warning, so the failure was not reproduced at this
+size and the change is not yet shown to remove it. tmb_spec_tx was not run
+again.
 
 tmb_spec_tx is now timed submodule by submodule through three wrappers in
 ``syn/wrap``, each with ``make synth-unit UNIT=<wrapper>`` and one job on a
@@ -1252,6 +1263,11 @@ runs are listed below.
      - 13:58
      - 5:13
      - 6.4
+
+The top-level test of the C++ testbench on this netlist was not run. Its
+Verilator build was stopped after 45 minutes of wall time (21 minutes of CPU
+time, 5.1 GB) still in Verilator's own passes, before any C++ was written, so
+the netlist has not yet passed a top-level test.
 
 The earlier run on the full-size netlists of commit 85236bc (1,129,505
 cells) passed the reset checks of that bench in 5 minutes 8 seconds with a
