@@ -32,7 +32,18 @@ The make targets are listed below.
      - Stock flow to the final layout of one unit, or of tmb_tag,
        tmb_tx_sched, tmb_ctl_proto and tmb_mac
    * - ``make gate``
-     - Gate-level test of the synthesized tmb_top netlist in Icarus
+     - Synthesis of tmb_top at 8 sessions, one top-level test of the C++
+       testbench on its netlist in Verilator, and the reset from X in Icarus
+
+``SESSIONS=8`` on the command line of ``make synth``, ``make synth-unit`` or
+``make pnr`` builds at the reduced size. ``syn/config.mk`` then adds
+``-D TMB_SESSIONS=8`` to the flow's ``VERILOG_DEFINES``, so the run uses the
+same configuration and constraint file as the full size, in its own build
+folder (``build/syn_s8``, ``build/pnr_s8``). The per-session tables, the CAM
+and the session bitmaps of the timer wheel follow the define. A RAM whose
+depth follows it and whose reduced contents exceed the 4,096 bits the flow
+accepts in flops takes one macro with its upper words unused
+(``tmb_ram_sp``, ``tmb_ram_1r1w``).
 
 Every target ends in a check script that reads the flow's reports. A missing
 report, a missing section or a line it cannot parse fails the target. So does
@@ -157,15 +168,47 @@ and ``rst_n``, and their number is printed.
 6 Gate-level test
 =================
 
-``make gate`` builds the synthesized tmb_top netlist, which is the top-level
-netlist of section 4 with the synthesized netlist of every unit, with the
-ASAP7 RVT cell models, their empty physical cells and the macro models under
-``rtl/macros`` in Icarus, together with ``dv/gate/tmb_gate_tb.sv``. Every
-flop starts at X and ``rst_n`` is unknown until the first clock edge. The
-bench checks that every ``tready``, ``tvalid``, ``pready``, ``pslverr``,
-``irq`` and XGMII TX output is known and at its reset value in reset, stays
-known for 64 cycles after the release, and that an APB read of the ID
-register returns 0x544D0100.
+The full-size netlist (over a million cells) does not fit in the memory of
+the build machines for a simulation that runs a test, so the gate-level test
+runs the netlist of the reduced build. ``make gate`` starts from an empty
+``build/gate`` and runs three steps, and it fails when any of them cannot
+run or does not pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Step
+     - Run
+   * - Synthesis
+     - The synthesis step of ``make synth`` on tmb_top with ``SESSIONS=8``,
+       to the Yosys netlist ``1_2_yosys.v``
+   * - Top-level test
+     - The C++ testbench of ``dv/tb``, unchanged, built in Verilator over
+       the netlist, the ASAP7 RVT combinational cell models, the empty
+       physical cells, the macro models under ``rtl/macros`` and
+       ``dv/gate/tmb_gate_cells.v``, and run on the tests of
+       ``dv/gate/tests.list``
+   * - Reset from X
+     - ``dv/gate/tmb_gate_tb.sv`` with the netlist and the ASAP7 RVT cell
+       models, including the sequential ones, in Icarus
+
+The PDK's sequential cells are built from UDP tables fed by the delayed
+nets of their timing checks, which Verilator leaves undriven, so the
+Verilator build uses ``dv/gate/tmb_gate_cells.v``, a two-state model of each
+flop, latch and clock gate with the same ports and function. The testbench
+reaches no signal inside tmb_top, so it runs on the netlist as on the RTL,
+with flops and RAMs started from random values. The test is
+``reduced_orders_retx`` (``doc/verification.rst`` section 4.1): orders that
+are committed and acknowledged and a fast retransmission, with every check
+of the testbench.
+
+In Icarus every flop starts at X and ``rst_n`` is unknown until the first
+clock edge. The bench checks that every ``tready``, ``tvalid``, ``pready``,
+``pslverr``, ``irq``, the three valid bits of the order status and the
+XGMII TX outputs are known and at their reset values in reset, stay known
+for 64 cycles after the release, that ``ord_req_tready`` is high at the end
+of them, and that an APB read of the ID register returns 0x544D0100.
 
 7 Results
 =========
@@ -653,20 +696,29 @@ last layout of tmb_ctl_proto did not finish. The six other units are past
 7.6 Gate-level test
 -------------------
 
-The result of ``make gate`` is listed below.
+The steps of ``make gate`` were run one by one at 8 sessions on the RTL of
+the reduced build before the per-session tables moved into register files,
+so none of the results below is of the current RTL. They are listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 20 30
+   :widths: 40 35 25
 
-   * - Check
+   * - Step
      - Result
-     - RTL
-   * - Every control output and the XGMII TX outputs known and at their
-       reset values in reset and for 64 cycles after it, and the ID register
-       read as 0x544D0100
-     - 140 of 140 checks pass
-     - Not measured on the current RTL (netlists of ``make synth`` at
-       85236bc)
+     - Run time
+   * - Synthesis of tmb_top at 8 sessions
+     - 529,344 cells, 14 fakeram7_256x256, 10 fakeregfile_128x64,
+       113,001 um2 of cell area
+     - 70 min, 1.9 GB
+   * - Reset from X in Icarus
+     - 143 of 143 checks pass
+     - 14 min, 6.4 GB
+   * - Top-level test of the C++ testbench on the netlist in Verilator
+     - Not run. The Verilator build was stopped after 45 minutes, still in
+       its own passes
+     - 
 
-The Icarus compile of the 1,129,505 cells of that netlist needed 14.2 GB.
+The earlier full-size netlists of ``make synth`` (1,129,505 cells) passed
+the reset checks of that bench, which then had 140 checks, in 5 minutes
+with a peak of 14.2 GB.

@@ -18,6 +18,13 @@ export VERILOG_FILES      = $(addprefix $(TMB_ROOT)/,$(shell cd $(TMB_ROOT) && s
 export VERILOG_FILES     += $(wildcard $(TMB_ROOT)/syn/wrap/$(UNIT).sv)
 export SDC_FILE           = $(TMB_ROOT)/syn/constraint.sdc
 
+# Reduced size
+# SESSIONS sets the session count of every unit, and with it the session
+# tables, the CAM and the timer wheel. Empty is the full size.
+ifneq ($(SESSIONS),)
+export VERILOG_DEFINES   += -D TMB_SESSIONS=$(SESSIONS)
+endif
+
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
@@ -28,7 +35,9 @@ TMB_MACROS                = fakeram7_256x256 fakeram_256x128 fakeram_256x64 \
                             fakeregfile_128x64 fakeregfile_64x64
 export ADDITIONAL_LEFS    = $(foreach m,$(TMB_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS    = $(foreach m,$(TMB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
-export MACRO_PLACE_HALO   = 2 2
+# Two macros are kept 10 um apart, so the rows of a channel between them
+# always lie under an M5 strap of the power grid (PDN-0179 otherwise).
+export MACRO_PLACE_HALO   = 5 5
 export GDS_ALLOW_EMPTY    = fake.*
 export ADDER_MAP_FILE    :=
 
