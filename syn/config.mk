@@ -37,7 +37,7 @@ export ADDITIONAL_LEFS    = $(foreach m,$(TMB_MACROS),$(PLATFORM_DIR)/lef/$(m).l
 export ADDITIONAL_LIBS    = $(foreach m,$(TMB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 # Two macros are kept 10 um apart, so the rows of a channel between them
 # always lie under an M5 strap of the power grid (PDN-0179 otherwise).
-export MACRO_PLACE_HALO   = 5 5
+export MACRO_PLACE_HALO   = 2 2
 export GDS_ALLOW_EMPTY    = fake.*
 export ADDER_MAP_FILE    :=
 
