@@ -1059,8 +1059,8 @@ taken as 128, so a tick is never shorter than 128 cycles.
    * - 0x0034
      - KEEPALIVE
      - RW
-     - 0x00000000
-     - Keepalive idle time
+     - 0x09000000
+     - Keepalive idle time and probe limit
    * - 0x0038
      - PERSIST
      - RW
@@ -1247,7 +1247,14 @@ RO is RW.
      - 23:0
      - TICKS
      - 0
-     - Idle time before a keepalive probe. 0 disables keepalive
+     - Idle time before a keepalive probe, and interval of the probes.
+       0 disables keepalive
+   * - KEEPALIVE
+     - 27:24
+     - PROBES
+     - 9
+     - Unanswered probes after which the session is reset (section
+       10.5.4). 0 sets no limit
    * - PERSIST
      - 23:0
      - TICKS
@@ -1321,8 +1328,8 @@ RO is RW.
      - 0
      - Session of the event
    * - SESS_EVENT
-     - 8, 9, 10, 11, 12
-     - ESTABLISHED, CLOSED, RESET_RCVD, TIMEOUT, ARP_FAILED (RO)
+     - 8, 9, 10, 11, 12, 13
+     - ESTABLISHED, CLOSED, RESET_RCVD, TIMEOUT, ARP_FAILED, KEEPALIVE (RO)
      - 0
      - Kind of the event, one bit each, as the IRQ_STATUS bits of section 7
    * - SESS_EVENT
@@ -1503,6 +1510,10 @@ The counters are listed below.
    * - 35
      - RX_PAYLOAD_DROP
      - Received segments whose payload was discarded by tmb_tcp_rx
+   * - 36
+     - ICMP_UNANSWERED
+     - Echo requests dropped unanswered for an incomplete source route or
+       an option in error (section 11.4.6)
 
 6.5 Session registers
 ---------------------
@@ -1909,6 +1920,10 @@ bits are listed below.
      - ARP_FAILED
      - The open of a session failed because its next hop was not resolved
        (section 11.3.4)
+   * - 6
+     - KEEPALIVE
+     - A session was reset after unanswered keepalive probes (section
+       10.5.4)
 
 Every event is also written to a queue of 64 entries, read through
 SESS_EVENT. A read returns the oldest event and removes it. When the queue is
@@ -2065,6 +2080,11 @@ In the rules below, a cycle is counted from the first cycle after the
 synchronized reset is released, which is cycle 0. A transfer "in cycle c"
 means valid and ready are both high in cycle c. SMSS is the session's
 ``peer_mss`` mirror field. flight is ``snd_max - snd_una`` of the mirror.
+
+The tick count ``ts_now`` starts at 0 in cycle 0 and increments at the end
+of every tick of TICK.CYCLES cycles. When TICK.CYCLES holds L from cycle 126
+on (written within the first 126 cycles after reset, or never written), the
+count in cycle t is floor(t / L), and tick T starts in cycle c(T) = L x T.
 
 10.2 Random numbers
 -------------------
@@ -2441,8 +2461,8 @@ acknowledgment of snd_max + 1 after the FIN was sent.
 Every received FIN requests an ACK. Entering TIME_WAIT, and a FIN received in
 TIME_WAIT, arm TIME_WAIT with ``glb_cfg.time_wait_ticks``. Every transition
 to CLOSED writes the CAM entry invalid, sends ``rx_ctl`` CLOSE and raises
-``sess_ev`` with closed set, together with reset_rcvd or timeout where that
-was the cause. Session events never need a ready.
+``sess_ev`` with closed set, together with reset_rcvd, timeout or keepalive
+where that was the cause. Session events never need a ready.
 
 10.5 Timers
 -----------
@@ -2474,8 +2494,7 @@ Timer commands carry a delay in ticks of ``ts_now``. A delay of 0 is sent as
        stops
    * - KEEPALIVE
      - Established with keepalive_ticks not 0 (keepalive_ticks)
-     - Probe when idle for keepalive_ticks, re-armed with keepalive_ticks;
-       otherwise re-armed with the rest of the idle interval
+     - Section 10.5.4
    * - TIME_WAIT
      - Entering TIME_WAIT, FIN received in TIME_WAIT (time_wait_ticks)
      - CLOSED when ts_now has reached the deadline of the last arm
@@ -2503,8 +2522,7 @@ an armed timer has the effect listed below and no other.
        An expiry already queued in tmb_timer when the close cancels PERSIST
        reaches the session while it is CLOSED and has no effect
    * - KEEPALIVE
-     - Re-armed with the rest of the idle interval, or a probe when the
-       session has been idle for keepalive_ticks
+     - As for any KEEPALIVE expiry (section 10.5.4)
    * - TIME_WAIT
      - None when ts_now is before the deadline of the last arm, which is the
        tick of the event that armed it plus time_wait_ticks
@@ -2548,6 +2566,90 @@ only when that deadline is earlier than the armed one. When RETX expires:
 
 An acknowledgment of new data clears the backoff count. The backed-off RTO
 stays until the next sample.
+
+10.5.4 Keepalive
+~~~~~~~~~~~~~~~~
+
+Let K be ``glb_cfg.keepalive_ticks`` (KEEPALIVE.TICKS) and N
+``glb_cfg.keepalive_probes`` (KEEPALIVE.PROBES). Each session holds the
+tick of its last receive and a count of unanswered probes. The SYN-ACK that
+moves the session to ESTABLISHED sets the tick of the last receive to
+``ts_now`` of the cycle in which it enters the TCB pipeline and clears the
+count, so entering ESTABLISHED starts the first idle period. Every later
+segment with ``accepted`` set does the same (section 10.4.2), whatever its
+contents. A segment with ``accepted`` clear changes neither. KEEPALIVE is
+armed with K when the session enters ESTABLISHED and K is not 0.
+
+A KEEPALIVE expiry is handled as follows, with idle = ``ts_now`` less the
+tick of the last receive, taken in the cycle in which the expiry enters the
+TCB pipeline:
+
+* In a state other than ESTABLISHED, or with K equal to 0, nothing is done
+  and keepalive stops for the connection.
+* When idle is below K, KEEPALIVE is re-armed with K - idle.
+* Otherwise, when N is not 0 and the count equals N, an RST is sent, the
+  session closes and ``sess_ev`` reports closed with keepalive set
+  (IRQ_STATUS bits CLOSED and KEEPALIVE).
+* Otherwise a keepalive probe (section 10.3.1) is requested, the count
+  increments (saturating at 15) and KEEPALIVE is re-armed with K.
+
+A probe is therefore unanswered when no segment is accepted from the peer
+between the expiry that requested it and the next KEEPALIVE expiry. A timer
+command of the write-back reaches tmb_timer in the second cycle after the
+write-back (section 10.5.5), and its deadline counts from ``ts_now`` of that
+cycle. The first KEEPALIVE deadline is therefore A + K, where A is
+``ts_now`` of the eighth cycle after the SYN-ACK enters the TCB pipeline.
+When the peer stays silent after the SYN-ACK, probes are requested by the
+expiries of ticks A + K, A + 2K, ..., A + NK, and the expiry of tick
+A + (N + 1)K resets the session. When the last accepted segment entered in
+tick L after that, the expiries of ticks L + K, L + 2K, ..., L + NK request
+probes and the expiry of tick L + (N + 1)K resets the session. With N equal
+to 0 the session is probed every K ticks for as long as it stays
+ESTABLISHED. A new value of K or N applies from the next KEEPALIVE expiry of
+each session.
+
+10.5.5 Expiry timing and order
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An expiry whose deadline is tick T is due in tick T. tmb_timer never
+presents it on ``timer_exp`` before cycle c(T) + 80, and the expiries due in
+one tick are presented in order of session and, within a session, of kind
+(RETX, DELACK, KEEPALIVE, PERSIST, TIME_WAIT), one per transfer. When no
+expiry of an earlier tick is still queued, at most four sessions have an
+expiry due in tick T and ``timer_exp_ready`` is high, the first expiry due
+in tick T is presented in cycle c(T) + 80 and each further one in the cycle
+after the transfer of the one before. Otherwise an expiry is presented once
+the expiries ahead of it have been transferred and the wheel has reached it,
+within 64 + 5 cycles of the tick when ``timer_exp_ready`` stays high.
+
+An expiry transferred in cycle x enters the TCB pipeline in cycle x + 1 when
+its session has no event in progress and no segment or commit of a session
+without an event in progress waits. An event that enters in cycle e is in
+progress in cycles e to e + 6, and its write-back (``mirror_wr``) is in cycle
+e + 6. A DELACK expiry never enters the pipeline and acts on the control
+segment flags (section 10.3.3). Events of one session take effect in the
+order in which they enter, and a segment and an expiry that could enter in
+the same cycle are taken segment first. A segment enters in the cycle given
+by section 12.6.
+
+For an RTO expiry of tick T and a duplicate ACK of the same session whose
+last FCS byte is on XGMII RX in cycle F, with no other event of the session
+in progress and nothing else waiting, the duplicate ACK enters in cycle
+F + 17 + d (section 12.6) and the expiry in cycle c(T) + 81. The duplicate
+ACK is therefore taken first when F + 17 + d <= c(T) + 81, and the expiry
+first otherwise. A third duplicate ACK taken first starts fast recovery and
+its retransmission, and the expiry then takes the timeout as in section
+10.5.3, so both retransmissions are sent. An expiry taken first clears the
+duplicate-ACK count, so the duplicate ACK counts as the first of a new
+series.
+
+The retransmission of an RTO expiry that enters in cycle e starts with /S/
+on XGMII TX in cycle e + 42 when the transmit port is idle (no frame being
+sent or waiting, no pause of the session's priority, and the RETX token
+bucket allowing a start) and no capture meets its first read in
+tmb_retx_buf. On an idle link the expiry of tick T thus puts /S/ of its
+retransmission on XGMII TX in cycle c(T) + 123 (measured by
+``tcp_rto_latency``, ``make test``).
 
 10.6 Statistics
 ---------------
@@ -3095,7 +3197,7 @@ byte order.
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A request whose walk ends without a malformed option is not answered in each
-of the cases below. It is discarded without a count.
+of the cases below. It is dropped and counted in ``ST_ICMP_UNANSWERED``.
 
 * Exactly one source route was met and its pointer P is between 4 and M.
   The route is incomplete, so the request has not reached its final
@@ -3106,12 +3208,13 @@ of the cases below. It is discarded without a count.
   with an overflow count of 15. RFC 791 calls such a datagram in error and
   discards it, so the count never wraps to 0.
 
-RFC 1122 section 3.3.5 asks a host that does not forward a datagram with an
-incomplete source route to send Destination Unreachable with code 5 (Source
-Route Failed). The block sends no ICMP error messages, and none is sent
-here. The decision is made after the request has taken a reply slot, so it
-holds its slot and its buffer space until it reaches the head of the reply
-queue, as if it were answered (section 11.6).
+The block sends echo replies only and no ICMP error message, so no
+Destination Unreachable (code 5, Source Route Failed) is sent for an
+incomplete source route. The decision is made after the request has taken a
+reply slot, so it holds its slot and its buffer space until it reaches the
+head of the reply queue, as if it were answered (section 11.6). The count is
+pulsed in the 12th cycle after the request's last beat reaches
+tmb_ctl_proto on ``ctl_rx``, before the request leaves its slot.
 
 11.5 Tags and urgency
 ---------------------
@@ -3478,7 +3581,58 @@ tmb_tcp_state drives ``rx_ctl`` in the cycle of the write-back that causes
 it (section 10), together with ``mirror_wr``. The apply cycle is therefore
 the cycle in which ``sess_ev`` and ``cam_wr`` of that write-back are valid.
 
-12.6 Reset
+12.6 Latency
+------------
+
+A received frame changes no state before its last FCS byte has been checked.
+No descriptor, segment event, mirror, ACK request, ARP entry or echo reply
+depends on a frame whose last FCS byte has not arrived on XGMII RX, and a
+frame with a bad FCS changes nothing except RX_FCS_ERR. The payload bytes of
+a session segment are written to the ingress buffer as they arrive, and the
+space of a frame that fails is reused.
+
+Let F be the cycle that carries the last FCS byte of a session segment on
+XGMII RX and N its length in bytes from the first byte of the destination
+address to the last FCS byte. d is 0 when N mod 8 is 1 to 4, and 1
+otherwise. The segment's effects follow F by the cycle counts listed below
+when the receive path holds no earlier frame (the previous frame's last FCS
+byte came at least 8 cycles earlier and the descriptor queue is empty), the
+segment connects no stored segment, and in tmb_tcp_state its session has
+no event in progress and no other segment waits. An order frame is offered
+in the cycle after its request on an idle port (section 6.5).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Effect
+     - Cycle
+   * - ``rx_mirror`` write of rcv_nxt and ``fin_rcvd``
+     - F + 15 + d
+   * - Transfer on ``seg``
+     - F + 16 + d
+   * - Entry into the TCB pipeline
+     - F + 17 + d
+   * - ``mirror_wr`` of snd_una, the window, both credits and ts_recent
+     - F + 23 + d
+   * - First order frame offered with the new acknowledgment number
+     - F + 15 + d
+   * - First order frame offered with the new TSecr
+     - F + 22 + d
+   * - First order request that sees the new credits
+     - F + 23 + d
+   * - /S/ of the ACK the segment requests at once (ACKREQ_NOW, or the
+       ACKREQ_DELAYED that reaches DELACK.SEGS), on an idle transmit port
+     - F + 29 + d
+
+A request or frame before the cycle listed sees the session as it was
+before the segment. The TSecr of a control segment is ``ts_recent`` when the
+frame is built (section 10.3.1), and the ACK that the segment requests
+carries its TSval. Outside these conditions every effect comes later, by 6
+cycles for each descriptor ahead of the segment in tmb_tcp_rx, by 5 cycles
+for each stored segment that it connects, and until the events of its
+session in progress have been written back.
+
+12.7 Reset
 ----------
 
 While ``rst_n`` is low no descriptor is taken (``rxd_ready`` is low),
