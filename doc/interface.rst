@@ -2644,12 +2644,13 @@ duplicate-ACK count, so the duplicate ACK counts as the first of a new
 series.
 
 The retransmission of an RTO expiry that enters in cycle e starts with /S/
-on XGMII TX in cycle e + 42 when the transmit port is idle (no frame being
+on XGMII TX in cycle e + 19 when the transmit port is idle (no frame being
 sent or waiting, no pause of the session's priority, and the RETX token
 bucket allowing a start) and no capture meets its first read in
 tmb_retx_buf. On an idle link the expiry of tick T thus puts /S/ of its
-retransmission on XGMII TX in cycle c(T) + 123 (measured by
-``tcp_rto_latency``, ``make test``).
+retransmission on XGMII TX in cycle c(T) + 100. ``tcp_rto_latency``
+measures this bound and ``tcp_rto_dup_order`` the order at its edge (``make
+test``).
 
 10.6 Statistics
 ---------------
@@ -3615,19 +3616,21 @@ in the cycle after its request on an idle port (section 6.5).
    * - ``mirror_wr`` of snd_una, the window, both credits and ts_recent
      - F + 23 + d
    * - First order frame offered with the new acknowledgment number
-     - F + 15 + d
+     - F + 16 + d
    * - First order frame offered with the new TSecr
-     - F + 22 + d
+     - F + 24 + d
    * - First order request that sees the new credits
-     - F + 23 + d
+     - F + 25 + d
    * - /S/ of the ACK the segment requests at once (ACKREQ_NOW, or the
        ACKREQ_DELAYED that reaches DELACK.SEGS), on an idle transmit port
      - F + 29 + d
 
 A request or frame before the cycle listed sees the session as it was
 before the segment. The TSecr of a control segment is ``ts_recent`` when the
-frame is built (section 10.3.1), and the ACK that the segment requests
-carries its TSval. Outside these conditions every effect comes later, by 6
+frame is built (section 10.3.1). The ACK that the segment requests is built
+before the segment's ``mirror_wr``, so its TSecr is ``ts_recent`` as it was
+before the segment. The figures are measured by ``tcp_rx_latency`` (``make
+test``). Outside these conditions every effect comes later, by 6
 cycles for each descriptor ahead of the segment in tmb_tcp_rx, by 5 cycles
 for each stored segment that it connects, and until the events of its
 session in progress have been written back.
