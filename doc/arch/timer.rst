@@ -66,12 +66,22 @@ the tick count it visits every slot in order, so no deadline is skipped.
 5 Expiry queue
 ==============
 
-The queue is a ``tmb_fifo`` of four entries. The head entry is presented on
-``exp`` one kind at a time, lowest kind first, and is popped with its last
-kind. ``exp_valid`` and ``exp`` are held until ``exp_ready``. An expiry is
-presented no earlier than the tick of its deadline. With ``exp_ready`` high it
-is presented within about 64 + 5 cycles of that tick, the bound being the
-number of sessions in one slot.
+The queue is a ``tmb_fifo`` of four entries. Each entry carries the hand's
+tick with its session and due kinds. The head entry is presented on ``exp``
+one kind at a time, lowest kind first, and is popped with its last kind.
+``exp_valid`` and ``exp`` are held until ``exp_ready``.
+
+An entry of the current tick is held until cycle ``HOLD`` (80) of the tick,
+counted by the tick divider, and an entry of an earlier tick goes at once.
+The hold makes the cycle of an expiry depend only on its tick and on the
+expiries ahead of it, not on which other sessions share its wheel slot: a
+full slot of 64 sessions is visited by cycle 64 + 3 of the tick, so every
+entry that fits the queue is found before the hold ends. The order of an
+expiry and a segment of one session in tmb_tcp_state can then be computed at
+the ports. ``HOLD`` must be below the shortest tick (128 cycles), which an
+elaboration check enforces. With ``exp_ready`` high an expiry is presented
+from cycle 80 of its tick, and later only behind other expiries or when
+more than four sessions are due in one tick.
 
 6 Timing
 ========

@@ -8,6 +8,7 @@ module tmb_timer
     parameter tmb_cfg_t CFG           = TMB_CFG,
     parameter int       SLOTS         = 64,
     parameter int       MIN_TICK      = 128,
+    parameter int       HOLD          = 80,
     parameter int       SESSION_COUNT = SESSIONS,
     parameter type      CMD_T         = tmb_timer_cmd_t,
     parameter type      EXP_T         = tmb_timer_exp_t
@@ -39,6 +40,7 @@ module tmb_timer
   localparam int QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
 
   typedef struct packed {
+    logic [31:0]          tick;
     logic [SESSION_W-1:0] session;
     logic [KINDS-1:0]     kinds;
   } due_t;
@@ -305,7 +307,7 @@ module tmb_timer
   logic [KINDS-1:0] head_left;
   logic [KINDS-1:0] head_pick;
 
-  assign q_din = '{session: h2_session_q, kinds: h2_due_q};
+  assign q_din = '{tick: hand_tick_q, session: h2_session_q, kinds: h2_due_q};
 
   tmb_fifo #(
       .T    (due_t),
@@ -327,6 +329,10 @@ module tmb_timer
   assign head_pick = head_left & (~head_left + 1'b1);
   assign q_pop = exp_valid && exp_ready && (head_left == head_pick);
 
+  if (HOLD >= MIN_TICK) begin : g_hold_check
+    $error("tmb_timer: HOLD must be shorter than the shortest tick");
+  end
+
   always_comb begin
     exp.session = q_head.session;
     exp.kind    = TMR_RETX;
@@ -335,7 +341,13 @@ module tmb_timer
     end
   end
 
-  assign exp_valid = !q_empty;
+  // Release point. An entry found in the current tick waits until cycle HOLD
+  // of that tick, after the hand has visited a full slot, so the cycle of an
+  // expiry depends only on its tick and the entries ahead of it.
+  logic head_release;
+
+  assign head_release = (q_head.tick != ts_q) || (tick_div_q >= 16'(HOLD));
+  assign exp_valid    = !q_empty && head_release;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -370,6 +382,11 @@ module tmb_timer
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd.arm |->
       cmd.delay != '0 && !cmd.delay[TICK_W-1])
   else $error("tmb_timer: delay out of range");
+
+  a_not_before_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) exp_valid && q_head.tick == ts_q |->
+      tick_div_q >= 16'(HOLD))
+  else $error("tmb_timer: expiry presented before the hold of its tick");
 
   a_hand_not_ahead :
   assert property (@(posedge clk) disable iff (!rst_n) (ts_q - hand_tick_q) < 32'h8000_0000)

@@ -7,9 +7,10 @@ module tb_timer;
 
   localparam int KINDS = TIMER_KINDS;
   localparam int TICK = 128;
-  // Cycles from a tick to the expiry at the port with ready held high: the
-  // hand may visit up to 64 sessions of one slot.
-  localparam int MAX_LATENCY = 80;
+  // An expiry of the current tick is held to cycle HOLD of the tick. With
+  // ready held high the expiries of one tick follow one per cycle.
+  localparam int HOLD = 80;
+  localparam int MAX_LATENCY = HOLD + 64;
 
   logic                  clk = 1'b0;
   logic                  rst_n = 1'b0;
@@ -47,6 +48,7 @@ module tb_timer;
   int          errors;
   bit          ready_random;
   bit          check_latency;
+  longint      last_fire     [SESSIONS]                                        [KINDS];
 
   task automatic fail(string msg);
     $display("ERROR @%0d: %s", cyc, msg);
@@ -70,6 +72,10 @@ module tb_timer;
         end else if (ts_now < deadline[s][k]) begin
           fail($sformatf(
                "early expiry s%0d k%0d at tick %0d, deadline %0d", s, k, ts_now, deadline[s][k]));
+        end else if (ts_now == deadline[s][k] && cyc - tick_cycle[ts_now] < HOLD) begin
+          fail($sformatf(
+               "expiry s%0d k%0d at cycle %0d of its tick, before the hold", s, k,
+               cyc - tick_cycle[ts_now]));
         end else if (check_latency && cyc - tick_cycle[deadline[s][k]] > MAX_LATENCY) begin
           fail($sformatf(
                "late expiry s%0d k%0d: %0d cycles after its tick",
@@ -79,6 +85,7 @@ module tb_timer;
                ));
         end
         armed[s][k] = 1'b0;
+        last_fire[s][k] = cyc - tick_cycle[deadline[s][k]];
         fired++;
       end
     end
@@ -192,6 +199,28 @@ module tb_timer;
     send(5, 4, 1'b1, 1);
     wait_ticks(12);
     expect_all_fired("arm and cancel");
+
+    // Exact cycles: one expiry alone, then three sessions and two kinds due
+    // in one tick, in session and kind order from the hold on
+    send(9, 2, 1'b1, 4);
+    wait_ticks(6);
+    expect_all_fired("single expiry");
+    if (last_fire[9][2] != HOLD) fail($sformatf("single expiry at cycle %0d of its tick", last_fire[9][2]));
+    begin
+      int unsigned due;
+      due = ts_now + 4;
+      send(7, 3, 1'b1, int'(due - ts_now));
+      send(2, 1, 1'b1, int'(due - ts_now));
+      send(2, 0, 1'b1, int'(due - ts_now));
+      send(5, 4, 1'b1, int'(due - ts_now));
+      wait_ticks(6);
+      expect_all_fired("one tick");
+      if (last_fire[2][0] != HOLD || last_fire[2][1] != HOLD + 1 || last_fire[5][4] != HOLD + 2 ||
+          last_fire[7][3] != HOLD + 3) begin
+        fail($sformatf("expiries of one tick at cycles %0d %0d %0d %0d", last_fire[2][0],
+                       last_fire[2][1], last_fire[5][4], last_fire[7][3]));
+      end
+    end
 
     // Deadlines beyond one turn
     send(6, 2, 1'b1, 64);
