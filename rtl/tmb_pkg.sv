@@ -196,6 +196,7 @@ package tmb_pkg;
     logic [TICK_W-1:0]  delack_ticks;
     logic [3:0]         delack_segs;
     logic [TICK_W-1:0]  keepalive_ticks;  // 0 disables keepalive
+    logic [3:0]         keepalive_probes; // 0 probes without a limit
     logic [TICK_W-1:0]  persist_ticks;
     logic [TICK_W-1:0]  time_wait_ticks;
     logic [15:0]        stale_cycles;
@@ -223,6 +224,7 @@ package tmb_pkg;
     cfg.backoff_limit   = 4'd8;
     cfg.delack_ticks    = TICK_W'(4000);      // 40 ms
     cfg.delack_segs     = 4'd2;
+    cfg.keepalive_probes = 4'd9;
     cfg.persist_ticks   = TICK_W'(20000);     // 200 ms
     cfg.time_wait_ticks = TICK_W'(6000000);   // 60 s
     cfg.pause_quanta    = 16'hFFFF;
@@ -575,6 +577,7 @@ package tmb_pkg;
     logic                 closed;
     logic                 reset_rcvd;
     logic                 timeout;
+    logic                 keepalive;
   } tmb_sess_ev_t;
 
   typedef enum logic [1:0] {
@@ -638,10 +641,11 @@ package tmb_pkg;
     ST_HOST_TX_DROP    = 32,
     ST_ARP_REPLIES     = 33,
     ST_ICMP_REPLIES    = 34,
-    ST_RX_PAYLOAD_DROP = 35
+    ST_RX_PAYLOAD_DROP = 35,
+    ST_ICMP_UNANSWERED = 36
   } tmb_stat_e;
 
-  localparam int STAT_N = 36;
+  localparam int STAT_N = 37;
 
   typedef logic [STAT_N-1:0] tmb_stat_t;
 

@@ -225,9 +225,15 @@ seven sessions are busy.
 The TCB row is 512 bits (eight 64x64 register-file macros) and holds snd_wnd,
 snd_wl1, snd_wl2, cwnd, ssthresh, the byte counter, recover, the timed
 segment, SRTT8, RTTVAR4, the wanted and armed RTO deadlines, the last receive
-tick, RTO, the window scale, duplicate and backoff counts and the flags of
-recovery, timing, persist and keepalive. Rows are written whole on OPEN, so
-RAM contents need no reset.
+tick, RTO, the window scale, duplicate, backoff and unanswered keepalive
+probe counts and the flags of recovery, timing, persist and keepalive. Rows
+are written whole on OPEN, so RAM contents need no reset.
+
+The keepalive probe count is cleared by the SYN-ACK and by every accepted
+segment, together with the last receive tick. Stage A compares it with
+``keepalive_probes`` (``ka_limit``), so a due KEEPALIVE expiry in stage B
+either requests a probe and increments the count or, at the limit, takes
+the same close path as a RETX backoff reset with its own event bit.
 
 4 Write-back outputs
 ====================

@@ -31,6 +31,7 @@ package tmb_host_pkg;
     logic                 reset_rcvd;
     logic                 timeout;
     logic                 arp_failed;
+    logic                 keepalive;
   } tmb_host_ev_t;
 
   // ===========================================================================

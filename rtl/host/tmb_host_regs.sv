@@ -29,7 +29,7 @@ module tmb_host_regs
   // ===========================================================================
 
   localparam int URGENCY_CLASSES = 8;
-  localparam int IRQ_W = 6;
+  localparam int IRQ_W = 7;
   localparam int IRQ_OVERFLOW = 4;
   localparam int EVENT_DEPTH = 64;
 
@@ -181,7 +181,10 @@ module tmb_host_regs
           cfg_q.delack_ticks <= req.wdata[TICK_W-1:0];
           cfg_q.delack_segs  <= req.wdata[27:24];
         end
-        W_KEEPALIVE:    cfg_q.keepalive_ticks <= req.wdata[TICK_W-1:0];
+        W_KEEPALIVE: begin
+          cfg_q.keepalive_ticks  <= req.wdata[TICK_W-1:0];
+          cfg_q.keepalive_probes <= req.wdata[27:24];
+        end
         W_PERSIST:      cfg_q.persist_ticks <= req.wdata[TICK_W-1:0];
         W_TIME_WAIT:    cfg_q.time_wait_ticks <= req.wdata[TICK_W-1:0];
         W_STALE:        cfg_q.stale_cycles <= req.wdata[15:0];
@@ -245,7 +248,8 @@ module tmb_host_regs
   logic                     arp_push;
   logic         [      6:0] event_count;
 
-  assign event_any = sess_ev.established || sess_ev.closed || sess_ev.reset_rcvd || sess_ev.timeout;
+  assign event_any = sess_ev.established || sess_ev.closed || sess_ev.reset_rcvd || sess_ev.timeout ||
+      sess_ev.keepalive;
   // A failed open waits for a cycle with no connection event
   assign arp_ev_ready = !(sess_ev_valid && event_any);
   assign arp_push = arp_ev_valid && arp_ev_ready;
@@ -263,7 +267,8 @@ module tmb_host_regs
           closed: sess_ev.closed,
           reset_rcvd: sess_ev.reset_rcvd,
           timeout: sess_ev.timeout,
-          arp_failed: 1'b0
+          arp_failed: 1'b0,
+          keepalive: sess_ev.keepalive
       };
     end
   end
@@ -284,6 +289,7 @@ module tmb_host_regs
   assign event_pop = read_ok && (word == W_SESS_EVENT) && event_shown;
 
   assign irq_set = {
+    sess_ev_valid && sess_ev.keepalive,
     arp_push,
     ((sess_ev_valid && event_any) || arp_push) && event_full,
     sess_ev_valid && sess_ev.timeout,
@@ -392,7 +398,7 @@ module tmb_host_regs
       W_RTO_MIN:      rsp.rdata[TICK_W-1:0] = cfg_q.rto_min;
       W_RTO_MAX:      rsp.rdata[27:0] = {cfg_q.backoff_limit, cfg_q.rto_max};
       W_DELACK:       rsp.rdata[27:0] = {cfg_q.delack_segs, cfg_q.delack_ticks};
-      W_KEEPALIVE:    rsp.rdata[TICK_W-1:0] = cfg_q.keepalive_ticks;
+      W_KEEPALIVE:    rsp.rdata[27:0] = {cfg_q.keepalive_probes, cfg_q.keepalive_ticks};
       W_PERSIST:      rsp.rdata[TICK_W-1:0] = cfg_q.persist_ticks;
       W_TIME_WAIT:    rsp.rdata[TICK_W-1:0] = cfg_q.time_wait_ticks;
       W_STALE:        rsp.rdata[15:0] = cfg_q.stale_cycles;
@@ -413,6 +419,7 @@ module tmb_host_regs
           rsp.rdata[10]            = event_head.reset_rcvd;
           rsp.rdata[11]            = event_head.timeout;
           rsp.rdata[12]            = event_head.arp_failed;
+          rsp.rdata[13]            = event_head.keepalive;
         end
       end
       W_URGENCY: begin

@@ -95,6 +95,7 @@ module tmb_tcp_compare
                        TICK_W'(persist_wide);
     ka_ticks = 32'(glb_cfg.keepalive_ticks);
     flags.ka_due = flags.idle >= ka_ticks;
+    flags.ka_limit = (glb_cfg.keepalive_probes != '0) && (tcb.ka_probes == glb_cfg.keepalive_probes);
     // ka_ticks - idle, formed as one three-operand sum
     flags.ka_left = TICK_W'(sum_ab_less_c(ka_ticks, tcb.last_rx, a_ctx.ts));
     flags.tw_due = !seq_lt(a_ctx.ts, tcb.rto_timer);

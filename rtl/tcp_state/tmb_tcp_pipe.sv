@@ -187,6 +187,7 @@ module tmb_tcp_pipe
             x.tcb.rtt_active = 1'b0;
             x.tcb.backoff = '0;
             x.tcb.last_rx = x.ts;
+            x.tcb.ka_probes = '0;
             x.tcb.ka_en = (glb_cfg.keepalive_ticks != '0);
             x.tcb.recover = x.mir.snd_una;
             cc_in.op = CC_INIT;
@@ -204,6 +205,7 @@ module tmb_tcp_pipe
           act.write_tcb    = 1'b1;
           act.write_mirror = 1'b1;
           x.tcb.last_rx    = x.ts;
+          x.tcb.ka_probes  = '0;
           if (x.mir.ts_ok && seg.opts.ts_valid && f.ts_newer) x.mir.ts_recent = seg.opts.tsval;
 
           if (seg.flags[TCP_RST]) begin
@@ -358,12 +360,20 @@ module tmb_tcp_pipe
           end
           TMR_KEEPALIVE: begin
             if (st == TCP_ESTABLISHED && x.tcb.ka_en && glb_cfg.keepalive_ticks != '0) begin
-              act.tmr_valid = 1'b1;
-              act.tmr_kind  = TMR_KEEPALIVE;
-              if (f.ka_due) begin
-                act.req_probe = 1'b1;
-                act.tmr_delay = glb_cfg.keepalive_ticks;
+              if (f.ka_due && f.ka_limit) begin
+                to_closed        = 1'b1;
+                act.ev_keepalive = 1'b1;
+                act.req_rst      = 1'b1;
+              end else if (f.ka_due) begin
+                act.write_tcb   = 1'b1;
+                act.req_probe   = 1'b1;
+                act.tmr_valid   = 1'b1;
+                act.tmr_kind    = TMR_KEEPALIVE;
+                act.tmr_delay   = glb_cfg.keepalive_ticks;
+                x.tcb.ka_probes = (x.tcb.ka_probes == 4'hF) ? 4'hF : x.tcb.ka_probes + 4'd1;
               end else begin
+                act.tmr_valid = 1'b1;
+                act.tmr_kind  = TMR_KEEPALIVE;
                 act.tmr_delay = f.ka_left;
               end
             end
@@ -544,6 +554,18 @@ module tmb_tcp_pipe
   a_live_valid :
   assert property (@(posedge clk) disable iff (!rst_n) w_live_q |-> w_valid_q)
   else $error("tmb_tcp_pipe: write-back live without an event");
+
+  // The FIN is decided from spec_busy of stage E, so no order of its session
+  // may become unresolved by the write-back either.
+  a_fin_after_orders :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_live_q && w_q.ev.kind == EV_FIN && w_q.act.set_fin_sent |-> !spec_busy[w_q.ev.session])
+  else $error("tmb_tcp_pipe: FIN written back while an order of its session is unresolved");
+
+  a_keepalive_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_live_q && w_q.act.ev_keepalive |-> w_q.act.req_rst && w_q.act.ev_closed)
+  else $error("tmb_tcp_pipe: keepalive reset without RST and close");
 
   a_fast_once :
   assert property (@(posedge clk) disable iff (!rst_n) fast_valid |-> !a_tcb.in_recovery)

@@ -75,7 +75,8 @@ package tmb_tcp_pkg;
     logic              persist_armed;
     logic              fin_acked;
     logic              ka_en;
-    logic [18:0]       spare;
+    logic [3:0]        ka_probes;        // unanswered keepalive probes
+    logic [14:0]       spare;
   } tmb_tcb_t;
 
   // ===========================================================================
@@ -143,6 +144,7 @@ package tmb_tcp_pkg;
     logic              ev_closed;
     logic              ev_reset_rcvd;
     logic              ev_timeout;
+    logic              ev_keepalive;
     logic              cam_set;
     logic              cam_clear;
     logic              rxctl_open;
@@ -196,6 +198,7 @@ package tmb_tcp_pkg;
     logic [TICK_W-1:0] rto_back;
     logic [TICK_W-1:0] persist_delay;
     logic              ka_due;
+    logic              ka_limit;
     logic [TICK_W-1:0] ka_left;
     logic              tw_due;
     logic              commit_match;
@@ -319,7 +322,8 @@ package tmb_tcp_pkg;
   // Lowest set bit of a session vector, with a found flag on top
   // ===========================================================================
 
-  localparam int PICK_GROUP = 8;
+  // Groups of eight at full size, two groups below 16 sessions
+  localparam int PICK_GROUP = (SESSIONS >= 16) ? 8 : SESSIONS / 2;
   localparam int PICK_GROUPS = SESSIONS / PICK_GROUP;
   localparam int PICK_GROUP_W = $clog2(PICK_GROUP);
 

@@ -465,6 +465,7 @@ module tmb_tcp_state
       sess_ev.closed      <= w_act.ev_closed;
       sess_ev.reset_rcvd  <= w_act.ev_reset_rcvd;
       sess_ev.timeout     <= w_act.ev_timeout;
+      sess_ev.keepalive   <= w_act.ev_keepalive;
 
       cam_wr_valid        <= w_act.cam_set || w_act.cam_clear;
       cam_wr.session      <= w_session;

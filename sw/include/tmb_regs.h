@@ -143,11 +143,13 @@
 #define TMB_DELACK_RESET            0x02000FA0u
 #define TMB_DELACK_WMASK            0x0FFFFFFFu
 
-/* KEEPALIVE (0 disables), PERSIST, TIME_WAIT (ticks) */
+/* KEEPALIVE (TICKS 0 disables, PROBES 0 has no limit), PERSIST, TIME_WAIT (ticks) */
 #define TMB_KEEPALIVE_TICKS_SHIFT   0u
 #define TMB_KEEPALIVE_TICKS_MASK    0x00FFFFFFu
-#define TMB_KEEPALIVE_RESET         0x00000000u
-#define TMB_KEEPALIVE_WMASK         0x00FFFFFFu
+#define TMB_KEEPALIVE_PROBES_SHIFT  24u
+#define TMB_KEEPALIVE_PROBES_MASK   0x0F000000u
+#define TMB_KEEPALIVE_RESET         0x09000000u
+#define TMB_KEEPALIVE_WMASK         0x0FFFFFFFu
 #define TMB_PERSIST_TICKS_SHIFT     0u
 #define TMB_PERSIST_TICKS_MASK      0x00FFFFFFu
 #define TMB_PERSIST_RESET           0x00004E20u
@@ -190,10 +192,12 @@
 #define TMB_IRQ_EVENT_OVERFLOW_MASK 0x00000010u
 #define TMB_IRQ_ARP_FAILED_SHIFT    5u
 #define TMB_IRQ_ARP_FAILED_MASK     0x00000020u
+#define TMB_IRQ_KEEPALIVE_SHIFT     6u
+#define TMB_IRQ_KEEPALIVE_MASK      0x00000040u
 #define TMB_IRQ_STATUS_RESET        0x00000000u
-#define TMB_IRQ_STATUS_WMASK        0x0000003Fu
+#define TMB_IRQ_STATUS_WMASK        0x0000007Fu
 #define TMB_IRQ_ENABLE_RESET        0x00000000u
-#define TMB_IRQ_ENABLE_WMASK        0x0000003Fu
+#define TMB_IRQ_ENABLE_WMASK        0x0000007Fu
 
 /* SESS_EVENT (read-only, a read removes the oldest event) */
 #define TMB_SESS_EVENT_SESSION_SHIFT     0u
@@ -208,6 +212,8 @@
 #define TMB_SESS_EVENT_TIMEOUT_MASK      0x00000800u
 #define TMB_SESS_EVENT_ARP_FAILED_SHIFT  12u
 #define TMB_SESS_EVENT_ARP_FAILED_MASK   0x00001000u
+#define TMB_SESS_EVENT_KEEPALIVE_SHIFT   13u
+#define TMB_SESS_EVENT_KEEPALIVE_MASK    0x00002000u
 #define TMB_SESS_EVENT_EMPTY_SHIFT       31u
 #define TMB_SESS_EVENT_EMPTY_MASK        0x80000000u
 #define TMB_SESS_EVENT_RESET             0x80000000u
@@ -307,7 +313,8 @@
 #define TMB_STAT_ARP_REPLIES        33u
 #define TMB_STAT_ICMP_REPLIES       34u
 #define TMB_STAT_RX_PAYLOAD_DROP    35u
-#define TMB_STAT_N                  36u
+#define TMB_STAT_ICMP_UNANSWERED    36u
+#define TMB_STAT_N                  37u
 
 /* =============================================================================
  * Session blocks
