@@ -219,7 +219,9 @@ before it is loaded, which is safe because ready stays high once beat 0 has
 transferred. The slot and its buffer space are released, and
 ``ST_ARP_REPLIES`` or ``ST_ICMP_REPLIES`` pulses, in the cycle after the last
 beat transfers. A slot marked to be released is dropped when it reaches the
-head of the queue, in the cycle it would have been offered.
+head of the queue, in the cycle it would have been offered. The route
+pipeline marks it in its last step, and ``ST_ICMP_UNANSWERED`` pulses in the
+next cycle, the 12th after the request's last beat on ``ctl_rx``.
 
 The reply is offered 15 cycles after the request's last beat on ``ctl_rx``
 when nothing is ahead of it: one cycle in the input register, the eleven

@@ -647,6 +647,7 @@ module tmb_ctl_proto
       stat_out[ST_RX_CTL_DROP]  <= rx_drop;
       stat_out[ST_ARP_REPLIES]  <= last_out && (slot_kind[head] == KIND_ARP);
       stat_out[ST_ICMP_REPLIES] <= last_out && (slot_kind[head] == KIND_ICMP);
+      stat_out[ST_ICMP_UNANSWERED] <= route_done && route_drop;
     end
   end
 

@@ -472,6 +472,8 @@ module tb_ctl_proto;
   int            stat_arp;
   int            stat_icmp;
   int            stat_drop;
+  int            stat_unanswered;
+  logic [15:0]   end_history;
 
   // A timestamp may be any tick count from the request to the reply's first
   // beat. The expected header takes the one seen, and its checksum again.
@@ -515,6 +517,14 @@ module tb_ctl_proto;
       if (stat_out[ST_ARP_REPLIES]) stat_arp++;
       if (stat_out[ST_ICMP_REPLIES]) stat_icmp++;
       if (stat_out[ST_RX_CTL_DROP]) stat_drop++;
+      // An unanswered request is counted in the 12th cycle after its last beat
+      if (stat_out[ST_ICMP_UNANSWERED]) begin
+        stat_unanswered++;
+        if (!end_history[11]) fail("ST_ICMP_UNANSWERED not 12 cycles after a last beat");
+      end
+      end_history <= {end_history[14:0], ctl_rx_valid && ctl_rx_beat.last && !ctl_rx_beat.error};
+    end else begin
+      end_history <= '0;
     end
     if (rst_n && arp_valid && arp_ready) begin
       if (arp_beat.first != (got.size() == 0)) fail("first flag on the wrong beat");
@@ -1722,8 +1732,11 @@ module tb_ctl_proto;
     if (stat_drop != exp_drop) begin
       fail($sformatf("ST_RX_CTL_DROP %0d, expected %0d", stat_drop, exp_drop));
     end
-    $display("PASS tb_ctl_proto: %0d ARP and %0d ICMP replies, %0d drops, %0d reversed routes",
-             stat_arp, stat_icmp, stat_drop, routes_reversed);
+    if (stat_unanswered != exp_unanswered || exp_unanswered == 0) begin
+      fail($sformatf("ST_ICMP_UNANSWERED %0d, expected %0d", stat_unanswered, exp_unanswered));
+    end
+    $display("PASS tb_ctl_proto: %0d ARP and %0d ICMP replies, %0d drops, %0d unanswered, %0d reversed routes",
+             stat_arp, stat_icmp, stat_drop, stat_unanswered, routes_reversed);
     $display("simulated cycles: %0d", cycle);
     $finish;
   end
