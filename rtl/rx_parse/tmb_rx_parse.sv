@@ -378,6 +378,25 @@ module tmb_rx_parse
   assert property (@(posedge clk) disable iff (!rst_n) rxd_push && has_payload |-> fr_wrote)
   else $error("tmb_rx_parse: session payload was not written");
 
+  // A descriptor only follows the last beat of a frame that arrived without
+  // an error, so nothing of a frame is passed on before its FCS is checked.
+  int good_ends;
+  int pushes;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      good_ends <= 0;
+      pushes    <= 0;
+    end else begin
+      good_ends <= good_ends + int'(rx_valid && rx_beat.last && !rx_beat.error);
+      pushes    <= pushes + int'(rxd_push);
+    end
+  end
+
+  a_push_after_fcs :
+  assert property (@(posedge clk) disable iff (!rst_n) rxd_push |-> pushes < good_ends)
+  else $error("tmb_rx_parse: descriptor of a frame whose FCS was not checked good");
+
   a_rxd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       rxd_valid && !rxd_ready |=> rxd_valid && $stable(
