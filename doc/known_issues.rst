@@ -126,20 +126,11 @@ is listed below with its best figure.
 3 Features not built
 ====================
 
-The parts of the requirements and plan that are not built are listed below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Feature
-     - State
-   * - Destination Unreachable for an incomplete source route
-     - An echo request whose single source route is incomplete is not
-       answered (interface section 11.4.6). Requirements for Internet Hosts
-       -- Communication Layers (RFC 1122) section 3.3.5 asks a host that does
-       not forward it to send Destination Unreachable with code 5 (Source
-       Route Failed). The block sends no ICMP error messages.
+Every part of the requirements and plan is built. The block sends echo
+replies only, as the requirements ask, so an echo request with an incomplete
+source route is dropped and counted in ICMP_UNANSWERED (interface section
+11.4.6) where Requirements for Internet Hosts -- Communication Layers (RFC
+1122) section 3.3.5 would send Destination Unreachable with code 5.
 
 4 Weaknesses
 ============
@@ -171,12 +162,16 @@ below with their effect.
        flop in the netlist, not a flop (found in the placed run of
        tmb_rx_parse, whose descriptor queue now has its own head flop).
    * - Slack of the soak's model
-     - The specification gives no cycle count from a peer segment on XGMII
-       RX to the admission credit or to the ACK and TSecr of an order
-       frame, so the soak accepts any value the model held within 256
+     - Interface section 12.6 gives the cycles from a peer segment's last
+       FCS byte to the admission credit and to the ACK and TSecr of order
+       frames, and ``tcp_rx_latency`` checks them with one TSval per
+       segment. The soak still accepts any value the model held within 256
        cycles (``doc/verification/soak.rst``). An order frame was seen
        carrying the TSval of a segment whose FCS had not yet arrived, with
-       the ACK from before that segment. A bad-FCS segment did not move
+       the ACK from before that segment. The peer model's TSval advances
+       once per 256 cycles, so that TSval was also the one of the earlier
+       segments, and no path of tmb_rx_parse or tmb_tcp_rx passes a field
+       of a frame before its FCS is checked. A bad-FCS segment did not move
        TSecr (tcp_ts_recent_bad_fcs).
    * - ACK rules in the soak
      - The soak does not check the timing of each ACK the engine owes,
@@ -194,11 +189,12 @@ below with their effect.
        16th queued duplicate ACK is not sent. The interface specification
        states the drop and tb_tcp_state tests it. The peer's fast recovery
        then inflates its window by fewer segments than it has sent.
-   * - Keepalive probes
-     - The interface specification sets no limit on unanswered keepalive
-       probes, and the engine probes an idle peer for ever without a reset.
-       It does not say either whether the SYN-ACK starts the first idle
-       period (tcp_keepalive_probes times it from the SYN).
+   * - Keepalive probe count
+     - The count of unanswered keepalive probes saturates at 15, which is
+       also the largest KEEPALIVE.PROBES, so PROBES 0 (no limit) probes for
+       ever. tcp_keepalive_probes still times its first probe from the SYN
+       with room for the handshake. tcp_keepalive_limit times it from the
+       SYN-ACK.
    * - Control frames queued across a reset of the session
      - After a RESET command while control frames are held by the scheduler,
        the held ACKs and the RST leave with the old local port and sequence
@@ -207,6 +203,15 @@ below with their effect.
        its priority) therefore delays the reopen and, because one open runs
        at a time, every later command. A retransmission of the session
        holds the reopen the same way until its frame has left tmb_retx_buf.
+   * - TSecr of a requested ACK
+     - The ACK that a segment requests is built before the segment's
+       write-back, so it echoes ``ts_recent`` from before the segment
+       (interface section 12.6, ``tcp_rx_latency``), where TCP Extensions for High
+       Performance (RFC 7323) section 4.3 echoes the TSval of the segment that the
+       ACK acknowledges. The peer's RTT samples from these ACKs are too long
+       by the time since the previous segment's TSval. Setting the ACK flag
+       at the write-back instead would add 6 cycles to every ACK and change
+       the ACK timing that tb_tcp_state checks, so it was not done.
    * - Retransmit length
      - A retransmission carries at most 1460 bytes (1448 with timestamps).
    * - Priority of ARP and ICMP replies
@@ -243,10 +248,12 @@ below with their effect.
        by the ARP tests.
    * - Timeouts in the soak's model
      - The model learns a retransmission timeout only when its frame
-       leaves. The interface specification bounds neither the cycles from
-       an expiry to its retransmission on XGMII TX nor the order in which an
-       expiry and a duplicate ACK that ends on XGMII RX shortly before it
-       are taken. In the long runs the engine treated a duplicate ACK that
+       leaves. Interface section 10.5.5 now gives the cycle of every expiry
+       (cycle 80 of its tick), the order of an expiry and a segment of one
+       session, and /S/ of a timeout retransmission on an idle link (cycle
+       100 of the tick, ``tcp_rto_latency``, with the order checked at its
+       edge by ``tcp_rto_dup_order``). The soak's model does not follow
+       section 10.5.5 yet. In the long runs the engine treated a duplicate ACK that
        ended 104 to 118 cycles before a timeout retransmission, on an idle
        link, as if it came after the expiry's clear of the duplicate-ACK
        count, and the soak counts such duplicate ACKs within 128 cycles. A
@@ -254,7 +261,11 @@ below with their effect.
        or longer, for example behind a long pause of its priority, is taken
        as a timeout.
    * - Expiry next to a third duplicate ACK
-     - When an RTO expiry and a third duplicate ACK of one session meet
+     - Interface section 10.5.5 now orders an expiry and a duplicate ACK
+       of one session by their cycles of entry into the TCB pipeline, which
+       follow from the wire and the tick count, so a model needs one
+       reading only. Until the soak's model follows it, the following
+       holds. When an RTO expiry and a third duplicate ACK of one session meet
        within a few hundred cycles, or the fast retransmission waits on the
        link until the expiry, one retransmission leaves, and the wire does
        not tell which of the two asked for it (in an earlier run of
@@ -308,8 +319,11 @@ below with their effect.
        payload stream with the peer's stream only and skip the ACK-timing
        rules, and say so in their logs.
    * - Timer expiries due at once
-     - The delivery queue of tmb_timer gives one expiry a cycle, so 320
-       timers due at once take at least 320 cycles.
+     - The delivery queue of tmb_timer gives one expiry a cycle from cycle
+       80 of the tick, so 320 timers due at once take at least 320 cycles
+       after that. Every expiry now waits until cycle 80 of its tick
+       (interface section 10.5.5), which delays each timer action by 80
+       cycles against a timer that fires as the wheel finds it.
    * - Pipeline model of tmb_tcp_state
      - ``model/tmb_pipeline.m`` models the ring credit of a write-back that
        meets a requested retransmission, but not the input registers of
