@@ -2594,11 +2594,12 @@ TCB pipeline:
   increments (saturating at 15) and KEEPALIVE is re-armed with K.
 
 A probe is therefore unanswered when no segment is accepted from the peer
-between the expiry that requested it and the next KEEPALIVE expiry. A timer
-command of the write-back reaches tmb_timer in the second cycle after the
-write-back (section 10.5.5), and its deadline counts from ``ts_now`` of that
-cycle. The first KEEPALIVE deadline is therefore A + K, where A is
-``ts_now`` of the eighth cycle after the SYN-ACK enters the TCB pipeline.
+between the expiry that requested it and the next KEEPALIVE expiry. The
+first arm reaches tmb_timer in the second cycle after the SYN-ACK's
+write-back and a re-arm in the first, and a deadline counts from ``ts_now``
+of that cycle. The first KEEPALIVE deadline is therefore A + K, where A is
+``ts_now`` of the eighth cycle after the SYN-ACK enters the TCB pipeline,
+and a re-arm counts from the tick of its expiry (section 10.5.5).
 When the peer stays silent after the SYN-ACK, probes are requested by the
 expiries of ticks A + K, A + 2K, ..., A + NK, and the expiry of tick
 A + (N + 1)K resets the session. When the last accepted segment entered in
@@ -3214,7 +3215,7 @@ Destination Unreachable (code 5, Source Route Failed) is sent for an
 incomplete source route. The decision is made after the request has taken a
 reply slot, so it holds its slot and its buffer space until it reaches the
 head of the reply queue, as if it were answered (section 11.6). The count is
-pulsed in the 12th cycle after the request's last beat reaches
+pulsed in the 13th cycle after the request's last beat reaches
 tmb_ctl_proto on ``ctl_rx``, before the request leaves its slot.
 
 11.5 Tags and urgency

@@ -221,7 +221,7 @@ transferred. The slot and its buffer space are released, and
 beat transfers. A slot marked to be released is dropped when it reaches the
 head of the queue, in the cycle it would have been offered. The route
 pipeline marks it in its last step, and ``ST_ICMP_UNANSWERED`` pulses in the
-next cycle, the 12th after the request's last beat on ``ctl_rx``.
+next cycle, the 13th after the request's last beat on ``ctl_rx``.
 
 The reply is offered 15 cycles after the request's last beat on ``ctl_rx``
 when nothing is ahead of it: one cycle in the input register, the eleven

@@ -517,10 +517,10 @@ module tb_ctl_proto;
       if (stat_out[ST_ARP_REPLIES]) stat_arp++;
       if (stat_out[ST_ICMP_REPLIES]) stat_icmp++;
       if (stat_out[ST_RX_CTL_DROP]) stat_drop++;
-      // An unanswered request is counted in the 12th cycle after its last beat
+      // An unanswered request is counted in the 13th cycle after its last beat
       if (stat_out[ST_ICMP_UNANSWERED]) begin
         stat_unanswered++;
-        if (!end_history[11]) fail("ST_ICMP_UNANSWERED not 12 cycles after a last beat");
+        if (!end_history[12]) fail("ST_ICMP_UNANSWERED not 13 cycles after a last beat");
       end
       end_history <= {end_history[14:0], ctl_rx_valid && ctl_rx_beat.last && !ctl_rx_beat.error};
     end else begin
