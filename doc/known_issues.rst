@@ -332,7 +332,10 @@ below with their effect.
    * - FIN after the last order
      - ``spec_busy`` is registered in tmb_tcp_state before the FIN pick. The
        FIN is safe because its write-back comes at least 7 cycles after the
-       CLOSE write-back that ends admission. No assertion checks this.
+       CLOSE write-back that ends admission. The assertion
+       ``a_fin_after_orders`` of tmb_tcp_pipe checks that ``spec_busy`` of
+       the session is low at the FIN's write-back, in every simulation. No
+       proof covers it.
    * - Paths between units
      - Some paths run combinationally from one unit's input to its output
        and fail the unit port budget by construction: the read ports between
