@@ -43,86 +43,42 @@ module tmb_retx_buf
   // Session table copies
   // ===========================================================================
 
-  // Each copy loads on the owner's edge, so it equals the owner's table in
-  // every cycle, reset included. Every select goes through a registered read
-  // port that takes a write of the same cycle. The request's session is read
-  // in its transfer cycle for the clip and header samples of R1, and the
-  // pinned session every cycle for the late drop.
-  localparam tmb_retx_cfg_t CFG_COPY_RESET = retx_cfg_of(SESS_CFG_RESET);
-  localparam int MIR_READ_REQ = 0;
-  localparam int MIR_READ_PIN = 1;
+  // The copies load on the owners' edges and sweep after reset with every
+  // other table, so they equal the owners' tables from the end of the sweep.
+  // No request is taken before then.
+  logic                      tables_ready;
+  logic                      builder_req_valid;
+  logic                      builder_req_ready;
+  logic                      req_read;
+  tmb_retx_cfg_t             req_cfg;
+  tmb_retx_mir_t             req_mir;
+  logic          [SEQ_W-1:0] req_rcv_nxt;
+  logic          [SEQ_W-1:0] pin_una;
+  RETX_PIN_T                 pin_q;
 
-  // The whole tables are read through the ports only.
-  // verilator lint_off UNUSEDSIGNAL
-  tmb_retx_cfg_t [ SESSIONS-1:0]                cfg_tab;
-  tmb_retx_mir_t [ SESSIONS-1:0]                mir_tab;
-  logic          [ SESSIONS-1:0][    SEQ_W-1:0] rcv_nxt_tab;
-  // verilator lint_on UNUSEDSIGNAL
-  tmb_retx_cfg_t                                cfg_rec;
-  tmb_retx_mir_t                                mir_rec;
-  logic          [RXM_LANES-1:0][SESSION_W-1:0] rxm_session;
-  logic          [RXM_LANES-1:0][    SEQ_W-1:0] rxm_rcv_nxt;
-  RETX_PIN_T                                    pin_q;
-  tmb_retx_cfg_t                                req_cfg;
-  tmb_retx_mir_t [          1:0]                mir_rd;
-  logic          [          1:0][SESSION_W-1:0] mir_rd_session;
-  logic          [    SEQ_W-1:0]                req_rcv_nxt;
+  assign builder_req_valid = req_valid && tables_ready;
+  assign req_ready         = builder_req_ready && tables_ready;
+  assign req_read          = req_valid && req_ready;
+  assign pin               = pin_q;
 
-  assign cfg_rec = retx_cfg_of(scfg_wr.rec);
-  assign mir_rec = retx_mir_of(mirror_wr.rec);
-  assign pin     = pin_q;
-
-  always_comb begin
-    for (int l = 0; l < RXM_LANES; l++) begin
-      rxm_session[l] = rxm_wr[l].session;
-      rxm_rcv_nxt[l] = rxm_wr[l].rec.rcv_nxt;
-    end
-    mir_rd_session[MIR_READ_REQ] = req.session;
-    mir_rd_session[MIR_READ_PIN] = pin_q.session;
-  end
-
-  tmb_sess_table #(
-      .T    (tmb_retx_cfg_t),
-      .RESET(CFG_COPY_RESET)
-  ) u_cfg_tab (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .wr_valid  (scfg_wr_valid),
-      .wr_session(scfg_wr.session),
-      .wr_data   (cfg_rec),
-      .entries   (cfg_tab),
-      .rd_session(req.session),
-      .rd_data   (req_cfg)
-  );
-
-  tmb_sess_table #(
-      .T    (tmb_retx_mir_t),
-      .READS(2),
-      .RESET('0)
-  ) u_mir_tab (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .wr_valid  (mirror_wr_valid),
-      .wr_session(mirror_wr.session),
-      .wr_data   (mir_rec),
-      .entries   (mir_tab),
-      .rd_session(mir_rd_session),
-      .rd_data   (mir_rd)
-  );
-
-  tmb_sess_table #(
-      .T    (logic [SEQ_W-1:0]),
-      .LANES(RXM_LANES),
-      .RESET('0)
-  ) u_rcv_nxt_tab (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .wr_valid  (rxm_wr_valid),
-      .wr_session(rxm_session),
-      .wr_data   (rxm_rcv_nxt),
-      .entries   (rcv_nxt_tab),
-      .rd_session(req.session),
-      .rd_data   (req_rcv_nxt)
+  tmb_retx_tables u_tables (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ready          (tables_ready),
+      .scfg_wr_valid  (scfg_wr_valid),
+      .scfg_wr        (scfg_wr),
+      .mirror_wr_valid(mirror_wr_valid),
+      .mirror_wr      (mirror_wr),
+      .rxm_wr_valid   (rxm_wr_valid),
+      .rxm_wr         (rxm_wr),
+      .req_read       (req_read),
+      .req_session    (req.session),
+      .req_cfg        (req_cfg),
+      .req_mir        (req_mir),
+      .req_rcv_nxt    (req_rcv_nxt),
+      .pin_read       (pin_q.valid),
+      .pin_session    (pin_q.session),
+      .pin_una        (pin_una)
   );
 
   // ===========================================================================
@@ -221,12 +177,12 @@ module tmb_retx_buf
       .rst_n      (rst_n),
       .glb_cfg    (glb_cfg),
       .req_cfg    (req_cfg),
-      .req_mir    (mir_rd[MIR_READ_REQ]),
+      .req_mir    (req_mir),
       .req_rcv_nxt(req_rcv_nxt),
-      .pin_mir    (mir_rd[MIR_READ_PIN]),
+      .pin_una    (pin_una),
       .ts_now     (ts_now),
-      .req_valid  (req_valid),
-      .req_ready  (req_ready),
+      .req_valid  (builder_req_valid),
+      .req_ready  (builder_req_ready),
       .req        (req),
       .pin        (pin_q),
       .retx_valid (retx_valid),
@@ -267,6 +223,10 @@ module tmb_retx_buf
       $error("tmb_retx_buf: ring size %0d does not match the bank geometry", CFG.ring_bytes);
     end
   end
+
+  a_no_request_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) !tables_ready |-> !req_ready && !pin_q.valid)
+  else $error("tmb_retx_buf: request port open during the reset sweep");
 `endif
 
 endmodule

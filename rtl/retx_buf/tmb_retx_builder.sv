@@ -14,15 +14,12 @@ module tmb_retx_builder
     input  logic                                 clk,
     input  logic                                 rst_n,
     input  tmb_glb_cfg_t                         glb_cfg,
-    // Registered reads of the session copies: the request's session in R1,
-    // the pinned session in every cycle
+    // Reads of the session copies: the request's session in R1, the pinned
+    // session's snd_una in every cycle
     input  tmb_retx_cfg_t                        req_cfg,
     input  tmb_retx_mir_t                        req_mir,
     input  logic            [         SEQ_W-1:0] req_rcv_nxt,
-    // Only snd_una of the pinned session is used.
-    // verilator lint_off UNUSEDSIGNAL
-    input  tmb_retx_mir_t                        pin_mir,
-    // verilator lint_on UNUSEDSIGNAL
+    input  logic            [         SEQ_W-1:0] pin_una,
     input  logic            [              31:0] ts_now,
     input  logic                                 req_valid,
     output logic                                 req_ready,
@@ -405,10 +402,6 @@ module tmb_retx_builder
   // ===========================================================================
   // Control
   // ===========================================================================
-
-  logic [SEQ_W-1:0] pin_una;
-
-  assign pin_una   = pin_mir.snd_una;
 
   // A range acknowledged in full before the offer is dropped without a frame
   assign drop_late = (state == ST_RUN) && !seq_lt(pin_una, range_end);

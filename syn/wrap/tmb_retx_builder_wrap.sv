@@ -2,8 +2,10 @@
 // tmb_retx_builder_wrap.sv : retransmit builder with registered neighbours
 // =============================================================================
 
-// The session copy reads and the reader's sum and fill registers are flops in
-// tmb_retx_buf, so they are flops here too and their paths start at a clock.
+// The session copy reads and the reader's sum and fill registers start at a
+// clock in tmb_retx_buf, so they are flops here too. The copies are register
+// files there, whose data follow the clock by 218 ps rather than a flop's
+// clock-to-output, and rcv_nxt goes through a select before the snapshot.
 // The reader's offer_ok, head_word and next_word are combinational there and
 // stay ports, which charges them the budget of a path between units.
 module tmb_retx_builder_wrap
@@ -17,7 +19,7 @@ module tmb_retx_builder_wrap
     input  tmb_retx_cfg_t                        req_cfg_in,
     input  tmb_retx_mir_t                        req_mir_in,
     input  logic            [         SEQ_W-1:0] req_rcv_nxt_in,
-    input  tmb_retx_mir_t                        pin_mir_in,
+    input  logic            [         SEQ_W-1:0] pin_una_in,
     // Reader registers
     input  logic            [              16:0] sum_fold_in,
     input  logic                                 sum_settled_in,
@@ -51,7 +53,7 @@ module tmb_retx_builder_wrap
   tmb_retx_cfg_t                      req_cfg_q;
   tmb_retx_mir_t                      req_mir_q;
   logic          [         SEQ_W-1:0] req_rcv_nxt_q;
-  tmb_retx_mir_t                      pin_mir_q;
+  logic          [         SEQ_W-1:0] pin_una_q;
   logic          [              16:0] sum_fold_q;
   logic                               sum_settled_q;
   logic          [PREFETCH_CNT_W-1:0] fifo_count_q;
@@ -60,7 +62,7 @@ module tmb_retx_builder_wrap
     req_cfg_q     <= req_cfg_in;
     req_mir_q     <= req_mir_in;
     req_rcv_nxt_q <= req_rcv_nxt_in;
-    pin_mir_q     <= pin_mir_in;
+    pin_una_q     <= pin_una_in;
     sum_fold_q    <= sum_fold_in;
   end
 
@@ -85,7 +87,7 @@ module tmb_retx_builder_wrap
       .req_cfg    (req_cfg_q),
       .req_mir    (req_mir_q),
       .req_rcv_nxt(req_rcv_nxt_q),
-      .pin_mir    (pin_mir_q),
+      .pin_una    (pin_una_q),
       .ts_now     (ts_now),
       .req_valid  (req_valid),
       .req_ready  (req_ready),

@@ -6,7 +6,8 @@
 // from one to the other and back in a single cycle. The 32 RAM macros stay
 // outside, with their read data entering through flops and the read enables
 // and addresses ending in flops. The session copy reads and the capture busy
-// flags are flops in tmb_retx_buf and are flops here too.
+// flags start at a clock in tmb_retx_buf and are flops here. The copies are
+// register files there, whose data follow the clock by 218 ps.
 module tmb_retx_send_wrap
   import tmb_pkg::*;
   import tmb_retx_pkg::*;
@@ -18,7 +19,7 @@ module tmb_retx_send_wrap
     input  tmb_retx_cfg_t                         req_cfg_in,
     input  tmb_retx_mir_t                         req_mir_in,
     input  logic          [SEQ_W-1:0]             req_rcv_nxt_in,
-    input  tmb_retx_mir_t                         pin_mir_in,
+    input  logic          [SEQ_W-1:0]             pin_una_in,
     // Banks
     input  logic          [BANKS-1:0]             cap_busy_in,
     input  logic          [BANKS-1:0][WORD_W-1:0] bank_rdata_in,
@@ -44,7 +45,7 @@ module tmb_retx_send_wrap
   tmb_retx_cfg_t                         req_cfg_q;
   tmb_retx_mir_t                         req_mir_q;
   logic          [SEQ_W-1:0]             req_rcv_nxt_q;
-  tmb_retx_mir_t                         pin_mir_q;
+  logic          [SEQ_W-1:0]             pin_una_q;
   logic          [BANKS-1:0]             cap_busy_q;
   logic          [BANKS-1:0][WORD_W-1:0] bank_rdata_q;
   logic          [BANKS-1:0]             rd_en;
@@ -54,7 +55,7 @@ module tmb_retx_send_wrap
     req_cfg_q     <= req_cfg_in;
     req_mir_q     <= req_mir_in;
     req_rcv_nxt_q <= req_rcv_nxt_in;
-    pin_mir_q     <= pin_mir_in;
+    pin_una_q     <= pin_una_in;
     bank_rdata_q  <= bank_rdata_in;
     rd_addr_q     <= rd_addr;
   end
@@ -114,7 +115,7 @@ module tmb_retx_send_wrap
       .req_cfg    (req_cfg_q),
       .req_mir    (req_mir_q),
       .req_rcv_nxt(req_rcv_nxt_q),
-      .pin_mir    (pin_mir_q),
+      .pin_una    (pin_una_q),
       .ts_now     (ts_now),
       .req_valid  (req_valid),
       .req_ready  (req_ready),

@@ -2,102 +2,68 @@
 // tmb_retx_tables_wrap.sv : session table copies of the retransmit buffer
 // =============================================================================
 
-// The three copies and their read ports as tmb_retx_buf holds them. The
-// pinned session comes from a builder flop and is a flop here too.
+// tmb_retx_tables as tmb_retx_buf holds it. The pin comes from a builder flop
+// and is a flop here too. The rcv_nxt select ends in the builder's header
+// snapshot in the unit, so it ends in a flop here.
 module tmb_retx_tables_wrap
   import tmb_pkg::*;
   import tmb_retx_pkg::*;
 (
     input  logic                              clk,
     input  logic                              rst_n,
+    output logic                              ready,
     input  logic                              scfg_wr_valid,
     input  tmb_sess_cfg_wr_t                  scfg_wr,
     input  logic                              mirror_wr_valid,
     input  tmb_mirror_wr_t                    mirror_wr,
     input  logic              [RXM_LANES-1:0] rxm_wr_valid,
     input  tmb_rx_mirror_wr_t [RXM_LANES-1:0] rxm_wr,
+    input  logic                              req_read,
     input  logic              [SESSION_W-1:0] req_session,
+    input  logic                              pin_read_in,
     input  logic              [SESSION_W-1:0] pin_session_in,
     output tmb_retx_cfg_t                     req_cfg,
-    output tmb_retx_mir_t     [          1:0] mir_rd,
-    output logic              [    SEQ_W-1:0] req_rcv_nxt
+    output tmb_retx_mir_t                     req_mir,
+    output logic              [    SEQ_W-1:0] req_rcv_nxt_q,
+    output logic              [    SEQ_W-1:0] pin_una
 );
 
-  localparam tmb_retx_cfg_t CFG_COPY_RESET = retx_cfg_of(SESS_CFG_RESET);
-
-  // verilator lint_off UNUSEDSIGNAL
-  tmb_retx_cfg_t [ SESSIONS-1:0]                cfg_tab;
-  tmb_retx_mir_t [ SESSIONS-1:0]                mir_tab;
-  logic          [ SESSIONS-1:0][    SEQ_W-1:0] rcv_nxt_tab;
-  // verilator lint_on UNUSEDSIGNAL
-  logic          [SESSION_W-1:0]                pin_session_q;
-  logic          [RXM_LANES-1:0][SESSION_W-1:0] rxm_session;
-  logic          [RXM_LANES-1:0][    SEQ_W-1:0] rxm_rcv_nxt;
-  logic          [          1:0][SESSION_W-1:0] mir_rd_session;
+  logic                 pin_read_q;
+  logic [SESSION_W-1:0] pin_session_q;
+  logic [    SEQ_W-1:0] req_rcv_nxt;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      pin_read_q    <= 1'b0;
       pin_session_q <= '0;
     end else begin
+      pin_read_q    <= pin_read_in;
       pin_session_q <= pin_session_in;
     end
   end
 
-  always_comb begin
-    for (int l = 0; l < RXM_LANES; l++) begin
-      rxm_session[l] = rxm_wr[l].session;
-      rxm_rcv_nxt[l] = rxm_wr[l].rec.rcv_nxt;
-    end
-    mir_rd_session[0] = req_session;
-    mir_rd_session[1] = pin_session_q;
+  always_ff @(posedge clk) begin
+    req_rcv_nxt_q <= req_rcv_nxt;
   end
 
-  // ===========================================================================
-  // Copies
-  // ===========================================================================
-
-  tmb_sess_table #(
-      .T    (tmb_retx_cfg_t),
-      .RESET(CFG_COPY_RESET)
-  ) u_cfg_tab (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .wr_valid  (scfg_wr_valid),
-      .wr_session(scfg_wr.session),
-      .wr_data   (retx_cfg_of(scfg_wr.rec)),
-      .entries   (cfg_tab),
-      .rd_session(req_session),
-      .rd_data   (req_cfg)
-  );
-
-  tmb_sess_table #(
-      .T    (tmb_retx_mir_t),
-      .READS(2),
-      .RESET('0)
-  ) u_mir_tab (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .wr_valid  (mirror_wr_valid),
-      .wr_session(mirror_wr.session),
-      .wr_data   (retx_mir_of(mirror_wr.rec)),
-      .entries   (mir_tab),
-      .rd_session(mir_rd_session),
-      .rd_data   (mir_rd)
-  );
-
-  tmb_sess_table #(
-      .T    (logic [SEQ_W-1:0]),
-      .LANES(RXM_LANES),
-      .RESET('0)
-  ) u_rcv_nxt_tab (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .wr_valid  (rxm_wr_valid),
-      .wr_session(rxm_session),
-      .wr_data   (rxm_rcv_nxt),
-      .entries   (rcv_nxt_tab),
-      .rd_session(req_session),
-      .rd_data   (req_rcv_nxt)
+  tmb_retx_tables u_tables (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ready          (ready),
+      .scfg_wr_valid  (scfg_wr_valid),
+      .scfg_wr        (scfg_wr),
+      .mirror_wr_valid(mirror_wr_valid),
+      .mirror_wr      (mirror_wr),
+      .rxm_wr_valid   (rxm_wr_valid),
+      .rxm_wr         (rxm_wr),
+      .req_read       (req_read),
+      .req_session    (req_session),
+      .req_cfg        (req_cfg),
+      .req_mir        (req_mir),
+      .req_rcv_nxt    (req_rcv_nxt),
+      .pin_read       (pin_read_q),
+      .pin_session    (pin_session_q),
+      .pin_una        (pin_una)
   );
 
 endmodule

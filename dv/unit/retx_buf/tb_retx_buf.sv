@@ -95,6 +95,18 @@ module tb_retx_buf;
     return -1;
   endfunction
 
+  // The owners sweep their own tables after reset, in the same cycles as the
+  // unit's copies, and send no write-back until the sweep is over.
+  int owner_sweep_left;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owner_sweep_left <= SESSIONS;
+    end else if (owner_sweep_left != 0) begin
+      owner_sweep_left <= owner_sweep_left - 1;
+    end
+  end
+
   always_comb begin
     logic [SESSIONS-1:0] cfg_differs;
     logic [SESSIONS-1:0] mir_differs;
@@ -104,9 +116,9 @@ module tb_retx_buf;
     int                  rxm_s0;
     int                  rxm_s1;
     for (int s = 0; s < SESSIONS; s++) begin
-      cfg_differs[s] = (sess_cfg[s] != cfg_sent[s]);
-      mir_differs[s] = (mirror[s] != mir_sent[s]);
-      rxm_differs[s] = (rx_mirror[s] != rxm_sent[s]);
+      cfg_differs[s] = (sess_cfg[s] != cfg_sent[s]) && (owner_sweep_left == 0);
+      mir_differs[s] = (mirror[s] != mir_sent[s]) && (owner_sweep_left == 0);
+      rxm_differs[s] = (rx_mirror[s] != rxm_sent[s]) && (owner_sweep_left == 0);
     end
     cfg_s           = pick(cfg_differs, -1);
     mir_s           = pick(mir_differs, -1);
@@ -943,7 +955,7 @@ module tb_retx_buf;
     if (collisions == 0) fail("no capture and retransmit collision was exercised");
     foreach (test_session[i]) check_ring(test_session[i]);
 
-    // Reset in mid-traffic, then a request in the first cycle after release
+    // Reset in mid-traffic, then a request held from the first cycle after release
     begin
       int          s;
       logic [31:0] seq;
@@ -972,7 +984,10 @@ module tb_retx_buf;
       done_due.delete();
       // The interrupted capture leaves its range unknown, so it is written again
       seq         = mirror[test_session[3]].snd_max;
-      // First cycle after release: the request is held high across the edge
+      // From the first cycle after release the request is held high. It must
+      // wait out the reset sweep and be taken in the first cycle after it,
+      // together with the write-backs of its session, which the owners send
+      // first.
       req_valid   = 1'b1;
       req.session = SESSION_W'(s);
       req.seq     = mirror[s].snd_una + 32'd3;
@@ -980,11 +995,24 @@ module tb_retx_buf;
       expect_q.push_back(build_frame(s, req.seq, req.seq + 32'd333));
       begin
         int frames_before;
+        int waited;
         frames_before = frames_seen;
+        waited        = 0;
+        while (!req_ready && waited <= SESSIONS) begin
+          @(negedge clk);
+          waited++;
+        end
+        if (waited != SESSIONS) begin
+          fail($sformatf("request ready %0d cycles after reset, expected %0d", waited, SESSIONS));
+        end
+        if (!scfg_wr_valid || scfg_wr.session != SESSION_W'(s) || !mirror_wr_valid ||
+            mirror_wr.session != SESSION_W'(s)) begin
+          fail("write-backs of the request's session not in its transfer cycle");
+        end
         @(negedge clk);
         // Ready falls only once the builder has left idle with this request
         if (req_ready) begin
-          fail("request not taken in the first cycle after reset");
+          fail("request not taken in the first cycle after the sweep");
         end
         req_valid = 1'b0;
         wait (frames_seen != frames_before);
