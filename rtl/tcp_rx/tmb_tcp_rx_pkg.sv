@@ -23,12 +23,16 @@ package tmb_tcp_rx_pkg;
   // ===========================================================================
 
   localparam int SESSION_PAIRS = SESSION_W / 2;
+  localparam int PAIR_ROWS = (SESSION_PAIRS > 0) ? SESSION_PAIRS : 1;
+  localparam bit SESSION_ODD = (SESSION_W % 2) != 0;
 
   // One line per session. The address is predecoded in pairs of bits first,
-  // so an address bit drives four gates and a pair line sixteen.
+  // so an address bit drives four gates and a pair line sixteen. An odd
+  // width leaves the top bit on its own.
   function automatic logic [SESSIONS-1:0] session_lines(logic [SESSION_W-1:0] session);
-    logic [SESSION_PAIRS-1:0][3:0] pair;
-    logic [     SESSIONS-1:0]      lines;
+    logic [PAIR_ROWS-1:0][3:0] pair;
+    logic [ SESSIONS-1:0]      lines;
+    pair = '0;
     for (int q = 0; q < SESSION_PAIRS; q++) begin
       for (int v = 0; v < 4; v++) begin
         pair[q][v] = (session[2*q+:2] == 2'(unsigned'(v)));
@@ -38,6 +42,9 @@ package tmb_tcp_rx_pkg;
       lines[e] = 1'b1;
       for (int q = 0; q < SESSION_PAIRS; q++) begin
         lines[e] = lines[e] & pair[q][(e>>(2*q))%4];
+      end
+      if (SESSION_ODD) begin
+        lines[e] = lines[e] & (session[SESSION_W-1] == 1'((e >> (SESSION_W - 1)) % 2));
       end
     end
     return lines;

@@ -24,10 +24,6 @@ module tmb_tcp_rx_table
 
   localparam int W = $bits(T);
 
-  if (SESSION_W % 2 != 0) begin : g_width_check
-    $error("tmb_tcp_rx_table: SESSION_W must be even");
-  end
-
   // ===========================================================================
   // Entries
   // ===========================================================================
@@ -82,15 +78,11 @@ module tmb_tcp_rx_table
 
   // The peek address comes from an input port late in the cycle. It is
   // decoded through pair lines, and the AND-OR ends in one register per
-  // group of eight sessions. Only the group of the address can be nonzero,
-  // so peek_data is the OR of the group registers and shows the entry of its
-  // address cycle without the write of that cycle.
-  localparam int GROUP = 8;
-  localparam int GROUPS = SESSIONS / GROUP;
-
-  if (SESSIONS % GROUP != 0) begin : g_group_check
-    $error("tmb_tcp_rx_table: SESSIONS must be a multiple of 8");
-  end
+  // group of eight sessions (the last group may be short). Only the group of
+  // the address can be nonzero, so peek_data is the OR of the group registers
+  // and shows the entry of its address cycle without the write of that cycle.
+  localparam int GROUP = (SESSIONS < 8) ? SESSIONS : 8;
+  localparam int GROUPS = (SESSIONS + GROUP - 1) / GROUP;
 
   logic [SESSIONS-1:0]        peek_line;
   logic [  GROUPS-1:0][W-1:0] peek_part;
@@ -100,8 +92,11 @@ module tmb_tcp_rx_table
   assign peek_line = session_lines(peek_session);
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_peek_group
+    localparam int FIRST = g * GROUP;
+    localparam int SIZE = (SESSIONS - FIRST < GROUP) ? SESSIONS - FIRST : GROUP;
+
     for (genvar b = 0; b < W; b++) begin : g_bit
-      assign peek_part[g][b] = |(column[b][g*GROUP+:GROUP] & peek_line[g*GROUP+:GROUP]);
+      assign peek_part[g][b] = |(column[b][FIRST+:SIZE] & peek_line[FIRST+:SIZE]);
     end
   end
 
