@@ -35,7 +35,11 @@ The sub-modules are listed below.
    * - Module
      - Contents
    * - tmb_retx_buf
-     - Instances, bank wiring, session table copies, statistics pulse
+     - Instances, bank wiring, request hold during the reset sweep,
+       statistics pulse
+   * - tmb_retx_tables
+     - Session table copies: three tmb_sess_ram register files and the
+       rcv_nxt flops
    * - tmb_retx_pkg
      - Bank geometry, range struct, copy records, serial compare
    * - tmb_retx_bank
@@ -89,11 +93,13 @@ because its frame was aborted, leaves its open word unwritten and has no
 ------------------------
 
 The unit keeps its own copies of the per-session fields that it reads, in
-three tmb_sess_table instances loaded from the owners' write-backs on the
-owners' edges. Each copy therefore equals its owner's table in every cycle,
-reset included. Every select is a registered read port of the copy, which
-takes a write of the same cycle, so a read returns the entry as it stands in
-the cycle after its address. The copies are listed below.
+tmb_retx_tables. They are loaded from the owners' write-backs on the owners'
+edges. The configuration and connection records are held in register files
+(tmb_sess_ram over fakeregfile_64x64), which are not reset. Each one writes
+its reset record into every entry, one per cycle, in the first SESSIONS
+cycles after reset, as every other session table of the block does, so each
+copy equals its owner's table from the end of that sweep. The rcv_nxt copy is
+held in flops and reset. The copies are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -101,19 +107,34 @@ the cycle after its address. The copies are listed below.
    * - Copy
      - Write-back
      - Fields
+     - Storage
      - Reset
    * - Configuration (64 x 125 bits)
      - ``scfg_wr`` from tmb_host
      - peer_mac, peer_ip, peer_port, tag_mode, vid, svid, urgency
-     - The fields of SESS_CFG_RESET
+     - tmb_sess_ram, two fakeregfile_64x64
+     - The fields of SESS_CFG_RESET, by the sweep
    * - Connection (64 x 145 bits)
      - ``mirror_wr`` from tmb_tcp_state
      - local_port, snd_una, snd_max, ts_ok, ts_recent, ts_offset
-     - 0
+     - tmb_sess_ram, three fakeregfile_64x64
+     - 0, by the sweep
+   * - Pin snd_una (64 x 32 bits)
+     - ``mirror_wr`` from tmb_tcp_state
+     - snd_una
+     - tmb_sess_ram, one fakeregfile_64x64
+     - 0, by the sweep
    * - rcv_nxt (64 x 32 bits)
      - ``rxm_wr`` lanes 0 and 1 from tmb_tcp_rx, lane 1 applied last
      - rcv_nxt
+     - Flops
      - 0
+
+The connection table is read at two sessions in one cycle, the request's and
+the pinned one, so it is held twice. The pin reader needs only snd_una, and
+its copy holds only that field. The rcv_nxt copy stays in flops because it is
+2,048 bits and takes two write lanes in one cycle, which the one write port
+of a register file can't. No flop table over 4,096 bits remains in the unit.
 
 The read ports are listed below.
 
@@ -122,18 +143,48 @@ The read ports are listed below.
 
    * - Read
      - Address
+     - Read
      - Used in
-   * - Configuration, connection and rcv_nxt of the request
+   * - Configuration and connection of the request
      - ``req.session`` in the request cycle (R0)
+     - Registered, with the write of R0
      - R1: clip and header samples
-   * - Connection of the pinned session
-     - ``pin.session`` in every cycle
-     - snd_una for the drop before the offer
+   * - rcv_nxt of the request
+     - Index registered from ``req.session`` in R0
+     - Combinational in R1, from flops that hold the writes up to R0
+     - R1: header sample
+   * - snd_una of the pinned session
+     - ``pin.session`` in every cycle with the pin set
+     - Registered, with the write of the cycle
+     - Drop before the offer
+
+Every read returns in R1 the entry after the writes of R0, and a write in R1
+is not seen, as with the flop copies before. The register file returns
+undefined data when a read meets a write of its address, so tmb_sess_ram
+suppresses that read and returns the written record from a register at its
+output. The rcv_nxt select runs in R1 from a registered index, so
+``req.session`` drives only the address pins of five macros, the two write
+compares of tmb_sess_ram and three index registers, and no select line of a
+table.
+
+A write-back that lands in R1 is missed by the clip. An acknowledgment then
+leaves bytes below snd_una at the head of the range, which are sent again,
+and a range acknowledged in full is dropped before the offer through the pin
+copy, which follows every write one cycle later. A snd_max that rises in R1,
+for example from a new order's commit on the same session, can only leave the
+range clipped to the older snd_max, which a request never exceeds.
+
+No request is taken during the sweep. ``req_ready`` is held low until every
+copy is ready (cycle SESSIONS + 1 after reset). The pin can't be set before
+then either. The owners issue no write-back during the sweep, since their own
+tables sweep in the same cycles, and tmb_sess_ram asserts that none arrives.
+A reset in mid-sweep restarts every sweep at entry 0.
 
 3.2 Request, clip and pin
 -------------------------
 
-``req_ready`` is high while the builder is idle and reset is released. The
+``req_ready`` is high while the builder is idle, reset is released and the
+session copies have left their sweep (section 3.1). The
 request cycle (R0) registers the session and the start, and addresses the
 read ports. The end ``seq + len`` is registered in three parts (the sum of
 the low 12 bits, its carry, and the upper bits of the start plus one), which
@@ -149,7 +200,7 @@ no pin, and the builder returns to idle.
 In R1 the builder also samples the values that go into the header: the
 session configuration, ``local_port``, ``ts_ok``, ``ts_recent``,
 ``ts_offset``, the peer's rcv_nxt, ``ts_now`` and the global MAC, IP and
-window. Every per-session value comes from the read port registers.
+window. Every per-session value comes from the reads of section 3.1.
 
 In R2 the clipped length is formed, limited to the maximum frame (1460 bytes
 of payload, or 1448 with timestamps), together with the word count, the
@@ -219,7 +270,7 @@ takes a bank for at most two cycles out of four, so the second pass fetches
 at least two words while the frame consumes one.
 
 Before the offer the builder compares the pinned session's snd_una, from the
-copy's read port of the cycle, with the end of the range. A range that has been acknowledged in full
+pin copy's read of the cycle, with the end of the range. A range that has been acknowledged in full
 is dropped there, with no frame, and its pin is released.
 
 Without capture traffic, the cycles from the request transfer to
@@ -320,6 +371,17 @@ The assertions of the unit are listed below.
        sent
    * - a_trim_active
      - A trim only shortens an active range beyond the words already taken
+   * - a_no_request_in_sweep, a_no_read_before_ready
+     - No request is taken and no copy is read before the sweep ends
+   * - a_ready_together
+     - The three register files leave their sweeps in the same cycle
+   * - a_rcv_nxt_read
+     - The rcv_nxt select of R1 equals a registered read of R0 with a
+       bypass of the writes of R0
+   * - a_no_write_in_sweep, a_no_read_in_sweep, a_read_current
+       (tmb_sess_ram)
+     - No write or read during the sweep, and every read returns the entry
+       of a flop model after the writes of its cycle
 
 5 Verification
 ==============
@@ -328,7 +390,7 @@ The unit testbench (dv/unit/retx_buf) runs under Verilator with assertions on.
 It stands for the owners of the session tables: whenever one of its tables
 differs from what it last sent, it sends that session on the write-back (the
 session of a waiting request first), and after a reset it sends every entry
-again. In about one cycle in four a single rcv_nxt change goes out on both
+again, from the first cycle after the owners' own sweep of SESSIONS cycles. In about one cycle in four a single rcv_nxt change goes out on both
 lanes with a wrong record on lane 0, and lane 1 must win. It fills four
 session rings with captures of random lengths and lane offsets, then sends 400
 captures of random position, length (1 to 200 bytes) and lane offset with junk
@@ -341,8 +403,10 @@ and without timestamps, and for 100 clipped ranges, against the budget of
 section 3.5. It covers clipping to snd_una and snd_max, the drop of a range
 wholly below snd_una at the pin and after it, 150 retransmits while a capture
 stream fills the same session's ring (about 800 cycles in which a read waited
-behind a capture), and a reset in mid-traffic with a request in the first
-cycle after release. One case drops a range in its first cycle and has the
+behind a capture), and a reset in mid-traffic with a request held from the
+first cycle after release. That request must be taken in the first cycle
+after the sweep, in which the write-backs of its session arrive too, so its
+frame is built from the bypass of every copy. One case drops a range in its first cycle and has the
 next request taken in the cycle of the drop. The next range then starts while
 the dropped range's first-pass reads are still in the sum pipeline, and its
 checksum must not include them. The run ends with ``PASS``.

@@ -182,8 +182,9 @@ The table (tmb_tcp_rx_table) has three read ports, listed below.
      - ``rxm_rd``, the entry of the setup cycle, as from the connection
        mirror
 
-Each session line is formed from the address predecoded in pairs of bits,
-and each bit of a port is an AND-OR of the 64 entries with the lines. Ports
+Each session line is formed from the address predecoded in pairs of bits
+(with the top bit alone when SESSION_W is odd, as in the reduced build), and
+each bit of a port is an AND-OR of the entries with the lines. Ports
 0 and 1 take their lines from flops, so the addresses that arrive on input
 ports late in the cycle (``rxd.session``, ``rx_ctl.session``) only drive the
 decode into those flops, and the AND-OR trees lie in the following cycle. A
@@ -191,9 +192,9 @@ port read in a cycle sees every write up to the cycle before, the same entry
 that a registered read with a bypass of the address cycle's writes gives. Lane
 0 can't write the session of port 1 in the apply cycle, since the change
 kills it. The APB address still reaches a tree in its own cycle. That tree
-ends in one register per group of eight sessions, and ``rxm_rd`` is the OR
-of the eight registers, because only the group of the address can hold a
-nonzero word. The APB port has no bypass.
+ends in one register per group of eight sessions (the last group may be
+shorter), and ``rxm_rd`` is the OR of the group registers, because only the
+group of the address can hold a nonzero word. The APB port has no bypass.
 
 3 Payload mover
 ===============
@@ -296,6 +297,17 @@ The storage is listed below.
    * - Word buffer and packer
      - 3 x 256 bits
      - Flops
+
+The rcv_nxt and fin_rcvd table is the one per-session table of the unit. It
+stays in flops because it holds 2,112 bits, under the 4,096 bits above which
+a session table is placed in register files. A register file would not
+serve it well either. The table takes two write lanes in one cycle, and it
+has three read ports at three sessions (H1, the control change and APB), so
+it would need a merge of the lanes and three copies for 2,112 bits of data.
+The ports that ``rxd.session`` and ``rx_ctl.session`` address already take
+their session lines from flops, which is the registered read index that a
+register file would need. No flop table over 4,096 bits is held in the unit,
+and no table of the unit has a reset sweep.
 
 6 Verification
 ==============
