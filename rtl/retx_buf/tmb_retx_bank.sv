@@ -16,18 +16,23 @@ module tmb_retx_bank
     output logic [WORD_W-1:0] rdata
 );
 
-  logic             ram_ce;
-  logic             ram_we;
-  logic [ROW_W-1:0] ram_addr;
+  // A reduced build has fewer rows than the smallest macro, so the RAM is
+  // kept at 256 rows and the rows above the sessions stay unused.
+  localparam int RAM_DEPTH = (BANK_DEPTH < 256) ? 256 : BANK_DEPTH;
+  localparam int RAM_ADDR_W = $clog2(RAM_DEPTH);
+
+  logic                  ram_ce;
+  logic                  ram_we;
+  logic [RAM_ADDR_W-1:0] ram_addr;
 
   // Port select
   assign ram_ce   = cap_en || rd_en;
   assign ram_we   = cap_en && cap_we;
-  assign ram_addr = cap_en ? cap_addr : rd_addr;
+  assign ram_addr = RAM_ADDR_W'(cap_en ? cap_addr : rd_addr);
 
   tmb_ram_sp #(
       .WIDTH(WORD_W),
-      .DEPTH(BANK_DEPTH)
+      .DEPTH(RAM_DEPTH)
   ) u_ram (
       .clk  (clk),
       .ce   (ram_ce),
