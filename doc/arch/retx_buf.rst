@@ -412,6 +412,15 @@ the dropped range's first-pass reads are still in the sum pipeline, and its
 checksum must not include them. The run ends with ``PASS``.
 
 The submodules were timed through the wrappers of ``doc/timing.rst``
-section 7.12. The one-stage sum of the eight bank sums keeps about 1 ns of
-slack at WC, and the offer path from the capture busy flags through
+(tmb_retx_buf section). The one-stage sum of the eight bank sums keeps about
+1 ns of slack at WC, and the offer path from the capture busy flags through
 ``offer_ok`` and ``pop`` to the FIFO pointers about 0.5 ns.
+
+The session copies were timed in ``tmb_retx_tables_wrap`` with ``make
+synth-unit UNIT=tmb_retx_tables_wrap`` on the register-file copies. The
+wrapper holds tmb_retx_tables with its six macros, the request index and
+read enable from ports, and the pin from flops. It has 20,590 cells after
+repair_design (143,715 with the flop copies) and meets timing at WC with
++131.1 ps. The worst path runs from the session of an ``rxm_wr`` lane into
+the write enables of the rcv_nxt flops. No path from ``req.session`` is
+among the worst ten, where the flop copies failed by 1,347.5 ps.
