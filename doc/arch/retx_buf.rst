@@ -424,3 +424,11 @@ repair_design (143,715 with the flop copies) and meets timing at WC with
 +131.1 ps. The worst path runs from the session of an ``rxm_wr`` lane into
 the write enables of the rcv_nxt flops. No path from ``req.session`` is
 among the worst ten, where the flop copies failed by 1,347.5 ps.
+
+``tmb_retx_send_wrap`` holds the reader, the builder and tmb_retx_tables as
+the unit does, so the register file data (218 ps after the clock) reach the
+clip, the pin compare, the offer and ``pop`` at their own time. ``make
+synth-unit UNIT=tmb_retx_send_wrap`` gives 88,773 cells and +140.0 ps at WC.
+The worst path runs from ``req_valid`` into the range register of the early
+first pass, between registers the worst slack is +424.3 ps, and into outputs
++462.5 ps.
