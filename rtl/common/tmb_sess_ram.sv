@@ -72,7 +72,10 @@ module tmb_sess_ram
     logic             hit;
     logic             hit_q;
     T                 bypass_q;
+    // The padding bits of the last column are not read
+    // verilator lint_off UNUSEDSIGNAL
     logic [RAM_W-1:0] ram_rdata;
+    // verilator lint_on UNUSEDSIGNAL
 
     assign hit = wr_valid && (wr_session == rd_session[r]);
 

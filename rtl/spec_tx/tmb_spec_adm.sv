@@ -18,7 +18,7 @@ module tmb_spec_adm
     // Configuration and state, shared structs carry fields for other units
     // verilator lint_off UNUSEDSIGNAL
     input  tmb_glb_cfg_t                                  glb_cfg,
-    input  tmb_spec_mir_t                                 adm_mir,
+    input  tmb_spec_mrec_t                                adm_mir,
     // verilator lint_on UNUSEDSIGNAL
     input  logic           [          7:0]                pause_prio,
     // Template store
@@ -28,6 +28,7 @@ module tmb_spec_adm
     input  tmb_spec_fsum_t                                adm_fsum,
     input  logic           [TEMPLATES-1:0]                tpl_valid,
     // Session tables
+    output logic                                          q_valid,
     output logic           [SESSION_W-1:0]                q_session,
     input  logic           [  AVAIL_W-1:0]                q_avail_win,
     input  logic           [  AVAIL_W-1:0]                q_avail_ring,
@@ -42,6 +43,9 @@ module tmb_spec_adm
     input  logic           [ CONTEXTS-1:0][SESSION_W-1:0] ctx_session,
     input  logic           [ CONTEXTS-1:0][    URG_W-1:0] ctx_urgency,
     input  logic           [ CONTEXTS-1:0]                ctx_ts,
+    input  logic           [ CONTEXTS-1:0]                ctx_est,
+    input  logic           [ CONTEXTS-1:0][  AVAIL_W-1:0] ctx_avail_win,
+    input  logic           [ CONTEXTS-1:0][  AVAIL_W-1:0] ctx_avail_ring,
     input  logic           [ CONTEXTS-1:0][    PLD_W-1:0] ctx_plen,
     input  logic           [ CONTEXTS-1:0]                chg_pend,
     input  logic           [ CONTEXTS-1:0]                chg_busy,
@@ -116,11 +120,16 @@ module tmb_spec_adm
   // waiting change it takes the change side, which is read only when the
   // change goes. The session of a change on the port is an AND-OR over the
   // open contexts by their tag compare, so the port meets no encoder.
-  assign chg_sel = (|chg_wait) || !port_req;
-  assign adm_rd = port_req || chg_go;
-  assign adm_addr  = chg_sel ? {chg_session, chg_tpl_sel} :
-                     {ord_req_tdata.session, ord_req_tdata.tpl};
-  assign q_session = chg_sel ? chg_session : ord_req_tdata.session;
+  assign chg_sel  = (|chg_wait) || !port_req;
+  assign adm_rd   = port_req || chg_go;
+  assign adm_addr = chg_sel ? {chg_session, chg_tpl_sel} : {ord_req_tdata.session, ord_req_tdata.tpl};
+
+  // The session copies are read for the request only. A change takes its
+  // session's state from the context (ESTABLISHED from the header copy,
+  // credits by the context's session register), so the decision port never
+  // reaches a read address.
+  assign q_valid   = port_req;
+  assign q_session = ord_req_tdata.session;
 
   // ===========================================================================
   // Cycle 1: checks on registered credits
@@ -147,7 +156,7 @@ module tmb_spec_adm
   logic        [ CONTEXTS-1:0] free_mask;
 
   always_comb begin
-    a1_est      = adm_mir.est;
+    a1_est      = a1_chg ? ctx_est[a1_ctx] : adm_mir.est;
     a1_tpl_ok   = tpl_valid[{a1.session, a1.tpl}];
     a1_paused   = is_paused(a1.urgency, glb_cfg.urgency, pause_prio);
     a1_tag_busy = 1'b0;
@@ -223,8 +232,8 @@ module tmb_spec_adm
       a1_req    <= port_req;
       a1_chg    <= chg_go;
       a1_ctx    <= chg_ctx;
-      a1_win_q  <= q_avail_win;
-      a1_ring_q <= q_avail_ring;
+      a1_win_q  <= chg_go ? ctx_avail_win[chg_ctx] : q_avail_win;
+      a1_ring_q <= chg_go ? ctx_avail_ring[chg_ctx] : q_avail_ring;
       // A request refused for a change keeps its tag for the answer
       if (chg_go) begin
         a1.tag     <= chg_lost ? ord_req_tdata.tag : ctx_tag[chg_ctx];

@@ -17,8 +17,11 @@ module tmb_spec_build
     input  tmb_glb_cfg_t                                      glb_cfg,
     // verilator lint_on UNUSEDSIGNAL
     input  logic           [          31:0]                   ts_now,
-    // Frame load
-    output logic                                              can_load,
+    // State for the load and grant formed in tmb_spec_ctx, and the load
+    output logic                                              state_idle,
+    output logic                                              state_last,
+    output logic                                              state_offer,
+    output logic           [     CTX_W-1:0]                   frame_ctx,
     input  logic                                              load_valid,
     input  tmb_spec_load_t                                    load,
     // Abort of the frame in the builder
@@ -30,8 +33,6 @@ module tmb_spec_build
     output tmb_txd_t                                          spec_desc,
     output beat_t                                             spec_beat,
     // Events
-    output logic                                              grant_valid,
-    output logic           [     CTX_W-1:0]                   grant_ctx,
     output logic                                              bind_valid,
     output logic           [     CTX_W-1:0]                   bind_ctx,
     output logic           [ SESSION_W-1:0]                   bind_session,
@@ -148,10 +149,13 @@ module tmb_spec_build
   // looking at spec_ready. The frame registers load whenever the builder is
   // free, so the load and abort terms reach the state registers only.
   assign free_now     = (state_q == B_IDLE) || ((state_q == B_STREAM) && last_now);
-  assign can_load     = (state_q == B_IDLE) || ((state_q == B_STREAM) && last_now && !abort_cur);
 
-  assign grant_valid  = (state_q == B_OFFER) && transfer;
-  assign grant_ctx    = ctx_q;
+  // Registered state only. tmb_spec_ctx forms can_load and the grant from
+  // it, so no port passes through the builder to another port.
+  assign state_idle   = (state_q == B_IDLE);
+  assign state_last   = (state_q == B_STREAM) && last_now;
+  assign state_offer  = (state_q == B_OFFER);
+  assign frame_ctx    = ctx_q;
   assign bind_valid   = (state_q == B_STREAM) && (cnt_q == BEAT_W'(3'd3));
   assign bind_ctx     = ctx_q;
   assign bind_session = sess_q;
@@ -619,6 +623,10 @@ module tmb_spec_build
   a_no_stall :
   assert property (@(posedge clk) disable iff (!rst_n) (state_q == B_STREAM) |-> spec_ready)
   else $error("tmb_spec_build: scheduler stalled a started frame");
+
+  logic can_load;
+
+  assign can_load = (state_q == B_IDLE) || ((state_q == B_STREAM) && last_now && !abort_cur);
 
   a_load_when_free :
   assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> can_load)

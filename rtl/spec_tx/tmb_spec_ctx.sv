@@ -31,7 +31,7 @@ module tmb_spec_ctx
     // verilator lint_off UNUSEDSIGNAL
     input  tmb_spec_scfg_t                                adm_scfg,
     // verilator lint_on UNUSEDSIGNAL
-    input  tmb_spec_mir_t                                 adm_mir,
+    input  tmb_spec_mrec_t                                adm_mir,
     input  logic            [          7:0]               pause_prio,
     // Template store
     output logic                                          adm_rd,
@@ -42,9 +42,12 @@ module tmb_spec_ctx
     output logic            [ CONTEXTS-1:0]               ctx_live,
     output logic            [ CONTEXTS-1:0][TPL_ID_W-1:0] ctx_tpl,
     // Session tables
+    output logic                                          q_valid,
     output logic            [SESSION_W-1:0]               q_session,
     input  logic            [  AVAIL_W-1:0]               q_avail_win,
     input  logic            [  AVAIL_W-1:0]               q_avail_ring,
+    input  logic            [ CONTEXTS-1:0][AVAIL_W-1:0]  ctx_avail_win,
+    input  logic            [ CONTEXTS-1:0][AVAIL_W-1:0]  ctx_avail_ring,
     output logic                                          res_add_valid,
     output logic            [SESSION_W-1:0]               res_add_session,
     output logic signed     [          9:0]               res_add_delta,
@@ -67,15 +70,18 @@ module tmb_spec_ctx
     output tmb_spec_desc_t                                fld_load_desc,
     output tmb_spec_fsum_t                                fld_load_fsum,
     output logic                                          fld_load_ts,
-    input  logic                                          late_valid,
-    input  logic            [    CTX_W-1:0]               late_ctx,
+    input  logic            [ CONTEXTS-1:0]               late_hit,
     input  logic            [ CONTEXTS-1:0]               fld_hit,
-    // Builder
-    input  logic                                          can_load,
+    // Builder state, and the load and grant formed from it
+    input  logic                                          bld_idle,
+    input  logic                                          bld_last,
+    input  logic                                          bld_offer,
+    input  logic            [    CTX_W-1:0]               bld_ctx,
+    input  logic                                          spec_ready,
     output logic                                          load_valid,
     output tmb_spec_load_t                                load,
-    input  logic                                          grant_valid,
-    input  logic            [    CTX_W-1:0]               grant_ctx,
+    output logic                                          grant_valid,
+    output logic            [    CTX_W-1:0]               grant_ctx,
     input  logic                                          bind_valid,
     input  logic            [    CTX_W-1:0]               bind_ctx,
     input  logic            [    SEQ_W-1:0]               bind_seq,
@@ -170,6 +176,10 @@ module tmb_spec_ctx
   logic [CONTEXTS-1:0] offer_abort;
   logic [CONTEXTS-1:0] withdraw;
   logic [CONTEXTS-1:0] chg_here;
+  logic [CONTEXTS-1:0] abort_sel;
+  logic [CONTEXTS-1:0] bld_ctx_oh;
+  logic                can_load;
+  logic [CONTEXTS-1:0] ctx_est;
 
   tmb_spec_dec #(
       .dec_t(dec_t)
@@ -184,11 +194,11 @@ module tmb_spec_ctx
       .ctx_tag         (tag_q),
       .ctx_commit      (commit_q),
       .ctx_aborted     (aborted_q),
-      .late_valid      (late_valid),
-      .late_ctx        (late_ctx),
+      .late_hit        (late_hit),
       .offer_abort     (offer_abort),
       .dec_hit         (dec_hit),
       .late_wire       (late_wire),
+      .abort_sel       (abort_sel),
       .spec_abort_valid(spec_abort_valid),
       .spec_abort      (spec_abort),
       .spec_commit     (spec_commit)
@@ -264,6 +274,7 @@ module tmb_spec_ctx
       .adm_desc       (adm_desc),
       .adm_fsum       (adm_fsum),
       .tpl_valid      (tpl_valid),
+      .q_valid        (q_valid),
       .q_session      (q_session),
       .q_avail_win    (q_avail_win),
       .q_avail_ring   (q_avail_ring),
@@ -277,6 +288,9 @@ module tmb_spec_ctx
       .ctx_session    (session_q),
       .ctx_urgency    (urg_q),
       .ctx_ts         (ts_q),
+      .ctx_est        (ctx_est),
+      .ctx_avail_win  (ctx_avail_win),
+      .ctx_avail_ring (ctx_avail_ring),
       .ctx_plen       (ctx_plen),
       .chg_pend       (chg_pend_q),
       .chg_busy       (chg_busy_q),
@@ -313,10 +327,22 @@ module tmb_spec_ctx
   logic [CONTEXTS-1:0] closed_now;
   logic [CONTEXTS-1:0] window_now;
   logic [CONTEXTS-1:0] quiet_abort;
-  logic                pick_any;
-  logic [   CTX_W-1:0] pick_ctx;
-  logic                window_lost;
+  logic [CONTEXTS-1:0] window_lost;
+  logic [CONTEXTS-1:0] load_oh;
   logic [   POS_W-1:0] load_dec_pos;
+
+  // The builder's end of frame is taken without spec_ready, because a
+  // started frame is never stalled. The abort is compared one-hot against
+  // the decoded context register, so spec_abort meets one AND-OR here.
+  always_comb begin
+    bld_ctx_oh = '0;
+    bld_ctx_oh[bld_ctx] = 1'b1;
+    for (int c = 0; c < CONTEXTS; c++) ctx_est[c] = ctx_hdr[c].est;
+  end
+
+  assign can_load    = bld_idle || (bld_last && !(|(abort_sel & bld_ctx_oh)));
+  assign grant_valid = bld_offer && spec_ready;
+  assign grant_ctx   = bld_ctx;
 
   tmb_spec_pick #(
       .req_t(req_t)
@@ -352,11 +378,10 @@ module tmb_spec_ctx
       .closed_now  (closed_now),
       .window_now  (window_now),
       .can_load    (can_load),
-      .pick_any    (pick_any),
-      .pick_ctx    (pick_ctx),
       .window_lost (window_lost),
       .load_valid  (load_valid),
       .load        (load),
+      .load_oh     (load_oh),
       .load_dec_pos(load_dec_pos)
   );
 
@@ -560,9 +585,11 @@ module tmb_spec_ctx
       end
 
       // Window lost at the head of the queue
-      if (can_load && pick_any && window_lost && !dec_hit[pick_ctx]) begin
-        aborted_q[pick_ctx] <= 1'b1;
-        code_q[pick_ctx]    <= END_WINDOW;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (can_load && window_lost[c] && !dec_hit[c]) begin
+          aborted_q[c] <= 1'b1;
+          code_q[c]    <= END_WINDOW;
+        end
       end
 
       // Change of template in cycle 1
@@ -602,11 +629,13 @@ module tmb_spec_ctx
       end
 
       // Offer and start
-      if (load_valid) begin
-        state_q[load.ctx]    <= CX_OFFERED;
-        dec_pos_q[load.ctx]  <= load_dec_pos;
-        cap_end_q[load.ctx]  <= 1'b0;
-        cap_done_q[load.ctx] <= 1'b0;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (load_valid && load_oh[c]) begin
+          state_q[c]    <= CX_OFFERED;
+          dec_pos_q[c]  <= load_dec_pos;
+          cap_end_q[c]  <= 1'b0;
+          cap_done_q[c] <= 1'b0;
+        end
       end
       if (grant_valid && !aborted_q[grant_ctx] && !withdraw[grant_ctx]) begin
         state_q[grant_ctx] <= CX_STARTED;

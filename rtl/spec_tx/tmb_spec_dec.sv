@@ -24,13 +24,13 @@ module tmb_spec_dec
     input  logic            [CONTEXTS-1:0]            ctx_commit,
     input  logic            [CONTEXTS-1:0]            ctx_aborted,
     // Aborts from the field unit and the context state
-    input  logic                                      late_valid,
-    input  logic            [   CTX_W-1:0]            late_ctx,
+    input  logic            [CONTEXTS-1:0]            late_hit,
     input  logic            [CONTEXTS-1:0]            offer_abort,
     // Decoded decision
     output logic            [CONTEXTS-1:0]            dec_hit,
     output logic            [CONTEXTS-1:0]            late_wire,
     // Wire control
+    output logic            [CONTEXTS-1:0]            abort_sel,
     output logic                                      spec_abort_valid,
     output tmb_spec_abort_t                           spec_abort,
     output logic            [CONTEXTS-1:0]            spec_commit
@@ -49,7 +49,7 @@ module tmb_spec_dec
     for (int c = 0; c < CONTEXTS; c++) begin
       dec_hit[c]   = ord_dec_tvalid && rst_n && ctx_open[c] && (ctx_tag[c] == ord_dec_tdata.tag);
       dec_wire[c]  = dec_hit[c] && ctx_on_wire[c] && (ord_dec_tdata.op != DEC_COMMIT);
-      late_wire[c] = late_valid && (late_ctx == CTX_W'(unsigned'(c))) && !dec_wire[c];
+      late_wire[c] = late_hit[c] && !dec_wire[c];
     end
     wire_cand = dec_wire | late_wire | wire_pend_q;
     wire_sel  = '0;
@@ -75,6 +75,8 @@ module tmb_spec_dec
                        !ctx_aborted[c] && ctx_live[c];
     end
   end
+
+  assign abort_sel = wire_sel;
 
   always_comb begin
     spec_abort_valid = |wire_sel;

@@ -28,8 +28,7 @@ module tmb_spec_fld
     input  tmb_spec_fsum_t                                  load_fsum,
     input  logic                                            load_ts,
     // Late field abort
-    output logic                                            late_valid,
-    output logic           [   CTX_W-1:0]                   late_ctx,
+    output logic           [CONTEXTS-1:0]                   late_hit,
     output logic           [CONTEXTS-1:0]                   fld_hit,
     // Merge sources
     output logic           [CONTEXTS-1:0][FIELDS-1:0]       fld_arrived,
@@ -69,7 +68,9 @@ module tmb_spec_fld
   // ===========================================================================
 
   logic [CONTEXTS-1:0] hit;
+  logic [CONTEXTS-1:0] tag_hit;
   logic [CONTEXTS-1:0][FIELDS-1:0] mask_now;
+  logic [CONTEXTS-1:0][FIELDS-1:0] late_ready;
   logic [CONTEXTS-1:0] late;
   logic [CONTEXTS-1:0] store;
   logic [FIELDS-1:0] port_field;
@@ -96,28 +97,31 @@ module tmb_spec_fld
     port_swap = map_sel.offset[0];
   end
 
+  // Deadline of every field of every context, from registers only, so the
+  // port meets the tag compare and one select by the field index on its way
+  // to spec_abort. A map is loaded only into a free or queued context, so a
+  // started context is checked against its own map register.
   always_comb begin
-    late_valid = 1'b0;
-    late_ctx   = '0;
     for (int c = 0; c < CONTEXTS; c++) begin
-      // A field in the cycle of a change's load meets the new field map
-      mask_now[c] = (load_valid && (load_ctx == CTX_W'(unsigned'(c)))) ? load_desc.mask : mask_q[c];
-      hit[c]   = ord_fld_tvalid && ctx_open[c] && (ctx_tag[c] == ord_fld_tdata.tag) &&
-                 mask_now[c][ord_fld_tdata.index];
-      // A map is loaded only into a free or queued context, so a started
-      // context is checked against its own map register
-      late[c] = ord_fld_tvalid && ctx_open[c] && (ctx_tag[c] == ord_fld_tdata.tag) &&
-                mask_q[c][ord_fld_tdata.index] && ctx_started[c] &&
-                (ctx_pos[c] >= POS_W'(due_q[c][ord_fld_tdata.index]));
-      store[c] = hit[c] && !late[c];
-    end
-    for (int c = CONTEXTS - 1; c >= 0; c--) begin
-      if (late[c]) begin
-        late_valid = 1'b1;
-        late_ctx   = CTX_W'(unsigned'(c));
+      for (int i = 0; i < FIELDS; i++) begin
+        late_ready[c][i] = ctx_open[c] && ctx_started[c] && mask_q[c][i] &&
+                           (ctx_pos[c] >= POS_W'(due_q[c][i]));
       end
     end
   end
+
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      tag_hit[c] = ord_fld_tvalid && ctx_open[c] && (ctx_tag[c] == ord_fld_tdata.tag);
+      // A field in the cycle of a change's load meets the new field map
+      mask_now[c] = (load_valid && (load_ctx == CTX_W'(unsigned'(c)))) ? load_desc.mask : mask_q[c];
+      hit[c] = tag_hit[c] && mask_now[c][ord_fld_tdata.index];
+      late[c] = tag_hit[c] && late_ready[c][ord_fld_tdata.index];
+      store[c] = hit[c] && !late[c];
+    end
+  end
+
+  assign late_hit = late;
 
   // ===========================================================================
   // Pending field: delta against the previous value of the field
@@ -146,11 +150,7 @@ module tmb_spec_fld
   end
 
   // Any field for the tag, enabled in a map or not
-  always_comb begin
-    for (int c = 0; c < CONTEXTS; c++) begin
-      fld_hit[c] = ord_fld_tvalid && ctx_open[c] && (ctx_tag[c] == ord_fld_tdata.tag);
-    end
-  end
+  assign fld_hit = tag_hit;
 
   assign pend_valid = pend_q;
   assign pend_ctx   = pend_ctx_q;
@@ -237,8 +237,12 @@ module tmb_spec_fld
   assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> !ctx_started[load_ctx])
   else $error("tmb_spec_fld: field map loaded into a started context");
 
+  a_one_late :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(late))
+  else $error("tmb_spec_fld: late field for two contexts");
+
   a_no_late_store :
-  assert property (@(posedge clk) disable iff (!rst_n) late_valid |-> !(|store))
+  assert property (@(posedge clk) disable iff (!rst_n) (late != '0) |-> !(|store))
   else $error("tmb_spec_fld: late field stored");
 `endif
 

@@ -1,5 +1,5 @@
 // =============================================================================
-// tmb_spec_hdr.sv : per-context copies of the session fields
+// tmb_spec_hdr.sv : session copies and per-context session fields
 // =============================================================================
 
 module tmb_spec_hdr
@@ -8,28 +8,24 @@ module tmb_spec_hdr
 (
     input  logic                                          clk,
     input  logic                                          rst_n,
+    output logic                                          ready,
     // Write-backs of the session copies
     input  logic                                          scfg_wr_valid,
     input  logic           [SESSION_W-1:0]                scfg_wr_session,
-    // spec_en is latched at admission and not kept here
-    // verilator lint_off UNUSEDSIGNAL
     input  tmb_spec_scfg_t                                scfg_wr_data,
-    // verilator lint_on UNUSEDSIGNAL
     input  logic                                          mirror_wr_valid,
     input  logic           [SESSION_W-1:0]                mirror_wr_session,
-    // verilator lint_off UNUSEDSIGNAL
     input  tmb_spec_mir_t                                 mirror_wr_data,
-    // verilator lint_on UNUSEDSIGNAL
     input  logic           [RXM_LANES-1:0]                rxm_wr_valid,
     input  logic           [RXM_LANES-1:0][SESSION_W-1:0] rxm_wr_session,
     input  logic           [RXM_LANES-1:0][    SEQ_W-1:0] rxm_wr_rcv_nxt,
-    // Registered reads of the session addressed in admission cycle 0
+    // Read in admission cycle 0, data in cycle 1
+    input  logic                                          rd_valid,
     input  logic           [SESSION_W-1:0]                rd_session,
-    // verilator lint_off UNUSEDSIGNAL
-    input  tmb_spec_scfg_t                                rd_scfg,
-    input  tmb_spec_mir_t                                 rd_mir,
-    // verilator lint_on UNUSEDSIGNAL
-    input  logic           [    SEQ_W-1:0]                rd_rcv_nxt,
+    output tmb_spec_scfg_t                                rd_scfg,
+    output tmb_spec_mrec_t                                rd_mrec,
+    // Credit part of the mirror, every session
+    output tmb_spec_cred_t [ SESSIONS-1:0]                credit,
     // Contexts
     input  logic           [ CONTEXTS-1:0]                ctx_live,
     input  logic           [ CONTEXTS-1:0][SESSION_W-1:0] ctx_session,
@@ -38,9 +34,89 @@ module tmb_spec_hdr
 );
 
   // ===========================================================================
+  // Session copies
+  // ===========================================================================
+
+  logic           scfg_ready;
+  logic           mrec_ready;
+  tmb_spec_mrec_t mrec_wr_data;
+
+  assign mrec_wr_data = spec_mrec(mirror_wr_data);
+  assign ready        = scfg_ready && mrec_ready;
+
+  tmb_sess_ram #(
+      .T      (tmb_spec_scfg_t),
+      .ENTRIES(SESSIONS),
+      .READS  (1),
+      .RESET  (SPEC_SCFG_RESET)
+  ) u_scfg_ram (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ready     (scfg_ready),
+      .wr_valid  (scfg_wr_valid),
+      .wr_session(scfg_wr_session),
+      .wr_data   (scfg_wr_data),
+      .rd_valid  (rd_valid),
+      .rd_session(rd_session),
+      .rd_data   (rd_scfg)
+  );
+
+  tmb_sess_ram #(
+      .T      (tmb_spec_mrec_t),
+      .ENTRIES(SESSIONS),
+      .READS  (1),
+      .RESET  ('0)
+  ) u_mrec_ram (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ready     (mrec_ready),
+      .wr_valid  (mirror_wr_valid),
+      .wr_session(mirror_wr_session),
+      .wr_data   (mrec_wr_data),
+      .rd_valid  (rd_valid),
+      .rd_session(rd_session),
+      .rd_data   (rd_mrec)
+  );
+
+  // Two write lanes and 32 bits per session, so rcv_nxt stays in flops.
+  // Only its registered read is used.
+  logic [SEQ_W-1:0] rd_rcv_nxt;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [SESSIONS-1:0][SEQ_W-1:0] rcv_nxt_entries;
+  // verilator lint_on UNUSEDSIGNAL
+
+  tmb_sess_table #(
+      .T      (logic [SEQ_W-1:0]),
+      .ENTRIES(SESSIONS),
+      .LANES  (RXM_LANES),
+      .READS  (1),
+      .RESET  ('0)
+  ) u_rcv_nxt_table (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .wr_valid  (rxm_wr_valid),
+      .wr_session(rxm_wr_session),
+      .wr_data   (rxm_wr_rcv_nxt),
+      .entries   (rcv_nxt_entries),
+      .rd_session(rd_session),
+      .rd_data   (rd_rcv_nxt)
+  );
+
+  // The credit table reads these fields of every session in every cycle
+  tmb_spec_cred_t [SESSIONS-1:0] credit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) credit_q <= '0;
+    else if (mirror_wr_valid) credit_q[mirror_wr_session] <= spec_cred(mirror_wr_data);
+  end
+
+  assign credit = credit_q;
+
+  // ===========================================================================
   // Record of the session read in cycle 0
   // ===========================================================================
 
+  logic                 rd_valid_q;
   logic [SESSION_W-1:0] new_session_q;
 
   always_comb begin
@@ -51,10 +127,10 @@ module tmb_spec_hdr
     new_hdr.tag_mode   = rd_scfg.tag_mode;
     new_hdr.vid        = rd_scfg.vid;
     new_hdr.svid       = rd_scfg.svid;
-    new_hdr.est        = rd_mir.est;
-    new_hdr.local_port = rd_mir.local_port;
-    new_hdr.ts_recent  = rd_mir.ts_recent;
-    new_hdr.ts_offset  = rd_mir.ts_offset;
+    new_hdr.est        = rd_mrec.est;
+    new_hdr.local_port = rd_mrec.local_port;
+    new_hdr.ts_recent  = rd_mrec.ts_recent;
+    new_hdr.ts_offset  = rd_mrec.ts_offset;
     new_hdr.rcv_nxt    = rd_rcv_nxt;
   end
 
@@ -62,8 +138,9 @@ module tmb_spec_hdr
   // Copies
   // ===========================================================================
 
-  // A free context takes the record read for admission, so the context that
-  // cycle 1 allocates holds its session's fields from the next cycle on. Each
+  // A free context takes the record of a read in the cycle after it, so the
+  // context that cycle 1 allocates holds its session's fields from the next
+  // cycle on. The register file output is defined only in that cycle. Each
   // copy then takes every write to its session on the edge at which the
   // session copy takes it.
   tmb_spec_hdr_t [CONTEXTS-1:0] hdr_q;
@@ -72,8 +149,8 @@ module tmb_spec_hdr
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
       logic [SESSION_W-1:0] session;
-      session     = ctx_live[c] ? ctx_session[c] : new_session_q;
-      hdr_next[c] = ctx_live[c] ? hdr_q[c] : new_hdr;
+      session = ctx_live[c] ? ctx_session[c] : new_session_q;
+      hdr_next[c] = (!ctx_live[c] && rd_valid_q) ? new_hdr : hdr_q[c];
 
       if (scfg_wr_valid && (scfg_wr_session == session)) begin
         hdr_next[c].peer_mac  = scfg_wr_data.peer_mac;
@@ -102,11 +179,13 @@ module tmb_spec_hdr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      rd_valid_q    <= 1'b0;
       new_session_q <= '0;
       hdr_q         <= '0;
     end else begin
-      new_session_q <= rd_session;
-      hdr_q         <= hdr_next;
+      rd_valid_q <= rd_valid;
+      if (rd_valid) new_session_q <= rd_session;
+      hdr_q <= hdr_next;
     end
   end
 
@@ -132,6 +211,11 @@ module tmb_spec_hdr
         new_session_q
     ))
     else $error("tmb_spec_hdr: context allocated for a session other than the one read");
+
+    a_alloc_after_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     ctx_live[c] && !live_q[c] |-> $past(rd_valid_q))
+    else $error("tmb_spec_hdr: context allocated without a read of its session");
   end
 `endif
 

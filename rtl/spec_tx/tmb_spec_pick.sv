@@ -14,7 +14,7 @@ module tmb_spec_pick
     // verilator lint_off UNUSEDSIGNAL
     input  tmb_glb_cfg_t                                 glb_cfg,
     input  tmb_spec_scfg_t                               adm_scfg,
-    input  tmb_spec_mir_t                                adm_mir,
+    input  tmb_spec_mrec_t                               adm_mir,
     input  tmb_spec_hdr_t                                new_hdr,
     input  tmb_spec_hdr_t  [CONTEXTS-1:0]                ctx_hdr,
     // verilator lint_on UNUSEDSIGNAL
@@ -49,11 +49,10 @@ module tmb_spec_pick
     output logic           [CONTEXTS-1:0]                window_now,
     // Builder load
     input  logic                                         can_load,
-    output logic                                         pick_any,
-    output logic           [   CTX_W-1:0]                pick_ctx,
-    output logic                                         window_lost,
+    output logic           [CONTEXTS-1:0]                window_lost,
     output logic                                         load_valid,
     output tmb_spec_load_t                               load,
+    output logic           [CONTEXTS-1:0]                load_oh,
     output logic           [   POS_W-1:0]                load_dec_pos
 );
 
@@ -89,11 +88,22 @@ module tmb_spec_pick
   // Start order: request order in a session, oldest eligible overall
   // ===========================================================================
 
-  logic [CONTEXTS-1:0] elig;
-  logic                new_elig;
-  logic                pick_window;
-  logic                load_old;
-  logic                load_new;
+  // Everything but the pause is formed from registers. pause_prio meets one
+  // 8:1 select per context, the age compare and the one-hot pick, and the
+  // load sources are an AND-OR by that one-hot pick.
+  logic [CONTEXTS-1:0][2:0] pcp;
+  logic [CONTEXTS-1:0]      paused;
+  logic [CONTEXTS-1:0]      ready;
+  logic [CONTEXTS-1:0]      elig;
+  logic [CONTEXTS-1:0]      pick_oh;
+  logic [CONTEXTS-1:0]      win_now;
+  logic                     pick_any;
+  logic [     CTX_W-1:0]      pick_ctx;
+  logic                     new_elig;
+  logic                     pick_window;
+  logic                     pick_dec;
+  logic                     load_old;
+  logic                     load_new;
 
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
@@ -104,26 +114,32 @@ module tmb_spec_pick
           older_same = 1'b1;
         end
       end
-      elig[c] = ctx_queued[c] && !older_same && !ctx_aborted[c] && !ctx_chg_wait[c] &&
-                !stale_now[c] && !closed_now[c] &&
-                !is_paused(ctx_urgency[c], glb_cfg.urgency, pause_prio) &&
-          (ctx_spec_en[c] || ctx_commit[c]);
+      pcp[c] = glb_cfg.urgency[ctx_urgency[c]].pcp;
+      win_now[c] = win_neg[ctx_session[c]];
+      ready[c] = ctx_queued[c] && !older_same && !ctx_aborted[c] && !ctx_chg_wait[c] &&
+                 !stale_now[c] && !closed_now[c] && (ctx_spec_en[c] || ctx_commit[c]);
     end
-    pick_ctx = '0;
-    pick_any = 1'b0;
+
+    for (int c = 0; c < CONTEXTS; c++) begin
+      paused[c] = pause_prio[pcp[c]];
+      elig[c]   = ready[c] && !paused[c];
+    end
+
     for (int c = 0; c < CONTEXTS; c++) begin
       logic beaten;
       beaten = 1'b0;
-      for (int d = 0; d < CONTEXTS; d++) begin
-        if (elig[d] && ctx_older[d][c]) beaten = 1'b1;
-      end
-      if (elig[c] && !beaten) begin
-        pick_any = 1'b1;
-        pick_ctx = CTX_W'(unsigned'(c));
-      end
+      for (int d = 0; d < CONTEXTS; d++) beaten = beaten || (elig[d] && ctx_older[d][c]);
+      pick_oh[c] = elig[c] && !beaten;
     end
-    pick_window = win_neg[ctx_session[pick_ctx]];
-    window_lost = pick_window && win_seen_q[pick_ctx];
+
+    pick_any = |elig;
+    pick_ctx = '0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (pick_oh[c]) pick_ctx = pick_ctx | CTX_W'(unsigned'(c));
+    end
+    pick_window = |(pick_oh & win_now);
+    pick_dec    = |(pick_oh & dec_hit);
+    window_lost = pick_oh & win_now & win_seen_q;
 
     new_elig = a1_accept && adm_scfg.spec_en;
     for (int c = 0; c < CONTEXTS; c++) begin
@@ -131,49 +147,69 @@ module tmb_spec_pick
     end
     // A decision for the picked context holds the offer for this cycle. It is
     // kept out of the pick, so the port meets only this gate.
-    load_old = can_load && pick_any && !pick_window && !dec_hit[pick_ctx];
+    load_old = can_load && pick_any && !pick_window && !pick_dec;
     load_new = can_load && !pick_any && new_elig;
   end
 
   assign load_valid = load_old || load_new;
 
-  // The load sources are chosen by the pick alone, which a new order never
-  // meets, so the builder's selects wait for no admission or abort result
-  always_comb begin
-    if (!pick_any) begin
-      load.ctx     = a1_alloc;
-      load.session = a1.session;
-      load.tpl     = a1.tpl;
-      load.urgency = a1.urgency;
-      load.ts      = adm_mir.ts_ok;
-      load.desc    = adm_desc;
-      load.hdr     = new_hdr;
-    end else begin
-      load.ctx     = pick_ctx;
-      load.session = ctx_session[pick_ctx];
-      load.tpl     = ctx_tpl[pick_ctx];
-      load.urgency = ctx_urgency[pick_ctx];
-      load.ts      = ctx_ts[pick_ctx];
-      load.desc    = ctx_desc[pick_ctx];
-      load.hdr     = ctx_hdr[pick_ctx];
-    end
-  end
-
   // ===========================================================================
-  // Decision deadline of the offered frame
+  // Load sources
   // ===========================================================================
 
-  // Decision deadline relative to the grant, from the tagged length
-  always_comb begin
+  // Each source, with its decision deadline, is formed before the select, so
+  // the pick meets only the AND-OR
+  tmb_spec_load_t [CONTEXTS-1:0] ctx_load;
+  logic [CONTEXTS-1:0][POS_W-1:0] ctx_dec_pos;
+  tmb_spec_load_t new_load;
+  logic [POS_W-1:0] new_dec_pos;
+
+  function automatic logic [POS_W-1:0] dec_pos(input logic ts, input logic [PLD_W-1:0] plen,
+                                               input tmb_tag_mode_e tag_mode);
     logic [8:0] frame_len;
-    frame_len = 9'(tmb_hdr_pkg::hdr_bytes(load.ts)) + 9'(load.desc.plen);
+    frame_len = 9'(tmb_hdr_pkg::hdr_bytes(ts)) + 9'(plen);
     if (frame_len < 9'(unsigned'(MIN_LEN))) frame_len = 9'(unsigned'(MIN_LEN));
-    case (load.hdr.tag_mode)
+    case (tag_mode)
       TAG_CTAG: frame_len = frame_len + 9'd4;
       TAG_STAG: frame_len = frame_len + 9'd8;
       default:  ;
     endcase
-    load_dec_pos = POS_W'(2) + POS_W'(frame_len >> 3);
+    return POS_W'(2) + POS_W'(frame_len >> 3);
+  endfunction
+
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      ctx_load[c].ctx     = CTX_W'(unsigned'(c));
+      ctx_load[c].session = ctx_session[c];
+      ctx_load[c].tpl     = ctx_tpl[c];
+      ctx_load[c].urgency = ctx_urgency[c];
+      ctx_load[c].ts      = ctx_ts[c];
+      ctx_load[c].desc    = ctx_desc[c];
+      ctx_load[c].hdr     = ctx_hdr[c];
+      ctx_dec_pos[c]      = dec_pos(ctx_ts[c], ctx_desc[c].plen, ctx_hdr[c].tag_mode);
+    end
+    new_load.ctx     = a1_alloc;
+    new_load.session = a1.session;
+    new_load.tpl     = a1.tpl;
+    new_load.urgency = a1.urgency;
+    new_load.ts      = adm_mir.ts_ok;
+    new_load.desc    = adm_desc;
+    new_load.hdr     = new_hdr;
+    new_dec_pos      = dec_pos(adm_mir.ts_ok, adm_desc.plen, new_hdr.tag_mode);
+  end
+
+  // The load sources are chosen by the pick alone, which a new order never
+  // meets, so the builder's selects wait for no admission or abort result
+  always_comb begin
+    load         = pick_any ? '0 : new_load;
+    load_dec_pos = pick_any ? '0 : new_dec_pos;
+    load_oh      = pick_any ? pick_oh : CONTEXTS'(1'b1) << a1_alloc;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (pick_oh[c]) begin
+        load         = load | ctx_load[c];
+        load_dec_pos = load_dec_pos | ctx_dec_pos[c];
+      end
+    end
   end
 
   // ===========================================================================
@@ -185,6 +221,10 @@ module tmb_spec_pick
   assert property (@(posedge clk) disable iff (!rst_n)
                    load_old |-> ctx_queued[pick_ctx] && !ctx_aborted[pick_ctx])
   else $error("tmb_spec_pick: offer of a context that is not queued");
+
+  a_pick_one :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_any |-> $onehot(pick_oh))
+  else $error("tmb_spec_pick: pick not exactly one context");
 
   a_pick_any :
   assert property (@(posedge clk) disable iff (!rst_n) (elig != '0) |-> pick_any)

@@ -78,6 +78,24 @@ package tmb_spec_pkg;
     logic [31:0]       ts_offset;
   } tmb_spec_mir_t;
 
+  // Part of the mirror kept in the register file, read at admission only
+  typedef struct packed {
+    logic        est;
+    logic [15:0] epoch;
+    logic [15:0] local_port;
+    logic        ts_ok;
+    logic [31:0] ts_recent;
+    logic [31:0] ts_offset;
+  } tmb_spec_mrec_t;
+
+  // Part of the mirror kept in flops: the credit table reads every session
+  // in every cycle, and the sequence bind reads snd_max without a register
+  typedef struct packed {
+    logic [SEQ_W-1:0]  snd_max;
+    logic [RES_W-1:0]  win_clip;
+    logic [RING_W-1:0] ring_credit;
+  } tmb_spec_cred_t;
+
   // The write-back records carry fields for other units
   // verilator lint_off UNUSEDSIGNAL
   function automatic tmb_spec_scfg_t spec_scfg(input tmb_sess_cfg_t rec);
@@ -103,6 +121,24 @@ package tmb_spec_pkg;
     out.ts_ok       = rec.ts_ok;
     out.ts_recent   = rec.ts_recent;
     out.ts_offset   = rec.ts_offset;
+    return out;
+  endfunction
+  function automatic tmb_spec_mrec_t spec_mrec(input tmb_spec_mir_t mir);
+    tmb_spec_mrec_t out;
+    out.est        = mir.est;
+    out.epoch      = mir.epoch;
+    out.local_port = mir.local_port;
+    out.ts_ok      = mir.ts_ok;
+    out.ts_recent  = mir.ts_recent;
+    out.ts_offset  = mir.ts_offset;
+    return out;
+  endfunction
+
+  function automatic tmb_spec_cred_t spec_cred(input tmb_spec_mir_t mir);
+    tmb_spec_cred_t out;
+    out.snd_max     = mir.snd_max;
+    out.win_clip    = mir.win_clip;
+    out.ring_credit = mir.ring_credit;
     return out;
   endfunction
   // verilator lint_on UNUSEDSIGNAL

@@ -10,7 +10,7 @@ module tmb_spec_sess
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
-    input  tmb_spec_mir_t  [ SESSIONS-1:0] mirror,
+    input  tmb_spec_cred_t [ SESSIONS-1:0] credit,
     // The pin is read by the assertions only.
     // verilator lint_off UNUSEDSIGNAL
     input  tmb_retx_pin_t                  retx_pin,
@@ -19,6 +19,10 @@ module tmb_spec_sess
     input  logic           [SESSION_W-1:0] q_session,
     output logic           [  AVAIL_W-1:0] q_avail_win,
     output logic           [  AVAIL_W-1:0] q_avail_ring,
+    // Credits of each context's session, for a change of template
+    input  logic           [ CONTEXTS-1:0][SESSION_W-1:0] ctx_session,
+    output logic           [ CONTEXTS-1:0][  AVAIL_W-1:0] ctx_avail_win,
+    output logic           [ CONTEXTS-1:0][  AVAIL_W-1:0] ctx_avail_ring,
     // Reservations
     input  logic                           res_add_valid,
     input  logic           [SESSION_W-1:0] res_add_session,
@@ -56,11 +60,18 @@ module tmb_spec_sess
   assign win_neg      = win_neg_q;
 
   always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      ctx_avail_win[c]  = avail_win_q[ctx_session[c]];
+      ctx_avail_ring[c] = avail_ring_q[ctx_session[c]];
+    end
+  end
+
+  always_comb begin
     for (int s = 0; s < SESSIONS; s++) ocnt_nz[s] = (ocnt_q[s] != '0);
   end
 
   assign bind_seq = (ocnt_nz[bind_session] || bind_live) ? next_seq_q[bind_session] :
-                    mirror[bind_session].snd_max;
+                    credit[bind_session].snd_max;
 
   // ===========================================================================
   // Credit less reservations, saturated
@@ -68,9 +79,9 @@ module tmb_spec_sess
 
   localparam int LEFT_W = RES_W + 2;
 
-  function automatic logic signed [LEFT_W-1:0] credit_left(input logic [RES_W-1:0] credit,
+  function automatic logic signed [LEFT_W-1:0] credit_left(input logic [RES_W-1:0] limit,
                                                            input logic [RES_W-1:0] reserved);
-    return signed'(LEFT_W'(credit)) - signed'(LEFT_W'(reserved));
+    return signed'(LEFT_W'(limit)) - signed'(LEFT_W'(reserved));
   endfunction
 
   function automatic logic [AVAIL_W:0] credit_sat(input logic signed [LEFT_W-1:0] left);
@@ -79,7 +90,7 @@ module tmb_spec_sess
     return {1'b0, left[AVAIL_W-1:0]};
   endfunction
 
-  // The copy of the mirror shows a commit's new snd_max, and credits without
+  // The credit copy shows a commit's new snd_max, and credits without
   // its bytes, in the cycle commit_wb is presented, but reserved_q lets go of
   // the bytes only at the end of that cycle. The table adds the write-back's
   // length back in that cycle to avoid counting it twice. The add follows the
@@ -112,8 +123,8 @@ module tmb_spec_sess
         // verilator lint_off UNUSEDSIGNAL
         logic        [ AVAIL_W:0] ring_avail;
         // verilator lint_on UNUSEDSIGNAL
-        win_clip  = mirror[s].win_clip;
-        ring_use  = mirror[s].ring_credit;
+        win_clip  = credit[s].win_clip;
+        ring_use  = credit[s].ring_credit;
         ring_clip = ring_use[RING_W-1] ? {RES_W{1'b1}} : ring_use[RES_W-1:0];
 
         win_left  = credit_left(win_clip, reserved_q[s]);
@@ -181,7 +192,7 @@ module tmb_spec_sess
   logic [SEQ_W+1:0] pin_need;
 
   always_comb begin
-    pin_need = (SEQ_W + 2)'(mirror[res_add_session].snd_max - retx_pin.start) +
+    pin_need = (SEQ_W + 2)'(credit[res_add_session].snd_max - retx_pin.start) +
         (SEQ_W + 2)'(reserved_q[res_add_session]) + (SEQ_W + 2)'(res_add_delta[8:0]);
     if (commit_wb_valid && (commit_wb.session == res_add_session)) begin
       pin_need = pin_need - (SEQ_W + 2)'(commit_wb.len);

@@ -88,6 +88,8 @@ module tmb_spec_tx
   logic           [ SESSION_W-1:0]                     q_session;
   logic           [   AVAIL_W-1:0]                     q_avail_win;
   logic           [   AVAIL_W-1:0]                     q_avail_ring;
+  logic           [  CONTEXTS-1:0][ AVAIL_W-1:0]       ctx_avail_win;
+  logic           [  CONTEXTS-1:0][ AVAIL_W-1:0]       ctx_avail_ring;
   logic                                                res_add_valid;
   logic           [ SESSION_W-1:0]                     res_add_session;
   logic signed    [           9:0]                     res_add_delta;
@@ -111,8 +113,7 @@ module tmb_spec_tx
   tmb_spec_desc_t                                      fld_load_desc;
   tmb_spec_fsum_t                                      fld_load_fsum;
   logic                                                fld_load_ts;
-  logic                                                late_valid;
-  logic           [     CTX_W-1:0]                     late_ctx;
+  logic           [  CONTEXTS-1:0]                     late_hit;
   logic           [  CONTEXTS-1:0]                     fld_hit;
   logic           [  CONTEXTS-1:0][  FIELDS-1:0]       fld_arrived;
   logic           [  CONTEXTS-1:0][  FIELDS-1:0][63:0] fld_value;
@@ -124,11 +125,17 @@ module tmb_spec_tx
   logic           [           3:0][        15:0]       pend_words;
   logic           [          15:0]                     pend_old;
 
-  logic                                                can_load;
+  logic                                                bld_idle;
+  logic                                                bld_last;
+  logic                                                bld_offer;
+  logic           [     CTX_W-1:0]                     bld_ctx;
   logic                                                load_valid;
   tmb_spec_load_t                                      load;
+  // The grant is read by the bound properties only
+  // verilator lint_off UNUSEDSIGNAL
   logic                                                grant_valid;
   logic           [     CTX_W-1:0]                     grant_ctx;
+  // verilator lint_on UNUSEDSIGNAL
   logic                                                bind_valid;
   logic           [     CTX_W-1:0]                     bind_ctx;
   logic           [ SESSION_W-1:0]                     bind_session;
@@ -150,95 +157,32 @@ module tmb_spec_tx
   end
 
   // ===========================================================================
-  // Local session tables
+  // Session copies and per-context session fields
   // ===========================================================================
 
-  tmb_spec_scfg_t [ SESSIONS-1:0]                sess_cfg;
-  tmb_spec_mir_t  [ SESSIONS-1:0]                mirror;
-  logic           [ SESSIONS-1:0][    SEQ_W-1:0] rcv_nxt;
+  logic                                          tables_ready;
+  logic                                          q_valid;
+  tmb_spec_scfg_t                                adm_scfg;
+  tmb_spec_mrec_t                                adm_mir;
+  tmb_spec_cred_t [ SESSIONS-1:0]                credit;
   logic           [RXM_LANES-1:0][SESSION_W-1:0] rxm_session;
   logic           [RXM_LANES-1:0][    SEQ_W-1:0] rxm_rcv_nxt;
+  tmb_spec_hdr_t                                 new_hdr;
+  tmb_spec_hdr_t  [ CONTEXTS-1:0]                ctx_hdr;
+  logic           [ CONTEXTS-1:0][SESSION_W-1:0] ctx_session;
 
   always_comb begin
     for (int l = 0; l < RXM_LANES; l++) begin
       rxm_session[l] = rxm_wr[l].session;
       rxm_rcv_nxt[l] = rxm_wr[l].rec.rcv_nxt;
     end
-  end
-
-  // Registered read addressed by the cycle-0 session
-  tmb_spec_scfg_t             adm_scfg;
-  tmb_spec_mir_t              adm_mir;
-  logic           [SEQ_W-1:0] adm_rcv_nxt;
-
-  tmb_sess_table #(
-      .T      (tmb_spec_scfg_t),
-      .ENTRIES(SESSIONS),
-      .LANES  (1),
-      .READS  (1),
-      .RESET  (SPEC_SCFG_RESET)
-  ) u_scfg_table (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .wr_valid  (scfg_wr_valid),
-      .wr_session(scfg_wr.session),
-      .wr_data   (spec_scfg(scfg_wr.rec)),
-      .entries   (sess_cfg),
-      .rd_session(q_session),
-      .rd_data   (adm_scfg)
-  );
-
-  tmb_sess_table #(
-      .T      (tmb_spec_mir_t),
-      .ENTRIES(SESSIONS),
-      .LANES  (1),
-      .READS  (1),
-      .RESET  ('0)
-  ) u_mirror_table (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .wr_valid  (mirror_wr_valid),
-      .wr_session(mirror_wr.session),
-      .wr_data   (spec_mir(mirror_wr.rec)),
-      .entries   (mirror),
-      .rd_session(q_session),
-      .rd_data   (adm_mir)
-  );
-
-  tmb_sess_table #(
-      .T      (logic [SEQ_W-1:0]),
-      .ENTRIES(SESSIONS),
-      .LANES  (RXM_LANES),
-      .READS  (1),
-      .RESET  ('0)
-  ) u_rcv_nxt_table (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .wr_valid  (rxm_wr_valid),
-      .wr_session(rxm_session),
-      .wr_data   (rxm_rcv_nxt),
-      .entries   (rcv_nxt),
-      .rd_session(q_session),
-      .rd_data   (adm_rcv_nxt)
-  );
-
-  // ===========================================================================
-  // Session fields per context
-  // ===========================================================================
-
-  // Each context keeps the fields that the builder and the start order read,
-  // so neither selects from the session copies by the picked context
-  tmb_spec_hdr_t                               new_hdr;
-  tmb_spec_hdr_t [CONTEXTS-1:0]                ctx_hdr;
-  logic          [CONTEXTS-1:0][SESSION_W-1:0] ctx_session;
-
-  always_comb begin
     for (int c = 0; c < CONTEXTS; c++) ctx_session[c] = ctx_tpl[c][TPL_ID_W-1-:SESSION_W];
   end
 
   tmb_spec_hdr u_hdr (
       .clk              (clk),
       .rst_n            (rst_n),
+      .ready            (tables_ready),
       .scfg_wr_valid    (scfg_wr_valid),
       .scfg_wr_session  (scfg_wr.session),
       .scfg_wr_data     (spec_scfg(scfg_wr.rec)),
@@ -248,10 +192,11 @@ module tmb_spec_tx
       .rxm_wr_valid     (rxm_wr_valid),
       .rxm_wr_session   (rxm_session),
       .rxm_wr_rcv_nxt   (rxm_rcv_nxt),
+      .rd_valid         (q_valid),
       .rd_session       (q_session),
       .rd_scfg          (adm_scfg),
-      .rd_mir           (adm_mir),
-      .rd_rcv_nxt       (adm_rcv_nxt),
+      .rd_mrec          (adm_mir),
+      .credit           (credit),
       .ctx_live         (ctx_live),
       .ctx_session      (ctx_session),
       .new_hdr          (new_hdr),
@@ -292,11 +237,14 @@ module tmb_spec_tx
   ) u_sess (
       .clk            (clk),
       .rst_n          (rst_n),
-      .mirror         (mirror),
+      .credit         (credit),
       .retx_pin       (retx_pin),
       .q_session      (q_session),
       .q_avail_win    (q_avail_win),
       .q_avail_ring   (q_avail_ring),
+      .ctx_session    (ctx_session),
+      .ctx_avail_win  (ctx_avail_win),
+      .ctx_avail_ring (ctx_avail_ring),
       .res_add_valid  (res_add_valid),
       .res_add_session(res_add_session),
       .res_add_delta  (res_add_delta),
@@ -346,9 +294,12 @@ module tmb_spec_tx
       .tpl_valid       (tpl_valid),
       .ctx_live        (ctx_live),
       .ctx_tpl         (ctx_tpl),
+      .q_valid         (q_valid),
       .q_session       (q_session),
       .q_avail_win     (q_avail_win),
       .q_avail_ring    (q_avail_ring),
+      .ctx_avail_win   (ctx_avail_win),
+      .ctx_avail_ring  (ctx_avail_ring),
       .res_add_valid   (res_add_valid),
       .res_add_session (res_add_session),
       .res_add_delta   (res_add_delta),
@@ -370,10 +321,13 @@ module tmb_spec_tx
       .fld_load_desc   (fld_load_desc),
       .fld_load_fsum   (fld_load_fsum),
       .fld_load_ts     (fld_load_ts),
-      .late_valid      (late_valid),
-      .late_ctx        (late_ctx),
+      .late_hit        (late_hit),
       .fld_hit         (fld_hit),
-      .can_load        (can_load),
+      .bld_idle        (bld_idle),
+      .bld_last        (bld_last),
+      .bld_offer       (bld_offer),
+      .bld_ctx         (bld_ctx),
+      .spec_ready      (spec_ready),
       .load_valid      (load_valid),
       .load            (load),
       .grant_valid     (grant_valid),
@@ -418,8 +372,7 @@ module tmb_spec_tx
       .load_desc     (fld_load_desc),
       .load_fsum     (fld_load_fsum),
       .load_ts       (fld_load_ts),
-      .late_valid    (late_valid),
-      .late_ctx      (late_ctx),
+      .late_hit      (late_hit),
       .fld_hit       (fld_hit),
       .fld_arrived   (fld_arrived),
       .fld_value     (fld_value),
@@ -445,7 +398,10 @@ module tmb_spec_tx
       .rst_n        (rst_n),
       .glb_cfg      (glb_q),
       .ts_now       (ts_now),
-      .can_load     (can_load),
+      .state_idle   (bld_idle),
+      .state_last   (bld_last),
+      .state_offer  (bld_offer),
+      .frame_ctx    (bld_ctx),
       .load_valid   (load_valid),
       .load         (load),
       .abort_valid  (spec_abort_valid),
@@ -454,8 +410,6 @@ module tmb_spec_tx
       .spec_ready   (spec_ready),
       .spec_desc    (spec_desc),
       .spec_beat    (spec_beat),
-      .grant_valid  (grant_valid),
-      .grant_ctx    (grant_ctx),
       .bind_valid   (bind_valid),
       .bind_ctx     (bind_ctx),
       .bind_session (bind_session),
@@ -492,6 +446,32 @@ module tmb_spec_tx
                    spec_valid && spec_beat.first && spec_ready |=> !spec_beat.first || !spec_valid)
   else $error("tmb_spec_tx: two first beats in a row");
 
+  a_request_after_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) ord_req_tvalid |-> tables_ready)
+  else $error("tmb_spec_tx: order request during the reset sweep of the session copies");
+
+  // Flop model of the three session copies, written from the broadcasts as
+  // the copies are, for the header check and the bound context properties
+  tmb_spec_scfg_t [SESSIONS-1:0]            sess_cfg;
+  tmb_spec_mir_t  [SESSIONS-1:0]            mirror;
+  logic           [SESSIONS-1:0][SEQ_W-1:0] rcv_nxt;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int e = 0; e < SESSIONS; e++) begin
+        sess_cfg[e] <= SPEC_SCFG_RESET;
+        mirror[e]   <= '0;
+        rcv_nxt[e]  <= '0;
+      end
+    end else begin
+      if (scfg_wr_valid) sess_cfg[scfg_wr.session] <= spec_scfg(scfg_wr.rec);
+      if (mirror_wr_valid) mirror[mirror_wr.session] <= spec_mir(mirror_wr.rec);
+      for (int l = 0; l < RXM_LANES; l++) begin
+        if (rxm_wr_valid[l]) rcv_nxt[rxm_session[l]] <= rxm_rcv_nxt[l];
+      end
+    end
+  end
+
   // Every live context holds its session's fields as the copies do
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_hdr_check
     a_hdr_copy :
@@ -510,6 +490,17 @@ module tmb_spec_tx
                      ctx_hdr[c].rcv_nxt == rcv_nxt[ctx_session[c]])
     else $error("tmb_spec_tx: session fields of a context differ from the session copy");
   end
+
+  // The credit copy follows the mirror
+  tmb_spec_cred_t [SESSIONS-1:0] credit_model;
+
+  always_comb begin
+    for (int s = 0; s < SESSIONS; s++) credit_model[s] = spec_cred(mirror[s]);
+  end
+
+  a_credit_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) credit == credit_model)
+  else $error("tmb_spec_tx: credit copy differs from the mirror");
 
   a_cap_payload_only :
   assert property (@(posedge clk) disable iff (!rst_n) cap_valid |-> cap.keep != '0)

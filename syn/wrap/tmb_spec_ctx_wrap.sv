@@ -3,15 +3,15 @@
 // =============================================================================
 
 // The contexts are timed with the credit table, the field port and the
-// per-context session fields, which they meet through paths inside
-// tmb_spec_tx, so those boundaries are timed as in the unit. The session
-// copies, the registered reads, the template store outputs and the builder
-// state are flops here, as in tmb_spec_tx. The builder's can_load and grant
-// are formed from those flops as the builder forms them, and the load enters
-// a flop that stands for the builder's state register, so the path from the
-// decision port through spec_abort to the load is timed whole. Only the
-// outputs that leave tmb_spec_tx, and the load data and template address that
-// enter the builder and the template store, are ports of the wrapper.
+// session copies with the per-context session fields, which they meet through
+// paths inside tmb_spec_tx, so those boundaries are timed as in the unit. The
+// template store outputs and the builder state are flops here, as in
+// tmb_spec_tx, and tmb_spec_ctx forms can_load and the grant from the builder
+// state as in the unit. The load enters a flop that stands for the builder's
+// state register, so the path from the decision port through spec_abort to
+// the load is timed whole. Only the outputs that leave tmb_spec_tx, and the
+// load data and template address that enter the builder and the template
+// store, are ports of the wrapper.
 module tmb_spec_ctx_wrap
   import tmb_pkg::*;
   import tmb_spec_pkg::*;
@@ -81,41 +81,26 @@ module tmb_spec_ctx_wrap
   // Flops that stand for other submodules
   // ===========================================================================
 
-  tmb_glb_cfg_t                              glb_q;
-  tmb_spec_scfg_t [ SESSIONS-1:0]            sess_cfg_q;
-  tmb_spec_mir_t  [ SESSIONS-1:0]            mirror_q;
-  logic           [ SESSIONS-1:0][SEQ_W-1:0] rcv_nxt_q;
-  logic           [    SEQ_W-1:0]            adm_rcv_nxt_q;
-  tmb_spec_scfg_t                            adm_scfg_q;
-  tmb_spec_mir_t                             adm_mir_q;
-  tmb_spec_desc_t                            adm_desc_q;
-  tmb_spec_fsum_t                            adm_fsum_q;
-  logic           [TEMPLATES-1:0]            tpl_valid_q;
-  logic                                      bld_free_q;
-  logic                                      bld_end_q;
-  logic                                      bld_offer_q;
-  logic           [    CTX_W-1:0]            bld_ctx_q;
-  logic           [SESSION_W-1:0]            bld_session_q;
-  logic                                      bld_bind_q;
-  logic                                      bld_cap_end_q;
-  logic           [SESSION_W-1:0]            q_session;
+  tmb_glb_cfg_t                   glb_q;
+  tmb_spec_desc_t                 adm_desc_q;
+  tmb_spec_fsum_t                 adm_fsum_q;
+  logic           [TEMPLATES-1:0] tpl_valid_q;
+  logic                           bld_idle_q;
+  logic                           bld_last_q;
+  logic                           bld_offer_q;
+  logic           [    CTX_W-1:0] bld_ctx_q;
+  logic           [SESSION_W-1:0] bld_session_q;
+  logic                           bld_bind_q;
+  logic                           bld_cap_end_q;
 
   always_ff @(posedge clk) begin
-    glb_q <= glb_cfg;
-    if (tab_wr_valid) begin
-      sess_cfg_q[tab_wr_session] <= tab_wr_scfg;
-      mirror_q[tab_wr_session]   <= tab_wr_mir;
-      rcv_nxt_q[tab_wr_session]  <= tab_wr_rcv_nxt;
-    end
-    adm_scfg_q <= sess_cfg_q[q_session];
-    adm_mir_q <= mirror_q[q_session];
-    adm_rcv_nxt_q <= rcv_nxt_q[q_session];
+    glb_q      <= glb_cfg;
     adm_desc_q <= tpl_desc_in;
     adm_fsum_q <= tpl_fsum_in;
     if (tpl_valid_wr) tpl_valid_q[tpl_valid_index] <= tpl_valid_bit;
     if (bld_state_wr) begin
-      bld_free_q    <= bld_free_in;
-      bld_end_q     <= bld_end_in;
+      bld_idle_q    <= bld_free_in;
+      bld_last_q    <= bld_end_in;
       bld_offer_q   <= bld_offer_in;
       bld_ctx_q     <= bld_ctx_in;
       bld_session_q <= bld_session_in;
@@ -133,19 +118,18 @@ module tmb_spec_ctx_wrap
     else load_taken <= load_valid;
   end
 
-  // Builder outputs as tmb_spec_build forms them
-  logic can_load;
-  logic grant_valid;
-
-  assign can_load    = bld_free_q || (bld_end_q && !(spec_abort_valid && (spec_abort.ctx == bld_ctx_q)));
-  assign grant_valid = bld_offer_q && spec_ready;
-
   // ===========================================================================
   // Credit table, field port and contexts
   // ===========================================================================
 
   logic [AVAIL_W-1:0] q_avail_win;
   logic [AVAIL_W-1:0] q_avail_ring;
+  logic [CONTEXTS-1:0][AVAIL_W-1:0] ctx_avail_win;
+  logic [CONTEXTS-1:0][AVAIL_W-1:0] ctx_avail_ring;
+  logic q_valid;
+  logic [SESSION_W-1:0] q_session;
+  logic grant_valid;
+  logic [CTX_W-1:0] grant_ctx;
   logic res_add_valid;
   logic [SESSION_W-1:0] res_add_session;
   logic signed [9:0] res_add_delta;
@@ -168,18 +152,20 @@ module tmb_spec_ctx_wrap
   tmb_spec_desc_t fld_load_desc;
   tmb_spec_fsum_t fld_load_fsum;
   logic fld_load_ts;
-  logic late_valid;
-  logic [CTX_W-1:0] late_ctx;
+  logic [CONTEXTS-1:0] late_hit;
   logic [CONTEXTS-1:0] fld_hit;
 
   tmb_spec_sess u_sess (
       .clk            (clk),
       .rst_n          (rst_n),
-      .mirror         (mirror_q),
+      .credit         (credit),
       .retx_pin       (retx_pin),
       .q_session      (q_session),
       .q_avail_win    (q_avail_win),
       .q_avail_ring   (q_avail_ring),
+      .ctx_session    (ctx_session),
+      .ctx_avail_win  (ctx_avail_win),
+      .ctx_avail_ring (ctx_avail_ring),
       .res_add_valid  (res_add_valid),
       .res_add_session(res_add_session),
       .res_add_delta  (res_add_delta),
@@ -214,8 +200,7 @@ module tmb_spec_ctx_wrap
       .load_desc     (fld_load_desc),
       .load_fsum     (fld_load_fsum),
       .load_ts       (fld_load_ts),
-      .late_valid    (late_valid),
-      .late_ctx      (late_ctx),
+      .late_hit      (late_hit),
       .fld_hit       (fld_hit),
       .fld_arrived   (),
       .fld_value     (),
@@ -231,6 +216,10 @@ module tmb_spec_ctx_wrap
   tmb_spec_hdr_t new_hdr;
   tmb_spec_hdr_t [CONTEXTS-1:0] ctx_hdr;
   logic [CONTEXTS-1:0][SESSION_W-1:0] ctx_session;
+  logic tables_ready;
+  tmb_spec_scfg_t adm_scfg;
+  tmb_spec_mrec_t adm_mir;
+  tmb_spec_cred_t [SESSIONS-1:0] credit;
 
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) ctx_session[c] = ctx_tpl[c][TPL_ID_W-1-:SESSION_W];
@@ -239,6 +228,7 @@ module tmb_spec_ctx_wrap
   tmb_spec_hdr u_hdr (
       .clk              (clk),
       .rst_n            (rst_n),
+      .ready            (tables_ready),
       .scfg_wr_valid    (tab_wr_valid),
       .scfg_wr_session  (tab_wr_session),
       .scfg_wr_data     (tab_wr_scfg),
@@ -248,10 +238,11 @@ module tmb_spec_ctx_wrap
       .rxm_wr_valid     ({1'b0, tab_wr_valid}),
       .rxm_wr_session   ({SESSION_W'(0), tab_wr_session}),
       .rxm_wr_rcv_nxt   ({SEQ_W'(0), tab_wr_rcv_nxt}),
+      .rd_valid         (q_valid),
       .rd_session       (q_session),
-      .rd_scfg          (adm_scfg_q),
-      .rd_mir           (adm_mir_q),
-      .rd_rcv_nxt       (adm_rcv_nxt_q),
+      .rd_scfg          (adm_scfg),
+      .rd_mrec          (adm_mir),
+      .credit           (credit),
       .ctx_live         (ctx_live),
       .ctx_session      (ctx_session),
       .new_hdr          (new_hdr),
@@ -270,8 +261,8 @@ module tmb_spec_ctx_wrap
       .glb_cfg         (glb_q),
       .new_hdr         (new_hdr),
       .ctx_hdr         (ctx_hdr),
-      .adm_scfg        (adm_scfg_q),
-      .adm_mir         (adm_mir_q),
+      .adm_scfg        (adm_scfg),
+      .adm_mir         (adm_mir),
       .pause_prio      (pause_prio),
       .adm_rd          (adm_rd),
       .adm_addr        (adm_addr),
@@ -280,9 +271,12 @@ module tmb_spec_ctx_wrap
       .tpl_valid       (tpl_valid_q),
       .ctx_live        (ctx_live),
       .ctx_tpl         (ctx_tpl),
+      .q_valid         (q_valid),
       .q_session       (q_session),
       .q_avail_win     (q_avail_win),
       .q_avail_ring    (q_avail_ring),
+      .ctx_avail_win   (ctx_avail_win),
+      .ctx_avail_ring  (ctx_avail_ring),
       .res_add_valid   (res_add_valid),
       .res_add_session (res_add_session),
       .res_add_delta   (res_add_delta),
@@ -304,14 +298,17 @@ module tmb_spec_ctx_wrap
       .fld_load_desc   (fld_load_desc),
       .fld_load_fsum   (fld_load_fsum),
       .fld_load_ts     (fld_load_ts),
-      .late_valid      (late_valid),
-      .late_ctx        (late_ctx),
+      .late_hit        (late_hit),
       .fld_hit         (fld_hit),
-      .can_load        (can_load),
+      .bld_idle        (bld_idle_q),
+      .bld_last        (bld_last_q),
+      .bld_offer       (bld_offer_q),
+      .bld_ctx         (bld_ctx_q),
+      .spec_ready      (spec_ready),
       .load_valid      (load_valid),
       .load            (load),
       .grant_valid     (grant_valid),
-      .grant_ctx       (bld_ctx_q),
+      .grant_ctx       (grant_ctx),
       .bind_valid      (bld_bind_q),
       .bind_ctx        (bld_ctx_q),
       .bind_seq        (bind_seq),
