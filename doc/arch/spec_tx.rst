@@ -44,8 +44,9 @@ The sub-modules are listed below.
      - Per-session reservations, credit table, outstanding commits, next
        sequence number
    * - tmb_spec_hdr
-     - Copy of the session fields of each context (header, tag mode,
-       ESTABLISHED)
+     - Session copies (two tmb_sess_ram register files, rcv_nxt and the
+       credit fields in flops) and the copy of the session fields of each
+       context (header, tag mode, ESTABLISHED)
    * - tmb_spec_adm
      - Admission pipeline, refusal checks, entry of a change of template
    * - tmb_spec_ctx
@@ -68,64 +69,103 @@ The sub-modules are listed below.
 The unit keeps its own copies of the per-session fields it reads, loaded
 from the write-back broadcasts of tmb_host (scfg_wr), tmb_tcp_state
 (mirror_wr) and tmb_tcp_rx (rxm_wr, two lanes, lane 1 applied last). Each copy
-is a tmb_sess_table of flops that takes a write on the edge at which the
-owner's own entry changes, so it equals the owner's entry in every cycle and
-after reset. The kept fields are listed below.
+takes a write on the edge at which the owner's own entry changes, so it
+equals the owner's entry in every cycle after the reset sweep. The copies are
+held in tmb_spec_hdr and listed below.
 
 .. list-table::
    :header-rows: 1
 
    * - Copy
      - Fields
+     - Bits per session
+     - Storage
      - Reset value
    * - sess_cfg
      - peer_mac, peer_ip, peer_port, tag_mode, vid, svid, spec_en
+     - 123
+     - tmb_sess_ram, one read port (2 x fakeregfile_64x64)
      - SESS_CFG_RESET (spec_en set)
-   * - mirror
-     - state == ESTABLISHED, epoch, local_port, snd_max, win_credit
-       saturated to 12 bits, ring_credit, ts_ok, ts_recent, ts_offset
+   * - mirror record
+     - state == ESTABLISHED, epoch, local_port, ts_ok, ts_recent, ts_offset
+     - 98
+     - tmb_sess_ram, one read port (2 x fakeregfile_64x64)
+     - 0
+   * - mirror credit
+     - snd_max, win_credit saturated to 12 bits, ring_credit
+     - 57
+     - flops (3,648 bits)
      - 0
    * - rx_mirror
      - rcv_nxt
+     - 32
+     - tmb_sess_table flops (2,048 bits)
      - 0
 
 The ESTABLISHED compare and the window saturation are formed from the
 broadcast record before the copy, which keeps them off the admission and
-credit paths. The copies hold 310 bits per session.
+credit paths. The mirror is split by its readers. The credit table of
+tmb_spec_sess reads win_clip and ring_credit of every session in every cycle,
+and the sequence bind reads snd_max by the builder's session register without
+a stage, so those fields stay in flops. rcv_nxt has two write lanes, which a
+register file with one write port cannot take in one cycle, and stays in
+flops. No per-session flop table of the unit is larger than 4,096 bits. The
+template RAM and the two descriptor copies, indexed by session and template,
+were macros already.
 
-The registered reads of the copies are listed below. Each read takes a write
-of the same cycle, so its data in the next cycle equals the entry.
+The register files are read only for a request, in admission cycle 0, at the
+session on ord_req (rd_valid is the request's tvalid). The read is
+registered, so the data in cycle 1 equals the entry after the writes of cycle
+0, a write of cycle 0 to the same session being returned from the bypass
+register of tmb_sess_ram. The reads are listed below.
 
 .. list-table::
    :header-rows: 1
 
    * - Copy
      - Read address
-     - Used in the next cycle for
+     - Used in cycle 1 for
    * - sess_cfg
-     - Session of the request or change of template in cycle 0
-     - spec_en, tag_mode of an order loaded at admission
-   * - mirror
-     - Session of the request or change of template in cycle 0
-     - ESTABLISHED check, ts_ok, epoch
+     - Session of the request
+     - spec_en, and the header fields of the new context and of an order
+       loaded at admission
+   * - mirror record
+     - Session of the request
+     - ESTABLISHED check, ts_ok, epoch, header fields
+   * - rx_mirror
+     - Session of the request
+     - rcv_nxt of the new context
 
-The credit table and the sequence number bound at beat 4 still select from
-the copies by a registered index. The global configuration is registered once
-at the unit's input, one cycle behind tmb_host.
+A change of template reads no copy. Its ESTABLISHED check takes the flag from
+the header copy of its context, and its window and ring limits take the
+credit table entry of the context's session, selected by the context's
+session register and registered by the context of the change. The decision
+port therefore never reaches a read address. The global configuration is
+registered once at the unit's input, one cycle behind tmb_host.
+
+Register file contents are not reset. After reset each tmb_sess_ram writes its
+reset record into every entry, one per cycle, and is ready from cycle
+SESSIONS + 1 (65 at full size). tmb_host holds ord_req_tready low until its
+own tables are ready, and no owner broadcasts a write-back before then, so
+nothing is read or written during the sweep. tmb_spec_tx does not gate the
+read with the ready flag; a request during the sweep is a fault of the
+channel, caught by a_request_after_sweep and by the sweep assertions of
+tmb_sess_ram.
 
 tmb_spec_hdr keeps, for each context, the session fields that the frame
 header, the CLOSED check and the decision deadline read (235 bits: peer_mac,
 peer_ip, peer_port, tag_mode, vid, svid, the ESTABLISHED flag, local_port,
-ts_recent, ts_offset and rcv_nxt). A free context takes in every cycle the
-record of the registered reads of cycle 1 and the session they were read
-for, so the context that cycle 1 allocates holds its session's record from
-the next cycle on. Every copy then takes each write-back to its session on
-the edge at which the session copy takes it, lane 1 of rxm_wr last. A copy
-therefore equals the entry of its session in every cycle in which the
-context is live, which a_hdr_copy in tmb_spec_tx checks field by field, and
-the pick and the builder read a 4:1 select by the picked context instead of
-a 64:1 select by its session. An order loaded in its own cycle 1 takes the
-record of the registered reads directly.
+ts_recent, ts_offset and rcv_nxt). In the cycle after a read, a free context
+takes the record read and the session it was read for, so the context that
+cycle 1 allocates holds its session's record from the next cycle on. Every
+copy then takes each write-back to its session on the edge at which the
+session copy takes it, lane 1 of rxm_wr last. A copy therefore equals the
+entry of its session in every cycle in which the context is live, and the
+pick and the builder read a 4:1 select by the picked context instead of a
+64:1 select by its session. An order loaded in its own cycle 1 takes the
+record of the registered reads directly. a_hdr_copy in tmb_spec_tx checks
+every live copy field by field against a flop model of the broadcasts that
+exists in simulation only.
 
 2 Admission
 ===========
@@ -133,8 +173,8 @@ record of the registered reads directly.
 The request channel has no register in front of the unit. In cycle 0 the
 request's session and template address the descriptor and field-sum RAM, the
 session selects its entry of the credit table, and the session addresses the
-registered reads of the sess_cfg and mirror copies. All results are
-registered. In cycle 1 the checks are made on registers and RAM outputs, the
+register files of the sess_cfg and mirror copies and the rcv_nxt select. All
+results are registered. In cycle 1 the checks are made on registers and RAM outputs, the
 context is allocated, and the answer is registered for ord_sts in cycle 2.
 On an idle port the new context is offered to the scheduler in the same
 cycle, so beat 0 and the descriptor are valid in cycle 2.
@@ -147,9 +187,9 @@ The pipeline of one request is listed below.
    * - Cycle
      - Action
    * - 0
-     - Descriptor and field-sum read, credit entry select, registered
-       reads of the session's sess_cfg and mirror copies (with the write of
-       this cycle), all addressed from the port
+     - Descriptor and field-sum read, credit entry select, register file
+       reads of the session's sess_cfg and mirror record (with the write of
+       this cycle) and the rcv_nxt select, all addressed from the port
    * - 1
      - Window and ring limits from registers (credit entry less the two
        recent admissions of the session, plus the old length for a change),
@@ -162,8 +202,10 @@ The pipeline of one request is listed below.
 
 The registered reads give in cycle 1 exactly the entry that a select of the
 copy would give in cycle 1, because the read takes a write of cycle 0. They
-carry the ESTABLISHED flag, ts_ok, epoch, spec_en and tag_mode of the request's
-session, so no 64:1 select of a copy stands in front of the checks.
+carry the ESTABLISHED flag, ts_ok, epoch, spec_en and the header fields of the
+request's session, so no 64:1 select of a copy stands in front of the checks.
+The register file output arrives 218 ps after the clock, against about 50 ps
+for a flop, which the paths of cycle 1 from the reads absorb.
 
 The credit table holds, per session, the mirrored window and ring credit less
 the bytes reserved by live contexts and by commits not yet written back,

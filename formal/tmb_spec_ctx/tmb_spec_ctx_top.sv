@@ -20,18 +20,19 @@ module tmb_spec_ctx_top
     input tmb_spec_hdr_t                      new_hdr,
     input tmb_spec_hdr_t  [     CONTEXTS-1:0] ctx_hdr,
     input tmb_spec_scfg_t                     adm_scfg,
-    input tmb_spec_mir_t                      adm_mir,
+    input tmb_spec_mrec_t                     adm_mir,
     input logic           [              7:0] pause_prio,
     input tmb_spec_desc_t                     adm_desc,
     input tmb_spec_fsum_t                     adm_fsum,
     input logic           [    TEMPLATES-1:0] tpl_valid,
     input tmb_retx_pin_t                      retx_pin,
-    input logic                               late_valid,
-    input logic           [        CTX_W-1:0] late_ctx,
+    input logic           [     CONTEXTS-1:0] late_hit,
     input logic           [     CONTEXTS-1:0] fld_hit,
-    input logic                               can_load,
-    input logic                               grant_valid,
-    input logic           [        CTX_W-1:0] grant_ctx,
+    input logic                               bld_idle,
+    input logic                               bld_last,
+    input logic                               bld_offer,
+    input logic           [        CTX_W-1:0] bld_ctx,
+    input logic                               spec_ready,
     input logic                               bind_valid,
     input logic           [        CTX_W-1:0] bind_ctx,
     input logic           [    SESSION_W-1:0] bind_session,
@@ -56,6 +57,12 @@ module tmb_spec_ctx_top
   logic            [SESSION_W-1:0]               q_session;
   logic            [  AVAIL_W-1:0]               q_avail_win;
   logic            [  AVAIL_W-1:0]               q_avail_ring;
+  logic                                          q_valid;
+  logic            [ CONTEXTS-1:0][AVAIL_W-1:0]  ctx_avail_win;
+  logic            [ CONTEXTS-1:0][AVAIL_W-1:0]  ctx_avail_ring;
+  logic            [ CONTEXTS-1:0][SESSION_W-1:0] ctx_session;
+  logic                                          grant_valid;
+  logic            [    CTX_W-1:0]               grant_ctx;
   logic                                          res_add_valid;
   logic            [SESSION_W-1:0]               res_add_session;
   logic signed     [          9:0]               res_add_delta;
@@ -91,20 +98,26 @@ module tmb_spec_ctx_top
   // Sessions beyond SESSION_COUNT hold their reset values. The session
   // fields of each context are free, as the copies they follow are.
   tmb_spec_mir_t   [ SESSIONS-1:0]               mirror;
+  tmb_spec_cred_t  [ SESSIONS-1:0]               credit;
 
   always_comb begin
     mirror = '0;
     for (int s = 0; s < SESSION_COUNT; s++) mirror[s] = mirror_used[s];
+    for (int s = 0; s < SESSIONS; s++) credit[s] = spec_cred(mirror[s]);
+    for (int c = 0; c < CONTEXTS; c++) ctx_session[c] = ctx_tpl[c][TPL_ID_W-1-:SESSION_W];
   end
 
   tmb_spec_sess u_sess (
       .clk            (clk),
       .rst_n          (rst_n),
-      .mirror         (mirror),
+      .credit         (credit),
       .retx_pin       (retx_pin),
       .q_session      (q_session),
       .q_avail_win    (q_avail_win),
       .q_avail_ring   (q_avail_ring),
+      .ctx_session    (ctx_session),
+      .ctx_avail_win  (ctx_avail_win),
+      .ctx_avail_ring (ctx_avail_ring),
       .res_add_valid  (res_add_valid),
       .res_add_session(res_add_session),
       .res_add_delta  (res_add_delta),
@@ -145,9 +158,12 @@ module tmb_spec_ctx_top
       .tpl_valid       (tpl_valid),
       .ctx_live        (ctx_live),
       .ctx_tpl         (ctx_tpl),
+      .q_valid         (q_valid),
       .q_session       (q_session),
       .q_avail_win     (q_avail_win),
       .q_avail_ring    (q_avail_ring),
+      .ctx_avail_win   (ctx_avail_win),
+      .ctx_avail_ring  (ctx_avail_ring),
       .res_add_valid   (res_add_valid),
       .res_add_session (res_add_session),
       .res_add_delta   (res_add_delta),
@@ -169,10 +185,13 @@ module tmb_spec_ctx_top
       .fld_load_desc   (fld_load_desc),
       .fld_load_fsum   (fld_load_fsum),
       .fld_load_ts     (fld_load_ts),
-      .late_valid      (late_valid),
-      .late_ctx        (late_ctx),
+      .late_hit        (late_hit),
       .fld_hit         (fld_hit),
-      .can_load        (can_load),
+      .bld_idle        (bld_idle),
+      .bld_last        (bld_last),
+      .bld_offer       (bld_offer),
+      .bld_ctx         (bld_ctx),
+      .spec_ready      (spec_ready),
       .load_valid      (load_valid),
       .load            (load),
       .grant_valid     (grant_valid),
@@ -236,6 +255,7 @@ module tmb_spec_ctx_top
       assume (int'(ord_req_tdata.session) < SESSION_COUNT);
       assume (int'(commit_wb.session) < SESSION_COUNT);
       assume (adm_mir.epoch == '0);
+      assume ($onehot0(late_hit));
       for (int s = 0; s < SESSION_COUNT; s++) assume (mirror_used[s].epoch == '0);
     end
   end

@@ -20,6 +20,16 @@ module tb_spec_tx;
   int cyc = 0;
   always @(posedge clk) cyc <= cyc + 1;
 
+  // The session copies sweep their reset records in the first SESSIONS
+  // cycles after reset. The table owners and tmb_host hold their write-backs
+  // and the request channel until then, and so does the testbench.
+  int since_reset = 0;
+  always @(posedge clk) since_reset <= rst_n ? since_reset + 1 : 0;
+
+  task automatic wait_sweep();
+    while (since_reset < SESSIONS) @(negedge clk);
+  endtask
+
   logic                              ord_req_tvalid = 1'b0;
   logic                              ord_req_tready;
   tmb_ord_req_t                      ord_req_tdata = '0;
@@ -146,7 +156,7 @@ module tb_spec_tx;
         mirror_sent[s] = '0;
         rxm_sent[s]    = '0;
       end
-    end else begin
+    end else if (since_reset >= SESSIONS) begin
       for (int s = 0; s < SESSIONS && !scfg_wr_valid; s++) begin
         if (sess_cfg[s] != scfg_sent[s]) begin
           scfg_wr_valid  = 1'b1;
@@ -1564,7 +1574,8 @@ module tb_spec_tx;
     $display("release: done");
   endtask
 
-  // Reset in mid-frame, then a request in the first cycle after reset
+  // Reset in mid-frame, then a request in the first cycle after the sweep of
+  // the session copies, beside the first write-backs
   task automatic test_reset();
     int tag, sc, c0;
     order_fast(0, 2, tag, sc);
@@ -1582,6 +1593,7 @@ module tb_spec_tx;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     expect_eq("req ready after reset", ord_req_tready, 1);
+    wait_sweep();
     tag = new_tag();
     ord_req_tvalid = 1'b1;
     ord_req_tdata.tag = TAG_W'(tag);
@@ -3004,6 +3016,7 @@ module tb_spec_tx;
     repeat (2) @(negedge clk);
     expect_eq("ready low in reset", ord_req_tready, 0);
     rst_n = 1'b1;
+    wait_sweep();
     repeat (2) @(negedge clk);
 
     test_templates();
