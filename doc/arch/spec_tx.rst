@@ -288,7 +288,11 @@ context is eligible when it is the oldest queued context of its session, its
 class is not paused, its change of template is not pending, and, for a
 session with speculation off (latched at admission), its commit has arrived.
 The oldest eligible context is offered when the builder is free or ends its
-frame in this cycle. An age matrix orders the contexts. A decision on the
+frame in this cycle. An age matrix orders the contexts. The builder exports
+only registered state (idle, on its last beat, offered, and its context), and
+tmb_spec_ctx forms can_load and the grant from it, so neither spec_abort nor
+spec_ready passes through the builder. can_load compares the one-hot abort
+select of tmb_spec_dec with the decoded context register of the builder. A decision on the
 decision port for the picked context in the same cycle holds the offer for
 that cycle. The decision port is kept out of the pick so that the port meets
 only this gate in front of the builder's load enables. The builder's end of
@@ -500,7 +504,11 @@ scheduler's patch mux must be timed as one path across the two units.
 
 A field is late when its context has started and the cycles since the grant
 reach 6 (in-time mode) or the beat of the field's first byte (compensation
-mode). A late field aborts the frame through the direct abort path.
+mode). A late field aborts the frame through the direct abort path. Whether
+each field of each context would be late is formed from registers in every
+cycle (open, started, enabled in the map, position against the field's
+deadline), so the port meets only the tag compare and a select by the field
+index. tmb_spec_fld hands the result to tmb_spec_dec as a one-hot vector.
 
 4.4 Capture
 -----------
@@ -804,19 +812,26 @@ below.
    * - tmb_spec_pick to tmb_spec_build
      - load (context, session, template, urgency, timestamp flag,
        descriptor, session fields)
-     - 40% on each side. The pick forms it from context registers, the
-       per-context session fields and the registered results of admission
-       cycle 1, and the builder takes it into its frame registers
+     - 40% on each side. Every source and its decision deadline are formed
+       from registers and the cycle-1 reads, and the one-hot pick selects
+       among them with one AND-OR. The builder takes the load into its frame
+       registers
    * - tmb_spec_pick to tmb_spec_build
      - load_valid
-     - Within the unit's input budget from ord_dec, through the tag match,
-       to the builder's state registers (listed below)
-   * - tmb_spec_build to tmb_spec_pick
-     - can_load
-     - Builder registers and spec_abort, part of the load_valid path
+     - Within the unit's input budget from ord_dec, ord_fld, spec_ready and
+       pause_prio to the builder's state registers (listed below)
+   * - tmb_spec_build to tmb_spec_ctx
+     - state_idle, state_last, state_offer, frame_ctx
+     - Builder registers. tmb_spec_ctx forms can_load and the grant from
+       them with spec_abort and spec_ready
    * - tmb_spec_dec to tmb_spec_build
      - spec_abort
-     - Direct path from ord_dec and ord_fld (listed below)
+     - Direct path from ord_dec and ord_fld (listed below), into the
+       builder's state register
+   * - tmb_spec_fld to tmb_spec_dec
+     - late_hit
+     - Direct path from ord_fld through the tag compare and the select of
+       the precomputed deadline bits by field index
    * - tmb_spec_fld to tmb_spec_build
      - fld_arrived, fld_value, delta_acc, pending field
      - Registered in tmb_spec_fld. The previous sum of the pending field is
@@ -827,22 +842,30 @@ below.
        (field registers through a 32:1 select) and spec_beat.patch (listed
        below)
    * - tmb_spec_build to tmb_spec_ctx
-     - grant, bind, end of capture
-     - Builder registers, and spec_ready from the scheduler for the grant
+     - bind, end of capture
+     - Builder registers
    * - tmb_spec_build to tmb_spec_sess and back
      - bind_session, bind_seq
      - From the builder's session register through the 64:1 selects of the
-       next sequence number and snd_max to the header of beat 4 and seq_q,
-       a register-to-register path that neither wrapper times whole (the
-       builder's wrapper takes bind_seq at the port budget)
+       next sequence number and snd_max (flops) to the header of beat 4 and
+       seq_q, a register-to-register path that neither wrapper times whole
+       (the builder's wrapper takes bind_seq at the port budget)
    * - tmb_spec_adm to tmb_spec_tpl and back
      - adm_addr, adm_desc, adm_fsum
-     - The address comes from the request port. The RAM output passes a
-       registered 2:1 copy select into the checks of cycle 1
+     - The address comes from the request port, or for a change of template
+       from the decision port. The RAM output passes a registered 2:1 copy
+       select into the checks of cycle 1
+   * - tmb_spec_adm to tmb_spec_hdr and back
+     - q_valid, q_session, adm_scfg, adm_mir, new_hdr
+     - From the request port to the register file addresses and the rcv_nxt
+       select. The register file output (218 ps after the clock) enters
+       the checks and the load of cycle 1
    * - tmb_spec_adm to tmb_spec_sess and back
-     - q_session, q_avail_win, q_avail_ring
+     - q_session, q_avail_win, q_avail_ring, ctx_avail_win, ctx_avail_ring
      - From the request port through the 64:1 select of the credit table to
-       the registers of cycle 1
+       the registers of cycle 1. The entries of the contexts' sessions are
+       selected by the session registers and registered by the context of a
+       change
 
 The paths that cross the budget by design are listed below.
 
@@ -861,9 +884,15 @@ The paths that cross the budget by design are listed below.
        register. The patch is given 60% of the period in the unit and 40%
        for the wiring and that mux (output delay 1,024 ps on the port
        spec_patch of the builder's wrapper)
-   * - ord_dec to the builder's state registers and the context state
+   * - ord_dec, ord_fld, spec_ready and pause_prio to the builder's state
+       registers and the context state
      - A decision or abort for the picked context holds the offer in the same
-       cycle
+       cycle, an abort of the frame on its last beat holds the next offer, and
+       a pause rising in the cycle of the pick holds it
+   * - pause_prio to the load data
+     - The pick follows the pause of its own cycle, so the load select
+       waits for it. The port meets one 8:1 select per context, the age
+       compare and the one-hot AND-OR
    * - ord_dec to the descriptor RAM address
      - A change of template enters the admission pipeline in its own cycle,
        so the fields that follow it meet the new field map. The decision
@@ -881,10 +910,7 @@ SILENT on both sides.
 
 The registered reads of admission cycle 0 carry every session field that
 the header of a new order needs, because a new order on an idle port is
-loaded in cycle 1 from them. Their address comes from the request port, or
-from the decision port for a change of template, and drives about 270 bits
-of 64:1 selects. The context wrapper fails on that address by up to
--2,941.3 ps (``doc/timing.rst`` section 7.5). Reading only the fields of
-beat 0 and of spec_desc in cycle 0, and the others in cycle 1 by the
-registered session for the header sums of O+1, would keep the wide selects
-off the port.
+loaded in cycle 1 from them. Since the copies moved into register files, the
+request port drives their two address ports, the 32-bit 64:1 select of
+rcv_nxt and the 18-bit 64:1 select of the credit table, instead of about 270
+bits of 64:1 selects, and the decision port drives none of them.

@@ -120,15 +120,15 @@ module tmb_spec_adm
   // waiting change it takes the change side, which is read only when the
   // change goes. The session of a change on the port is an AND-OR over the
   // open contexts by their tag compare, so the port meets no encoder.
-  assign chg_sel  = (|chg_wait) || !port_req;
-  assign adm_rd   = port_req || chg_go;
+  assign chg_sel = (|chg_wait) || !port_req;
+  assign adm_rd = port_req || chg_go;
   assign adm_addr = chg_sel ? {chg_session, chg_tpl_sel} : {ord_req_tdata.session, ord_req_tdata.tpl};
 
   // The session copies are read for the request only. A change takes its
   // session's state from the context (ESTABLISHED from the header copy,
   // credits by the context's session register), so the decision port never
   // reaches a read address.
-  assign q_valid   = port_req;
+  assign q_valid = port_req;
   assign q_session = ord_req_tdata.session;
 
   // ===========================================================================

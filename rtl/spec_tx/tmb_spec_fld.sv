@@ -153,13 +153,13 @@ module tmb_spec_fld
   assign fld_hit = tag_hit;
 
   assign pend_valid = pend_q;
-  assign pend_ctx   = pend_ctx_q;
+  assign pend_ctx = pend_ctx_q;
   assign pend_index = pend_index_q;
   assign pend_value = pend_value_q;
   assign pend_words = words;
-  assign pend_old   = old_sum_q[pend_ctx_q][pend_index_q];
-  assign pend_sum   = oc_sum4(words);
-  assign acc_next   = oc_sum6({delta_acc[pend_ctx_q], ~pend_old, words});
+  assign pend_old = old_sum_q[pend_ctx_q][pend_index_q];
+  assign pend_sum = oc_sum4(words);
+  assign acc_next = oc_sum6({delta_acc[pend_ctx_q], ~pend_old, words});
 
   // ===========================================================================
   // Registers

@@ -213,8 +213,9 @@ module tmb_spec_hdr
     else $error("tmb_spec_hdr: context allocated for a session other than the one read");
 
     a_alloc_after_read :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     ctx_live[c] && !live_q[c] |-> $past(rd_valid_q))
+    assert property (@(posedge clk) disable iff (!rst_n) ctx_live[c] && !live_q[c] |-> $past(
+        rd_valid_q
+    ))
     else $error("tmb_spec_hdr: context allocated without a read of its session");
   end
 `endif

@@ -98,7 +98,7 @@ module tmb_spec_pick
   logic [CONTEXTS-1:0]      pick_oh;
   logic [CONTEXTS-1:0]      win_now;
   logic                     pick_any;
-  logic [     CTX_W-1:0]      pick_ctx;
+  logic [   CTX_W-1:0]      pick_ctx;
   logic                     new_elig;
   logic                     pick_window;
   logic                     pick_dec;

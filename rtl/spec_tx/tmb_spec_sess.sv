@@ -8,41 +8,41 @@ module tmb_spec_sess
 #(
     parameter tmb_cfg_t CFG = TMB_CFG
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  tmb_spec_cred_t [ SESSIONS-1:0] credit,
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  tmb_spec_cred_t [ SESSIONS-1:0]                credit,
     // The pin is read by the assertions only.
     // verilator lint_off UNUSEDSIGNAL
-    input  tmb_retx_pin_t                  retx_pin,
+    input  tmb_retx_pin_t                                 retx_pin,
     // verilator lint_on UNUSEDSIGNAL
     // Admission query
-    input  logic           [SESSION_W-1:0] q_session,
-    output logic           [  AVAIL_W-1:0] q_avail_win,
-    output logic           [  AVAIL_W-1:0] q_avail_ring,
+    input  logic           [SESSION_W-1:0]                q_session,
+    output logic           [  AVAIL_W-1:0]                q_avail_win,
+    output logic           [  AVAIL_W-1:0]                q_avail_ring,
     // Credits of each context's session, for a change of template
     input  logic           [ CONTEXTS-1:0][SESSION_W-1:0] ctx_session,
     output logic           [ CONTEXTS-1:0][  AVAIL_W-1:0] ctx_avail_win,
     output logic           [ CONTEXTS-1:0][  AVAIL_W-1:0] ctx_avail_ring,
     // Reservations
-    input  logic                           res_add_valid,
-    input  logic           [SESSION_W-1:0] res_add_session,
-    input  logic signed    [          9:0] res_add_delta,
-    input  logic                           res_rel_valid,
-    input  logic           [SESSION_W-1:0] res_rel_session,
-    input  logic           [    PLD_W-1:0] res_rel_len,
-    input  logic                           commit_wb_valid,
-    input  tmb_commit_wb_t                 commit_wb,
+    input  logic                                          res_add_valid,
+    input  logic           [SESSION_W-1:0]                res_add_session,
+    input  logic signed    [          9:0]                res_add_delta,
+    input  logic                                          res_rel_valid,
+    input  logic           [SESSION_W-1:0]                res_rel_session,
+    input  logic           [    PLD_W-1:0]                res_rel_len,
+    input  logic                                          commit_wb_valid,
+    input  tmb_commit_wb_t                                commit_wb,
     // Committed outcomes
-    input  logic                           out_valid,
-    input  logic           [SESSION_W-1:0] out_session,
-    input  logic           [    SEQ_W-1:0] out_next_seq,
+    input  logic                                          out_valid,
+    input  logic           [SESSION_W-1:0]                out_session,
+    input  logic           [    SEQ_W-1:0]                out_next_seq,
     // Sequence binding
-    input  logic           [SESSION_W-1:0] bind_session,
-    input  logic                           bind_live,
-    output logic           [    SEQ_W-1:0] bind_seq,
+    input  logic           [SESSION_W-1:0]                bind_session,
+    input  logic                                          bind_live,
+    output logic           [    SEQ_W-1:0]                bind_seq,
     // Per-session state
-    output logic           [ SESSIONS-1:0] ocnt_nz,
-    output logic           [ SESSIONS-1:0] win_neg
+    output logic           [ SESSIONS-1:0]                ocnt_nz,
+    output logic           [ SESSIONS-1:0]                win_neg
 );
 
   localparam int RING = CFG.ring_bytes;
@@ -123,12 +123,12 @@ module tmb_spec_sess
         // verilator lint_off UNUSEDSIGNAL
         logic        [ AVAIL_W:0] ring_avail;
         // verilator lint_on UNUSEDSIGNAL
-        win_clip  = credit[s].win_clip;
-        ring_use  = credit[s].ring_credit;
-        ring_clip = ring_use[RING_W-1] ? {RES_W{1'b1}} : ring_use[RES_W-1:0];
+        win_clip   = credit[s].win_clip;
+        ring_use   = credit[s].ring_credit;
+        ring_clip  = ring_use[RING_W-1] ? {RES_W{1'b1}} : ring_use[RES_W-1:0];
 
-        win_left  = credit_left(win_clip, reserved_q[s]);
-        ring_left = credit_left(ring_clip, reserved_q[s]);
+        win_left   = credit_left(win_clip, reserved_q[s]);
+        ring_left  = credit_left(ring_clip, reserved_q[s]);
 
         win_avail  = credit_sat(wb_hit[s] ? win_left + wb_len : win_left);
         ring_avail = credit_sat(wb_hit[s] ? ring_left + wb_len : ring_left);
@@ -163,8 +163,7 @@ module tmb_spec_sess
         reserved_q[s] <= reserved_q[s] + add - sub;
 
         case ({
-          out_valid && (out_session == SESSION_W'(unsigned'(s))),
-          wb_hit[s]
+          out_valid && (out_session == SESSION_W'(unsigned'(s))), wb_hit[s]
         })
           2'b10:   ocnt_q[s] <= ocnt_q[s] + 1'b1;
           2'b01:   ocnt_q[s] <= ocnt_q[s] - 1'b1;
