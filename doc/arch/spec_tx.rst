@@ -99,7 +99,7 @@ held in tmb_spec_hdr and listed below.
    * - rx_mirror
      - rcv_nxt
      - 32
-     - tmb_sess_table flops (2,048 bits)
+     - flops (2,048 bits)
      - 0
 
 The ESTABLISHED compare and the window saturation are formed from the
@@ -114,10 +114,14 @@ template RAM and the two descriptor copies, indexed by session and template,
 were macros already.
 
 The register files are read only for a request, in admission cycle 0, at the
-session on ord_req (rd_valid is the request's tvalid). The read is
-registered, so the data in cycle 1 equals the entry after the writes of cycle
-0, a write of cycle 0 to the same session being returned from the bypass
-register of tmb_sess_ram. The reads are listed below.
+session on ord_req. The read is registered, so the data in cycle 1 equals the
+entry after the writes of cycle 0, a write of cycle 0 to the same session
+being returned from the bypass register of tmb_sess_ram. rcv_nxt is selected
+in cycle 1 by a registered one-hot copy of the session, and the flops hold
+every write up to cycle 0 by then, which is the value a registered read
+would give. The request port therefore drives the two register file
+addresses and a 6-to-64 decode, and no select of a table. The reads are
+listed below.
 
 .. list-table::
    :header-rows: 1
@@ -137,20 +141,19 @@ register of tmb_sess_ram. The reads are listed below.
      - rcv_nxt of the new context
 
 A change of template reads no copy. Its ESTABLISHED check takes the flag from
-the header copy of its context, and its window and ring limits take the
-credit table entry of the context's session, selected by the context's
-session register and registered by the context of the change. The decision
-port therefore never reaches a read address. The global configuration is
+the header copy of its context, which equals the entry in every cycle in
+which the context is live. The decision port therefore never reaches a read
+address. The global configuration is
 registered once at the unit's input, one cycle behind tmb_host.
 
 Register file contents are not reset. After reset each tmb_sess_ram writes its
 reset record into every entry, one per cycle, and is ready from cycle
-SESSIONS + 1 (65 at full size). tmb_host holds ord_req_tready low until its
-own tables are ready, and no owner broadcasts a write-back before then, so
-nothing is read or written during the sweep. tmb_spec_tx does not gate the
-read with the ready flag; a request during the sweep is a fault of the
-channel, caught by a_request_after_sweep and by the sweep assertions of
-tmb_sess_ram.
+SESSIONS + 1 (65 at full size). ord_req_tready is low until then, so a
+request held from the first cycle after reset is taken in cycle SESSIONS + 1,
+and no owner broadcasts a write-back before then. Nothing is read or written
+during the sweep, which the assertions of tmb_sess_ram check. The field and
+decision channels meet no session table and take transfers from the first
+cycle after reset.
 
 tmb_spec_hdr keeps, for each context, the session fields that the frame
 header, the CLOSED check and the decision deadline read (235 bits: peer_mac,
@@ -172,8 +175,8 @@ exists in simulation only.
 
 The request channel has no register in front of the unit. In cycle 0 the
 request's session and template address the descriptor and field-sum RAM, the
-session selects its entry of the credit table, and the session addresses the
-register files of the sess_cfg and mirror copies and the rcv_nxt select. All
+session addresses the register files of the sess_cfg and mirror copies, and
+its decode is registered for the rcv_nxt and credit selects of cycle 1. All
 results are registered. In cycle 1 the checks are made on registers and RAM outputs, the
 context is allocated, and the answer is registered for ord_sts in cycle 2.
 On an idle port the new context is offered to the scheduler in the same
@@ -187,12 +190,13 @@ The pipeline of one request is listed below.
    * - Cycle
      - Action
    * - 0
-     - Descriptor and field-sum read, credit entry select, register file
-       reads of the session's sess_cfg and mirror record (with the write of
-       this cycle) and the rcv_nxt select, all addressed from the port
+     - Descriptor and field-sum read, register file reads of the session's
+       sess_cfg and mirror record (with the write of this cycle), session
+       decode, all addressed from the port
    * - 1
-     - Window and ring limits from registers (credit entry less the two
-       recent admissions of the session, plus the old length for a change),
+     - Credit entry and rcv_nxt selected by the registered decode, window and
+       ring limits (credit entry less the two recent admissions of the
+       session, plus the old length for a change),
        descriptor length compared against them, refusal code, allocation,
        reservation, and on an idle port the load of the builder
    * - 2
@@ -205,7 +209,7 @@ copy would give in cycle 1, because the read takes a write of cycle 0. They
 carry the ESTABLISHED flag, ts_ok, epoch, spec_en and the header fields of the
 request's session, so no 64:1 select of a copy stands in front of the checks.
 The register file output arrives 218 ps after the clock, against about 50 ps
-for a flop, which the paths of cycle 1 from the reads absorb.
+for a flop.
 
 The credit table holds, per session, the mirrored window and ring credit less
 the bytes reserved by live contexts and by commits not yet written back,
@@ -225,8 +229,13 @@ drops at the end of that cycle. In that cycle the table adds commit_wb.len
 to the session's window and ring credit less reserved_q before it saturates
 them, so every entry counts the committed bytes exactly once. Both
 differences are formed from flops, and commit_wb passes only that adder and
-the saturation, with the session compare beside the adder. Cycle 1 still
-reads the table through one mux.
+the saturation, with the session compare beside the adder.
+
+The admission query is answered in cycle 1 from a copy of the table one cycle
+old (1,152 flops), selected by the registered one-hot session of a1, so the
+answer is exactly the entry of cycle 0 and the two recent admissions still
+apply. The request port meets only the decode, and a change of template
+registers the decode of its context's session in the same register.
 
 The ring entry is the mirrored ring credit less the same reservations.
 tmb_tcp_state forms that credit from the retransmit pin and from every
@@ -857,15 +866,14 @@ below.
        select into the checks of cycle 1
    * - tmb_spec_adm to tmb_spec_hdr and back
      - q_valid, q_session, adm_scfg, adm_mir, new_hdr
-     - From the request port to the register file addresses and the rcv_nxt
-       select. The register file output (218 ps after the clock) enters
-       the checks and the load of cycle 1
+     - From the request port to the register file addresses and the decode
+       register of the rcv_nxt select. The register file output (218 ps
+       after the clock) and the rcv_nxt select enter the checks and the load
+       of cycle 1
    * - tmb_spec_adm to tmb_spec_sess and back
-     - q_session, q_avail_win, q_avail_ring, ctx_avail_win, ctx_avail_ring
-     - From the request port through the 64:1 select of the credit table to
-       the registers of cycle 1. The entries of the contexts' sessions are
-       selected by the session registers and registered by the context of a
-       change
+     - q_sel, q_avail_win, q_avail_ring
+     - Registered one-hot session through the AND-OR of the delayed credit
+       copy into the limits and compares of cycle 1
 
 The paths that cross the budget by design are listed below.
 
@@ -911,6 +919,7 @@ SILENT on both sides.
 The registered reads of admission cycle 0 carry every session field that
 the header of a new order needs, because a new order on an idle port is
 loaded in cycle 1 from them. Since the copies moved into register files, the
-request port drives their two address ports, the 32-bit 64:1 select of
-rcv_nxt and the 18-bit 64:1 select of the credit table, instead of about 270
-bits of 64:1 selects, and the decision port drives none of them.
+request port drives their two address ports and a 6-to-64 decode register,
+instead of about 270 bits of 64:1 selects, and the decision port drives none
+of them. The 64:1 selects of rcv_nxt and of the credit table moved to
+admission cycle 1, behind the registered decode.

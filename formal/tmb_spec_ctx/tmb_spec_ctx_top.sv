@@ -58,9 +58,7 @@ module tmb_spec_ctx_top
   logic            [  AVAIL_W-1:0]               q_avail_win;
   logic            [  AVAIL_W-1:0]               q_avail_ring;
   logic                                          q_valid;
-  logic            [ CONTEXTS-1:0][AVAIL_W-1:0]  ctx_avail_win;
-  logic            [ CONTEXTS-1:0][AVAIL_W-1:0]  ctx_avail_ring;
-  logic            [ CONTEXTS-1:0][SESSION_W-1:0] ctx_session;
+  logic [SESSIONS-1:0] q_sel;
   logic                                          grant_valid;
   logic            [    CTX_W-1:0]               grant_ctx;
   logic                                          res_add_valid;
@@ -104,7 +102,6 @@ module tmb_spec_ctx_top
     mirror = '0;
     for (int s = 0; s < SESSION_COUNT; s++) mirror[s] = mirror_used[s];
     for (int s = 0; s < SESSIONS; s++) credit[s] = spec_cred(mirror[s]);
-    for (int c = 0; c < CONTEXTS; c++) ctx_session[c] = ctx_tpl[c][TPL_ID_W-1-:SESSION_W];
   end
 
   tmb_spec_sess u_sess (
@@ -112,12 +109,9 @@ module tmb_spec_ctx_top
       .rst_n          (rst_n),
       .credit         (credit),
       .retx_pin       (retx_pin),
-      .q_session      (q_session),
+      .q_sel      (q_sel),
       .q_avail_win    (q_avail_win),
       .q_avail_ring   (q_avail_ring),
-      .ctx_session    (ctx_session),
-      .ctx_avail_win  (ctx_avail_win),
-      .ctx_avail_ring (ctx_avail_ring),
       .res_add_valid  (res_add_valid),
       .res_add_session(res_add_session),
       .res_add_delta  (res_add_delta),
@@ -160,10 +154,9 @@ module tmb_spec_ctx_top
       .ctx_tpl         (ctx_tpl),
       .q_valid         (q_valid),
       .q_session       (q_session),
+      .q_sel       (q_sel),
       .q_avail_win     (q_avail_win),
       .q_avail_ring    (q_avail_ring),
-      .ctx_avail_win   (ctx_avail_win),
-      .ctx_avail_ring  (ctx_avail_ring),
       .res_add_valid   (res_add_valid),
       .res_add_session (res_add_session),
       .res_add_delta   (res_add_delta),

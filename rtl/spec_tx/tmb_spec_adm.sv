@@ -30,6 +30,7 @@ module tmb_spec_adm
     // Session tables
     output logic                                          q_valid,
     output logic           [SESSION_W-1:0]                q_session,
+    output logic           [ SESSIONS-1:0]                q_sel,
     input  logic           [  AVAIL_W-1:0]                q_avail_win,
     input  logic           [  AVAIL_W-1:0]                q_avail_ring,
     output logic                                          res_add_valid,
@@ -44,8 +45,6 @@ module tmb_spec_adm
     input  logic           [ CONTEXTS-1:0][    URG_W-1:0] ctx_urgency,
     input  logic           [ CONTEXTS-1:0]                ctx_ts,
     input  logic           [ CONTEXTS-1:0]                ctx_est,
-    input  logic           [ CONTEXTS-1:0][  AVAIL_W-1:0] ctx_avail_win,
-    input  logic           [ CONTEXTS-1:0][  AVAIL_W-1:0] ctx_avail_ring,
     input  logic           [ CONTEXTS-1:0][    PLD_W-1:0] ctx_plen,
     input  logic           [ CONTEXTS-1:0]                chg_pend,
     input  logic           [ CONTEXTS-1:0]                chg_busy,
@@ -81,9 +80,10 @@ module tmb_spec_adm
   // Cycle 0: addresses from the port
   // ===========================================================================
 
-  logic               port_req;
-  logic [AVAIL_W-1:0] a1_win_q;
-  logic [AVAIL_W-1:0] a1_ring_q;
+  logic                port_req;
+  logic [SESSIONS-1:0] a1_sel_q;
+  logic [SESSIONS-1:0] port_sel;
+  logic [SESSIONS-1:0] chg_sel_dec;
 
   assign port_req = ord_req_tvalid && rst_n;
 
@@ -125,14 +125,25 @@ module tmb_spec_adm
   assign adm_addr = chg_sel ? {chg_session, chg_tpl_sel} : {ord_req_tdata.session, ord_req_tdata.tpl};
 
   // The session copies are read for the request only. A change takes its
-  // session's state from the context (ESTABLISHED from the header copy,
-  // credits by the context's session register), so the decision port never
-  // reaches a read address.
+  // ESTABLISHED flag from the header copy of its context, so the decision
+  // port never reaches a read address.
   assign q_valid = port_req;
   assign q_session = ord_req_tdata.session;
 
+  // The credit query is answered in cycle 1 by the session of a1, held
+  // decoded, so the request port meets only the decode. The session of a
+  // change comes from the context registers.
+  always_comb begin
+    port_sel = '0;
+    port_sel[ord_req_tdata.session] = 1'b1;
+    chg_sel_dec = '0;
+    chg_sel_dec[ctx_session[chg_ctx]] = 1'b1;
+  end
+
+  assign q_sel = a1_sel_q;
+
   // ===========================================================================
-  // Cycle 1: checks on registered credits
+  // Cycle 1: checks
   // ===========================================================================
 
   logic                        b1_valid_q;
@@ -179,8 +190,8 @@ module tmb_spec_adm
     a1_recent = a1_chg ? signed'(12'(ctx_plen[a1_ctx])) : 12'sd0;
     if (b1_valid_q && (b1_session_q == a1.session)) a1_recent = a1_recent - 12'(b1_delta_q);
     if (b2_valid_q && (b2_session_q == a1.session)) a1_recent = a1_recent - 12'(b2_delta_q);
-    a1_win_lim  = $signed({3'b000, a1_win_q}) + a1_recent;
-    a1_ring_lim = $signed({3'b000, a1_ring_q}) + a1_recent;
+    a1_win_lim  = $signed({3'b000, q_avail_win}) + a1_recent;
+    a1_ring_lim = $signed({3'b000, q_avail_ring}) + a1_recent;
     a1_win_ok   = ($signed({4'b0000, adm_desc.plen}) <= a1_win_lim);
     a1_ring_ok  = ($signed({4'b0000, adm_desc.plen}) <= a1_ring_lim);
 
@@ -220,8 +231,7 @@ module tmb_spec_adm
       a1_chg       <= 1'b0;
       a1_ctx       <= '0;
       a1           <= '0;
-      a1_win_q     <= '0;
-      a1_ring_q    <= '0;
+      a1_sel_q     <= '0;
       b1_valid_q   <= 1'b0;
       b1_session_q <= '0;
       b1_delta_q   <= '0;
@@ -229,11 +239,11 @@ module tmb_spec_adm
       b2_session_q <= '0;
       b2_delta_q   <= '0;
     end else begin
-      a1_req    <= port_req;
-      a1_chg    <= chg_go;
-      a1_ctx    <= chg_ctx;
-      a1_win_q  <= chg_go ? ctx_avail_win[chg_ctx] : q_avail_win;
-      a1_ring_q <= chg_go ? ctx_avail_ring[chg_ctx] : q_avail_ring;
+      a1_req <= port_req;
+      a1_chg <= chg_go;
+      a1_ctx <= chg_ctx;
+      if (chg_go) a1_sel_q <= chg_sel_dec;
+      else if (port_req) a1_sel_q <= port_sel;
       // A request refused for a change keeps its tag for the answer
       if (chg_go) begin
         a1.tag     <= chg_lost ? ord_req_tdata.tag : ctx_tag[chg_ctx];
@@ -294,6 +304,10 @@ module tmb_spec_adm
   a_change_session :
   assert property (@(posedge clk) disable iff (!rst_n) chg_now |-> chg_now_session == ctx_session[chg_now_ctx])
   else $error("tmb_spec_adm: session of a change differs from its context");
+
+  a_query_session :
+  assert property (@(posedge clk) disable iff (!rst_n) a1_req || a1_chg |-> a1_sel_q[a1.session])
+  else $error("tmb_spec_adm: credit query for a session other than the order's");
 
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) a1_accept |-> !ctx_live[a1_alloc])

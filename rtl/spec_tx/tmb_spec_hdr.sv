@@ -78,29 +78,39 @@ module tmb_spec_hdr
       .rd_data   (rd_mrec)
   );
 
-  // Two write lanes and 32 bits per session, so rcv_nxt stays in flops.
-  // Only its registered read is used.
-  logic [SEQ_W-1:0] rd_rcv_nxt;
-  // verilator lint_off UNUSEDSIGNAL
-  logic [SESSIONS-1:0][SEQ_W-1:0] rcv_nxt_entries;
-  // verilator lint_on UNUSEDSIGNAL
+  // rcv_nxt has two write lanes, which a register file cannot take, and is
+  // kept in flops. It is selected in cycle 1 by the session read, held
+  // decoded, so the request port meets only the decode. The flops of cycle 1
+  // hold every write up to cycle 0, as a registered read would.
+  logic [SESSIONS-1:0][SEQ_W-1:0] rcv_nxt_q;
+  logic [SESSIONS-1:0]            rd_sel;
+  logic [SESSIONS-1:0]            rd_sel_q;
+  logic [   SEQ_W-1:0]            rd_rcv_nxt;
 
-  tmb_sess_table #(
-      .T      (logic [SEQ_W-1:0]),
-      .ENTRIES(SESSIONS),
-      .LANES  (RXM_LANES),
-      .READS  (1),
-      .RESET  ('0)
-  ) u_rcv_nxt_table (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .wr_valid  (rxm_wr_valid),
-      .wr_session(rxm_wr_session),
-      .wr_data   (rxm_wr_rcv_nxt),
-      .entries   (rcv_nxt_entries),
-      .rd_session(rd_session),
-      .rd_data   (rd_rcv_nxt)
-  );
+  // Lane 1 is applied last
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rcv_nxt_q <= '0;
+    end else begin
+      for (int l = 0; l < RXM_LANES; l++) begin
+        if (rxm_wr_valid[l]) rcv_nxt_q[rxm_wr_session[l]] <= rxm_wr_rcv_nxt[l];
+      end
+    end
+  end
+
+  always_comb begin
+    rd_sel = '0;
+    rd_sel[rd_session] = 1'b1;
+    rd_rcv_nxt = '0;
+    for (int s = 0; s < SESSIONS; s++) begin
+      rd_rcv_nxt = rd_rcv_nxt | (rcv_nxt_q[s] & {SEQ_W{rd_sel_q[s]}});
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rd_sel_q <= '0;
+    else if (rd_valid) rd_sel_q <= rd_sel;
+  end
 
   // The credit table reads these fields of every session in every cycle
   tmb_spec_cred_t [SESSIONS-1:0] credit_q;

@@ -8,41 +8,38 @@ module tmb_spec_sess
 #(
     parameter tmb_cfg_t CFG = TMB_CFG
 ) (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-    input  tmb_spec_cred_t [ SESSIONS-1:0]                credit,
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  tmb_spec_cred_t [ SESSIONS-1:0] credit,
     // The pin is read by the assertions only.
     // verilator lint_off UNUSEDSIGNAL
-    input  tmb_retx_pin_t                                 retx_pin,
+    input  tmb_retx_pin_t                  retx_pin,
     // verilator lint_on UNUSEDSIGNAL
     // Admission query
-    input  logic           [SESSION_W-1:0]                q_session,
-    output logic           [  AVAIL_W-1:0]                q_avail_win,
-    output logic           [  AVAIL_W-1:0]                q_avail_ring,
-    // Credits of each context's session, for a change of template
-    input  logic           [ CONTEXTS-1:0][SESSION_W-1:0] ctx_session,
-    output logic           [ CONTEXTS-1:0][  AVAIL_W-1:0] ctx_avail_win,
-    output logic           [ CONTEXTS-1:0][  AVAIL_W-1:0] ctx_avail_ring,
+    // Admission query, one-hot session registered in cycle 0
+    input  logic           [ SESSIONS-1:0] q_sel,
+    output logic           [  AVAIL_W-1:0] q_avail_win,
+    output logic           [  AVAIL_W-1:0] q_avail_ring,
     // Reservations
-    input  logic                                          res_add_valid,
-    input  logic           [SESSION_W-1:0]                res_add_session,
-    input  logic signed    [          9:0]                res_add_delta,
-    input  logic                                          res_rel_valid,
-    input  logic           [SESSION_W-1:0]                res_rel_session,
-    input  logic           [    PLD_W-1:0]                res_rel_len,
-    input  logic                                          commit_wb_valid,
-    input  tmb_commit_wb_t                                commit_wb,
+    input  logic                           res_add_valid,
+    input  logic           [SESSION_W-1:0] res_add_session,
+    input  logic signed    [          9:0] res_add_delta,
+    input  logic                           res_rel_valid,
+    input  logic           [SESSION_W-1:0] res_rel_session,
+    input  logic           [    PLD_W-1:0] res_rel_len,
+    input  logic                           commit_wb_valid,
+    input  tmb_commit_wb_t                 commit_wb,
     // Committed outcomes
-    input  logic                                          out_valid,
-    input  logic           [SESSION_W-1:0]                out_session,
-    input  logic           [    SEQ_W-1:0]                out_next_seq,
+    input  logic                           out_valid,
+    input  logic           [SESSION_W-1:0] out_session,
+    input  logic           [    SEQ_W-1:0] out_next_seq,
     // Sequence binding
-    input  logic           [SESSION_W-1:0]                bind_session,
-    input  logic                                          bind_live,
-    output logic           [    SEQ_W-1:0]                bind_seq,
+    input  logic           [SESSION_W-1:0] bind_session,
+    input  logic                           bind_live,
+    output logic           [    SEQ_W-1:0] bind_seq,
     // Per-session state
-    output logic           [ SESSIONS-1:0]                ocnt_nz,
-    output logic           [ SESSIONS-1:0]                win_neg
+    output logic           [ SESSIONS-1:0] ocnt_nz,
+    output logic           [ SESSIONS-1:0] win_neg
 );
 
   localparam int RING = CFG.ring_bytes;
@@ -55,14 +52,34 @@ module tmb_spec_sess
   logic [SESSIONS-1:0][ OCNT_W-1:0] ocnt_q;
   logic [SESSIONS-1:0][  SEQ_W-1:0] next_seq_q;
 
-  assign q_avail_win  = avail_win_q[q_session];
-  assign q_avail_ring = avail_ring_q[q_session];
-  assign win_neg      = win_neg_q;
+  assign win_neg = win_neg_q;
+
+  // ===========================================================================
+  // Admission query
+  // ===========================================================================
+
+  // The query is answered in cycle 1 from a copy of the entries one cycle
+  // old, which are the entries of cycle 0, so the request port drives only
+  // the decode of its session into q_sel and no select of the table.
+  logic [SESSIONS-1:0][AVAIL_W-1:0] avail_win_d_q;
+  logic [SESSIONS-1:0][AVAIL_W-1:0] avail_ring_d_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      avail_win_d_q  <= '0;
+      avail_ring_d_q <= '0;
+    end else begin
+      avail_win_d_q  <= avail_win_q;
+      avail_ring_d_q <= avail_ring_q;
+    end
+  end
 
   always_comb begin
-    for (int c = 0; c < CONTEXTS; c++) begin
-      ctx_avail_win[c]  = avail_win_q[ctx_session[c]];
-      ctx_avail_ring[c] = avail_ring_q[ctx_session[c]];
+    q_avail_win  = '0;
+    q_avail_ring = '0;
+    for (int s = 0; s < SESSIONS; s++) begin
+      q_avail_win  = q_avail_win | (avail_win_d_q[s] & {AVAIL_W{q_sel[s]}});
+      q_avail_ring = q_avail_ring | (avail_ring_d_q[s] & {AVAIL_W{q_sel[s]}});
     end
   end
 
@@ -231,6 +248,10 @@ module tmb_spec_sess
   assert property (@(posedge clk) disable iff (!rst_n)
                    commit_wb_valid |-> ocnt_q[commit_wb.session] != '0)
   else $error("tmb_spec_sess: write-back without an outstanding commit");
+
+  a_query_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(q_sel))
+  else $error("tmb_spec_sess: admission query for two sessions");
 
   a_ocnt_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> ocnt_q[out_session] != '1)

@@ -59,6 +59,15 @@ module tmb_spec_tpl
 
   localparam logic [31:0] LAYOUT_MASK = 32'hFF7F_01FF;
 
+  // The RAMs keep at least 256 rows, the depth of the macro, so a reduced
+  // build with fewer sessions still maps them onto macros. The rows above
+  // the address range are never used.
+  localparam int MACRO_ROWS = 256;
+  localparam int PLD_DEPTH = ((1 << TPL_ADDR_W) < MACRO_ROWS) ? MACRO_ROWS : (1 << TPL_ADDR_W);
+  localparam int DSC_DEPTH = (TEMPLATES < MACRO_ROWS) ? MACRO_ROWS : TEMPLATES;
+  localparam int PLD_AW = $clog2(PLD_DEPTH);
+  localparam int DSC_AW = $clog2(DSC_DEPTH);
+
   // Host cycles from the request to the response, which bounds the APB wait
   // states at this figure plus two
   localparam int HOST_BOUND = 38;
@@ -140,12 +149,12 @@ module tmb_spec_tpl
 
   tmb_ram_sp #(
       .WIDTH(256),
-      .DEPTH(1 << TPL_ADDR_W)
+      .DEPTH(PLD_DEPTH)
   ) u_payload_ram (
       .clk  (clk),
       .ce   (pld_ce),
       .we   (pld_we),
-      .addr (pld_addr),
+      .addr (PLD_AW'(pld_addr)),
       .wdata(merged_word),
       .rdata(pld_rdata)
   );
@@ -188,24 +197,24 @@ module tmb_spec_tpl
 
   tmb_ram_sp #(
       .WIDTH(256),
-      .DEPTH(TEMPLATES)
+      .DEPTH(DSC_DEPTH)
   ) u_entry_a_ram (
       .clk  (clk),
       .ce   (entry_a_ce),
       .we   (host_on_a),
-      .addr (entry_a_addr),
+      .addr (DSC_AW'(entry_a_addr)),
       .wdata(entry_wdata),
       .rdata(entry_a_rdata)
   );
 
   tmb_ram_sp #(
       .WIDTH(256),
-      .DEPTH(TEMPLATES)
+      .DEPTH(DSC_DEPTH)
   ) u_entry_b_ram (
       .clk  (clk),
       .ce   (entry_b_ce),
       .we   (entry_b_we),
-      .addr (entry_b_addr),
+      .addr (DSC_AW'(entry_b_addr)),
       .wdata(entry_wdata),
       .rdata(entry_b_rdata)
   );

@@ -65,8 +65,12 @@ module tmb_spec_tx
 
   localparam int TEMPLATES = 1 << TPL_ID_W;
 
-  // Order channels never stall outside reset
-  assign ord_req_tready = rst_n;
+  // The request channel waits for the reset sweep of the session copies.
+  // The field and decision channels meet no session table and never stall
+  // outside reset.
+  logic tables_ready;
+
+  assign ord_req_tready = rst_n && tables_ready;
   assign ord_fld_tready = rst_n;
   assign ord_dec_tready = rst_n;
 
@@ -88,8 +92,7 @@ module tmb_spec_tx
   logic           [ SESSION_W-1:0]                     q_session;
   logic           [   AVAIL_W-1:0]                     q_avail_win;
   logic           [   AVAIL_W-1:0]                     q_avail_ring;
-  logic           [  CONTEXTS-1:0][ AVAIL_W-1:0]       ctx_avail_win;
-  logic           [  CONTEXTS-1:0][ AVAIL_W-1:0]       ctx_avail_ring;
+  logic           [  SESSIONS-1:0]                     q_sel;
   logic                                                res_add_valid;
   logic           [ SESSION_W-1:0]                     res_add_session;
   logic signed    [           9:0]                     res_add_delta;
@@ -160,7 +163,6 @@ module tmb_spec_tx
   // Session copies and per-context session fields
   // ===========================================================================
 
-  logic                                          tables_ready;
   logic                                          q_valid;
   tmb_spec_scfg_t                                adm_scfg;
   tmb_spec_mrec_t                                adm_mir;
@@ -239,12 +241,9 @@ module tmb_spec_tx
       .rst_n          (rst_n),
       .credit         (credit),
       .retx_pin       (retx_pin),
-      .q_session      (q_session),
+      .q_sel          (q_sel),
       .q_avail_win    (q_avail_win),
       .q_avail_ring   (q_avail_ring),
-      .ctx_session    (ctx_session),
-      .ctx_avail_win  (ctx_avail_win),
-      .ctx_avail_ring (ctx_avail_ring),
       .res_add_valid  (res_add_valid),
       .res_add_session(res_add_session),
       .res_add_delta  (res_add_delta),
@@ -275,7 +274,7 @@ module tmb_spec_tx
   ) u_ctx (
       .clk             (clk),
       .rst_n           (rst_n),
-      .ord_req_tvalid  (ord_req_tvalid),
+      .ord_req_tvalid  (ord_req_tvalid && ord_req_tready),
       .ord_req_tdata   (ord_req_tdata),
       .ord_dec_tvalid  (ord_dec_tvalid),
       .ord_dec_tdata   (ord_dec_tdata),
@@ -296,10 +295,9 @@ module tmb_spec_tx
       .ctx_tpl         (ctx_tpl),
       .q_valid         (q_valid),
       .q_session       (q_session),
+      .q_sel           (q_sel),
       .q_avail_win     (q_avail_win),
       .q_avail_ring    (q_avail_ring),
-      .ctx_avail_win   (ctx_avail_win),
-      .ctx_avail_ring  (ctx_avail_ring),
       .res_add_valid   (res_add_valid),
       .res_add_session (res_add_session),
       .res_add_delta   (res_add_delta),
@@ -445,10 +443,6 @@ module tmb_spec_tx
   assert property (@(posedge clk) disable iff (!rst_n)
                    spec_valid && spec_beat.first && spec_ready |=> !spec_beat.first || !spec_valid)
   else $error("tmb_spec_tx: two first beats in a row");
-
-  a_request_after_sweep :
-  assert property (@(posedge clk) disable iff (!rst_n) ord_req_tvalid |-> tables_ready)
-  else $error("tmb_spec_tx: order request during the reset sweep of the session copies");
 
   // Flop model of the three session copies, written from the broadcasts as
   // the copies are, for the header check and the bound context properties

@@ -124,8 +124,7 @@ module tmb_spec_ctx_wrap
 
   logic [AVAIL_W-1:0] q_avail_win;
   logic [AVAIL_W-1:0] q_avail_ring;
-  logic [CONTEXTS-1:0][AVAIL_W-1:0] ctx_avail_win;
-  logic [CONTEXTS-1:0][AVAIL_W-1:0] ctx_avail_ring;
+  logic [SESSIONS-1:0] q_sel;
   logic q_valid;
   logic [SESSION_W-1:0] q_session;
   logic grant_valid;
@@ -160,12 +159,9 @@ module tmb_spec_ctx_wrap
       .rst_n          (rst_n),
       .credit         (credit),
       .retx_pin       (retx_pin),
-      .q_session      (q_session),
+      .q_sel          (q_sel),
       .q_avail_win    (q_avail_win),
       .q_avail_ring   (q_avail_ring),
-      .ctx_session    (ctx_session),
-      .ctx_avail_win  (ctx_avail_win),
-      .ctx_avail_ring (ctx_avail_ring),
       .res_add_valid  (res_add_valid),
       .res_add_session(res_add_session),
       .res_add_delta  (res_add_delta),
@@ -252,7 +248,7 @@ module tmb_spec_ctx_wrap
   tmb_spec_ctx u_ctx (
       .clk             (clk),
       .rst_n           (rst_n),
-      .ord_req_tvalid  (ord_req_tvalid),
+      .ord_req_tvalid  (ord_req_tvalid && tables_ready),
       .ord_req_tdata   (ord_req_tdata),
       .ord_dec_tvalid  (ord_dec_tvalid),
       .ord_dec_tdata   (ord_dec_tdata),
@@ -273,10 +269,9 @@ module tmb_spec_ctx_wrap
       .ctx_tpl         (ctx_tpl),
       .q_valid         (q_valid),
       .q_session       (q_session),
+      .q_sel           (q_sel),
       .q_avail_win     (q_avail_win),
       .q_avail_ring    (q_avail_ring),
-      .ctx_avail_win   (ctx_avail_win),
-      .ctx_avail_ring  (ctx_avail_ring),
       .res_add_valid   (res_add_valid),
       .res_add_session (res_add_session),
       .res_add_delta   (res_add_delta),

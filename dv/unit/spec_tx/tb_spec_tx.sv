@@ -1574,8 +1574,9 @@ module tb_spec_tx;
     $display("release: done");
   endtask
 
-  // Reset in mid-frame, then a request in the first cycle after the sweep of
-  // the session copies, beside the first write-backs
+  // Reset in mid-frame, then a request held from the first cycle after reset,
+  // taken in the first cycle after the sweep of the session copies beside the
+  // first write-backs
   task automatic test_reset();
     int tag, sc, c0;
     order_fast(0, 2, tag, sc);
@@ -1592,14 +1593,15 @@ module tb_spec_tx;
     wb_q.delete();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    expect_eq("req ready after reset", ord_req_tready, 1);
-    wait_sweep();
     tag = new_tag();
     ord_req_tvalid = 1'b1;
     ord_req_tdata.tag = TAG_W'(tag);
     ord_req_tdata.session = 0;
     ord_req_tdata.tpl = 2;
     ord_req_tdata.urgency = 0;
+    // Held from the first cycle after reset, taken in cycle SESSIONS + 1
+    while (!ord_req_tready) @(negedge clk);
+    expect_eq("request taken after the sweep", since_reset, SESSIONS);
     @(negedge clk);
     ord_req_tvalid = 1'b0;
     repeat (3) @(negedge clk);
