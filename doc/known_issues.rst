@@ -44,18 +44,23 @@ is listed below with its best figure.
        these three units. The submodules that fail are listed below with
        their best figure.
 
-       * tmb_spec_tx contexts (``UNIT=tmb_spec_ctx_wrap``): -2,161.0 ps on
-         a6fa870 and -2,941.3 ps on 74eaef3, from the decision port through
-         the session of a change to the descriptor address and to the
-         registered reads of the per-context session fields (about 270 bits
-         of 64:1 selects on 74eaef3), and from ``pause_prio`` and the
-         context registers through the pick to the builder load. The
-         direct path from ``ord_fld`` to spec_abort has about 1,160 ps of
-         logic, more than the 974 ps the port budget leaves.
+       * tmb_spec_tx contexts (``UNIT=tmb_spec_ctx_wrap``): -1,520.4 ps on
+         66893fb (-2,941.3 ps on 74eaef3), from ``pause_prio`` through the
+         pick to the builder load, an in-to-out path of the wrapper with
+         about 958 ps of logic. The worst register path runs from the
+         admission's session through the reservation adders (-231.3 ps).
+         Read from the run's resizer report. The register-file session
+         copies removed the wide selects behind the request and decision
+         ports. The cycle-1 credit and rcv_nxt selects and the one-hot
+         reservation session came after that run and are not timed. The
+         direct path from ``ord_fld`` to spec_abort was shortened (deadline
+         bits formed from registers) and not measured alone.
        * tmb_spec_tx frame builder (``UNIT=tmb_spec_build_wrap``, 74eaef3):
          -813.6 ps, only on its two paths without a register (spec_abort to
-         ``can_load`` and ``spec_ready`` to the grant), which continue into
-         the contexts. Every other class meets. The template store meets
+         ``can_load`` and ``spec_ready`` to the grant). From 66893fb the
+         builder exports registered state only and tmb_spec_ctx forms both
+         signals, so these paths no longer pass through the builder. The
+         builder has not been timed since. The template store meets
          (+128.1 ps, 94fb281).
        * tmb_retx_buf session table copies (``UNIT=tmb_retx_tables_wrap``,
          8296ab1): -1,347.5 ps, from ``req.session`` through a chain of 29

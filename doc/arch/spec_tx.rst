@@ -923,3 +923,11 @@ request port drives their two address ports and a 6-to-64 decode register,
 instead of about 270 bits of 64:1 selects, and the decision port drives none
 of them. The 64:1 selects of rcv_nxt and of the credit table moved to
 admission cycle 1, behind the registered decode.
+
+The pick follows pause_prio of its own cycle, and the load select follows
+the pick, so the port reaches the load data through one 8:1 select per
+context, the age compare and the buffer tree of the one-hot pick. In the
+context wrapper this in-to-out path has about 958 ps of logic and fails by
+-1,520.4 ps (``make synth-unit UNIT=tmb_spec_ctx_wrap``, ``doc/timing.rst``
+section 7.5). Taking the pause from a register would move the offer by one
+cycle against the interface's pause rule, so it was not done.
