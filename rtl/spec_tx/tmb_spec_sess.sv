@@ -172,8 +172,9 @@ module tmb_spec_sess
         logic [RES_W-1:0] sub;
         add = '0;
         sub = '0;
-        if (res_add_valid && (res_add_session == SESSION_W'(unsigned'(s))))
-          add = unsigned'(RES_W'(res_add_delta));
+        // The one-hot query register names the session of the admission,
+        // so its 64 loads need no compare of res_add_session
+        if (res_add_valid && q_sel[s]) add = unsigned'(RES_W'(res_add_delta));
         if (res_rel_valid && (res_rel_session == SESSION_W'(unsigned'(s))))
           sub = RES_W'(res_rel_len);
         if (wb_hit[s]) sub = sub + RES_W'(commit_wb.len);
@@ -248,6 +249,10 @@ module tmb_spec_sess
   assert property (@(posedge clk) disable iff (!rst_n)
                    commit_wb_valid |-> ocnt_q[commit_wb.session] != '0)
   else $error("tmb_spec_sess: write-back without an outstanding commit");
+
+  a_add_session :
+  assert property (@(posedge clk) disable iff (!rst_n) res_add_valid |-> q_sel[res_add_session])
+  else $error("tmb_spec_sess: admission for a session other than the query's");
 
   a_query_one_hot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(q_sel))
