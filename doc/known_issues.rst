@@ -47,9 +47,9 @@ is listed below with its best figure.
        * tmb_spec_tx contexts (``UNIT=tmb_spec_ctx_wrap``): -1,520.4 ps on
          66893fb (-2,941.3 ps on 74eaef3), from ``pause_prio`` through the
          pick to the builder load, an in-to-out path of the wrapper with
-         about 958 ps of logic. The worst register path runs from the
-         admission's session through the reservation adders (-231.3 ps).
-         Read from the run's resizer report. The register-file session
+         about 958 ps of logic. reg2reg -231.3 ps (the admission's session
+         through the reservation adders), in2reg -803.3 ps, reg2out
+         -499.9 ps, 134,991 cells (190,141 on 74eaef3). The register-file session
          copies removed the wide selects behind the request and decision
          ports. The cycle-1 credit and rcv_nxt selects and the one-hot
          reservation session came after that run and are not timed. The

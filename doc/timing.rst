@@ -689,22 +689,42 @@ The third run of the contexts (66893fb) holds the session copies in
 register files (``tmb_sess_ram`` with four fakeregfile_64x64 macros inside
 the wrapper), reads them for requests only, forms can_load and the grant from
 the builder's registered state, selects the late-field deadline bits from
-registers and picks by a one-hot vector. It was read from the resizer report
-of the same run (``3_resizer.rpt``, WC, after placement and
-``repair_design``), because the summary step of ``unit_timing.tcl`` had not
-finished when this section was written. The design had 129,519 instances
-after global placement, and ``repair_design`` added 5,472 buffers. The worst
-setup slack was -1,520.4 ps (TNS -1,072,648.0 ps), from ``pause_prio``
-through the pick to ``load``, an in-to-out path with about 958 ps of logic,
-of which about 330 ps is the buffer tree of the one-hot pick over the load
-select. The worst register path ran from ``res_add_session`` through the
-session compares of the 64 reservation adders to ``reserved_q``
-(-231.3 ps). The report lists only these worst paths, so the other classes
-of this run were not read. Two changes were made after this
-run and have not been timed: the request session is registered decoded and
-the rcv_nxt and credit selects moved to cycle 1, and the reservation adders
-take the one-hot session of the admission instead of comparing
-``res_add_session``.
+registers and picks by a one-hot vector. Its summary is listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wrapper
+     - Commit
+     - Cells
+     - WNS (ps)
+     - TNS (ps)
+     - reg2reg
+     - in2reg
+     - reg2out
+     - in2out
+     - Run time
+   * - tmb_spec_ctx_wrap
+     - 66893fb
+     - 134,991
+     - -1,520.4
+     - -1,072,648.1
+     - -231.3
+     - -803.3
+     - -499.9
+     - -1,520.4
+     - about 2 h 10 min on a machine with a load of about 20
+
+The ten worst paths run from ``pause_prio`` through the pick to ``load``, an
+in-to-out path with about 958 ps of logic, of which about 330 ps is the
+buffer tree of the one-hot pick over the load select. The worst register
+path, read from the resizer report of the run, runs from
+``res_add_session`` through the session compares of the 64 reservation
+adders to ``reserved_q``. The worst in2reg and reg2out paths were not read.
+Two changes were made after this run and have not been timed: the request
+session is registered decoded and the rcv_nxt and credit selects moved to
+cycle 1, and the reservation adders take the one-hot session of the
+admission instead of comparing ``res_add_session``.
 
 tmb_retx_buf and tmb_tcp_state were not timed whole on the current RTL,
 because their runs could not have finished in the time available.

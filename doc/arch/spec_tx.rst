@@ -928,7 +928,7 @@ The pick follows pause_prio of its own cycle, and the load select follows
 the pick, so the port reaches the load data through one 8:1 select per
 context, the age compare and the buffer tree of the one-hot pick. In the
 context wrapper this in-to-out path has about 958 ps of logic and fails by
--1,520.4 ps (``make synth-unit UNIT=tmb_spec_ctx_wrap``, ``doc/timing.rst``
+-1,520.4 ps on 66893fb (``make synth-unit UNIT=tmb_spec_ctx_wrap``, ``doc/timing.rst``
 section 7.5). Taking the pause from a register would let an order be offered
 in the cycle after its priority is paused, which changes a cycle of the
 order's start, so it was not done.
