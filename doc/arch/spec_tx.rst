@@ -44,8 +44,9 @@ The sub-modules are listed below.
      - Per-session reservations, credit table, outstanding commits, next
        sequence number
    * - tmb_spec_hdr
-     - Copy of the session fields of each context (header, tag mode,
-       ESTABLISHED)
+     - Session copies (two tmb_sess_ram register files, rcv_nxt and the
+       credit fields in flops) and the copy of the session fields of each
+       context (header, tag mode, ESTABLISHED)
    * - tmb_spec_adm
      - Admission pipeline, refusal checks, entry of a change of template
    * - tmb_spec_ctx
@@ -68,73 +69,115 @@ The sub-modules are listed below.
 The unit keeps its own copies of the per-session fields it reads, loaded
 from the write-back broadcasts of tmb_host (scfg_wr), tmb_tcp_state
 (mirror_wr) and tmb_tcp_rx (rxm_wr, two lanes, lane 1 applied last). Each copy
-is a tmb_sess_table of flops that takes a write on the edge at which the
-owner's own entry changes, so it equals the owner's entry in every cycle and
-after reset. The kept fields are listed below.
+takes a write on the edge at which the owner's own entry changes, so it
+equals the owner's entry in every cycle after the reset sweep. The copies are
+held in tmb_spec_hdr and listed below.
 
 .. list-table::
    :header-rows: 1
 
    * - Copy
      - Fields
+     - Bits per session
+     - Storage
      - Reset value
    * - sess_cfg
      - peer_mac, peer_ip, peer_port, tag_mode, vid, svid, spec_en
+     - 123
+     - tmb_sess_ram, one read port (2 x fakeregfile_64x64)
      - SESS_CFG_RESET (spec_en set)
-   * - mirror
-     - state == ESTABLISHED, epoch, local_port, snd_max, win_credit
-       saturated to 12 bits, ring_credit, ts_ok, ts_recent, ts_offset
+   * - mirror record
+     - state == ESTABLISHED, epoch, local_port, ts_ok, ts_recent, ts_offset
+     - 98
+     - tmb_sess_ram, one read port (2 x fakeregfile_64x64)
+     - 0
+   * - mirror credit
+     - snd_max, win_credit saturated to 12 bits, ring_credit
+     - 57
+     - flops (3,648 bits)
      - 0
    * - rx_mirror
      - rcv_nxt
+     - 32
+     - flops (2,048 bits)
      - 0
 
 The ESTABLISHED compare and the window saturation are formed from the
 broadcast record before the copy, which keeps them off the admission and
-credit paths. The copies hold 310 bits per session.
+credit paths. The mirror is split by its readers. The credit table of
+tmb_spec_sess reads win_clip and ring_credit of every session in every cycle,
+and the sequence bind reads snd_max by the builder's session register without
+a stage, so those fields stay in flops. rcv_nxt has two write lanes, which a
+register file with one write port cannot take in one cycle, and stays in
+flops. No per-session flop table of the unit is larger than 4,096 bits. The
+template RAM and the two descriptor copies, indexed by session and template,
+were macros already.
 
-The registered reads of the copies are listed below. Each read takes a write
-of the same cycle, so its data in the next cycle equals the entry.
+The register files are read only for a request, in admission cycle 0, at the
+session on ord_req. The read is registered, so the data in cycle 1 equals the
+entry after the writes of cycle 0, a write of cycle 0 to the same session
+being returned from the bypass register of tmb_sess_ram. rcv_nxt is selected
+in cycle 1 by a registered one-hot copy of the session, and the flops hold
+every write up to cycle 0 by then, which is the value a registered read
+would give. The request port therefore drives the two register file
+addresses and a 6-to-64 decode, and no select of a table. The reads are
+listed below.
 
 .. list-table::
    :header-rows: 1
 
    * - Copy
      - Read address
-     - Used in the next cycle for
+     - Used in cycle 1 for
    * - sess_cfg
-     - Session of the request or change of template in cycle 0
-     - spec_en, tag_mode of an order loaded at admission
-   * - mirror
-     - Session of the request or change of template in cycle 0
-     - ESTABLISHED check, ts_ok, epoch
+     - Session of the request
+     - spec_en, and the header fields of the new context and of an order
+       loaded at admission
+   * - mirror record
+     - Session of the request
+     - ESTABLISHED check, ts_ok, epoch, header fields
+   * - rx_mirror
+     - Session of the request
+     - rcv_nxt of the new context
 
-The credit table and the sequence number bound at beat 4 still select from
-the copies by a registered index. The global configuration is registered once
-at the unit's input, one cycle behind tmb_host.
+A change of template reads no copy. Its ESTABLISHED check takes the flag from
+the header copy of its context, which equals the entry in every cycle in
+which the context is live. The decision port therefore never reaches a read
+address. The global configuration is
+registered once at the unit's input, one cycle behind tmb_host.
+
+Register file contents are not reset. After reset each tmb_sess_ram writes its
+reset record into every entry, one per cycle, and is ready from cycle
+SESSIONS + 1 (65 at full size). ord_req_tready is low until then, so a
+request held from the first cycle after reset is taken in cycle SESSIONS + 1,
+and no owner broadcasts a write-back before then. Nothing is read or written
+during the sweep, which the assertions of tmb_sess_ram check. The field and
+decision channels meet no session table and take transfers from the first
+cycle after reset.
 
 tmb_spec_hdr keeps, for each context, the session fields that the frame
 header, the CLOSED check and the decision deadline read (235 bits: peer_mac,
 peer_ip, peer_port, tag_mode, vid, svid, the ESTABLISHED flag, local_port,
-ts_recent, ts_offset and rcv_nxt). A free context takes in every cycle the
-record of the registered reads of cycle 1 and the session they were read
-for, so the context that cycle 1 allocates holds its session's record from
-the next cycle on. Every copy then takes each write-back to its session on
-the edge at which the session copy takes it, lane 1 of rxm_wr last. A copy
-therefore equals the entry of its session in every cycle in which the
-context is live, which a_hdr_copy in tmb_spec_tx checks field by field, and
-the pick and the builder read a 4:1 select by the picked context instead of
-a 64:1 select by its session. An order loaded in its own cycle 1 takes the
-record of the registered reads directly.
+ts_recent, ts_offset and rcv_nxt). In the cycle after a read, a free context
+takes the record read and the session it was read for, so the context that
+cycle 1 allocates holds its session's record from the next cycle on. Every
+copy then takes each write-back to its session on the edge at which the
+session copy takes it, lane 1 of rxm_wr last. A copy therefore equals the
+entry of its session in every cycle in which the context is live, and the
+pick and the builder read a 4:1 select by the picked context instead of a
+64:1 select by its session. An order loaded in its own cycle 1 takes the
+record of the registered reads directly. a_hdr_copy in tmb_spec_tx checks
+every live copy field by field against a flop model of the broadcasts that
+exists in simulation only.
 
 2 Admission
 ===========
 
 The request channel has no register in front of the unit. In cycle 0 the
 request's session and template address the descriptor and field-sum RAM, the
-session selects its entry of the credit table, and the session addresses the
-registered reads of the sess_cfg and mirror copies. All results are
-registered. In cycle 1 the checks are made on registers and RAM outputs, the
+session addresses the register files of the sess_cfg and mirror copies, and
+its decode is registered for the rcv_nxt and credit selects of cycle 1. All
+results are registered. In cycle 1 the checks are made on registers and RAM outputs, the
 context is allocated, and the answer is registered for ord_sts in cycle 2.
 On an idle port the new context is offered to the scheduler in the same
 cycle, so beat 0 and the descriptor are valid in cycle 2.
@@ -147,12 +190,13 @@ The pipeline of one request is listed below.
    * - Cycle
      - Action
    * - 0
-     - Descriptor and field-sum read, credit entry select, registered
-       reads of the session's sess_cfg and mirror copies (with the write of
-       this cycle), all addressed from the port
+     - Descriptor and field-sum read, register file reads of the session's
+       sess_cfg and mirror record (with the write of this cycle), session
+       decode, all addressed from the port
    * - 1
-     - Window and ring limits from registers (credit entry less the two
-       recent admissions of the session, plus the old length for a change),
+     - Credit entry and rcv_nxt selected by the registered decode, window and
+       ring limits (credit entry less the two recent admissions of the
+       session, plus the old length for a change),
        descriptor length compared against them, refusal code, allocation,
        reservation, and on an idle port the load of the builder
    * - 2
@@ -162,8 +206,10 @@ The pipeline of one request is listed below.
 
 The registered reads give in cycle 1 exactly the entry that a select of the
 copy would give in cycle 1, because the read takes a write of cycle 0. They
-carry the ESTABLISHED flag, ts_ok, epoch, spec_en and tag_mode of the request's
-session, so no 64:1 select of a copy stands in front of the checks.
+carry the ESTABLISHED flag, ts_ok, epoch, spec_en and the header fields of the
+request's session, so no 64:1 select of a copy stands in front of the checks.
+The register file output arrives 218 ps after the clock, against about 50 ps
+for a flop.
 
 The credit table holds, per session, the mirrored window and ring credit less
 the bytes reserved by live contexts and by commits not yet written back,
@@ -183,8 +229,13 @@ drops at the end of that cycle. In that cycle the table adds commit_wb.len
 to the session's window and ring credit less reserved_q before it saturates
 them, so every entry counts the committed bytes exactly once. Both
 differences are formed from flops, and commit_wb passes only that adder and
-the saturation, with the session compare beside the adder. Cycle 1 still
-reads the table through one mux.
+the saturation, with the session compare beside the adder.
+
+The admission query is answered in cycle 1 from a copy of the table one cycle
+old (1,152 flops), selected by the registered one-hot session of a1, so the
+answer is exactly the entry of cycle 0 and the two recent admissions still
+apply. The request port meets only the decode, and a change of template
+registers the decode of its context's session in the same register.
 
 The ring entry is the mirrored ring credit less the same reservations.
 tmb_tcp_state forms that credit from the retransmit pin and from every
@@ -246,7 +297,11 @@ context is eligible when it is the oldest queued context of its session, its
 class is not paused, its change of template is not pending, and, for a
 session with speculation off (latched at admission), its commit has arrived.
 The oldest eligible context is offered when the builder is free or ends its
-frame in this cycle. An age matrix orders the contexts. A decision on the
+frame in this cycle. An age matrix orders the contexts. The builder exports
+only registered state (idle, on its last beat, offered, and its context), and
+tmb_spec_ctx forms can_load and the grant from it, so neither spec_abort nor
+spec_ready passes through the builder. can_load compares the one-hot abort
+select of tmb_spec_dec with the decoded context register of the builder. A decision on the
 decision port for the picked context in the same cycle holds the offer for
 that cycle. The decision port is kept out of the pick so that the port meets
 only this gate in front of the builder's load enables. The builder's end of
@@ -458,7 +513,11 @@ scheduler's patch mux must be timed as one path across the two units.
 
 A field is late when its context has started and the cycles since the grant
 reach 6 (in-time mode) or the beat of the field's first byte (compensation
-mode). A late field aborts the frame through the direct abort path.
+mode). A late field aborts the frame through the direct abort path. Whether
+each field of each context would be late is formed from registers in every
+cycle (open, started, enabled in the map, position against the field's
+deadline), so the port meets only the tag compare and a select by the field
+index. tmb_spec_fld hands the result to tmb_spec_dec as a one-hot vector.
 
 4.4 Capture
 -----------
@@ -762,19 +821,26 @@ below.
    * - tmb_spec_pick to tmb_spec_build
      - load (context, session, template, urgency, timestamp flag,
        descriptor, session fields)
-     - 40% on each side. The pick forms it from context registers, the
-       per-context session fields and the registered results of admission
-       cycle 1, and the builder takes it into its frame registers
+     - 40% on each side. Every source and its decision deadline are formed
+       from registers and the cycle-1 reads, and the one-hot pick selects
+       among them with one AND-OR. The builder takes the load into its frame
+       registers
    * - tmb_spec_pick to tmb_spec_build
      - load_valid
-     - Within the unit's input budget from ord_dec, through the tag match,
-       to the builder's state registers (listed below)
-   * - tmb_spec_build to tmb_spec_pick
-     - can_load
-     - Builder registers and spec_abort, part of the load_valid path
+     - Within the unit's input budget from ord_dec, ord_fld, spec_ready and
+       pause_prio to the builder's state registers (listed below)
+   * - tmb_spec_build to tmb_spec_ctx
+     - state_idle, state_last, state_offer, frame_ctx
+     - Builder registers. tmb_spec_ctx forms can_load and the grant from
+       them with spec_abort and spec_ready
    * - tmb_spec_dec to tmb_spec_build
      - spec_abort
-     - Direct path from ord_dec and ord_fld (listed below)
+     - Direct path from ord_dec and ord_fld (listed below), into the
+       builder's state register
+   * - tmb_spec_fld to tmb_spec_dec
+     - late_hit
+     - Direct path from ord_fld through the tag compare and the select of
+       the precomputed deadline bits by field index
    * - tmb_spec_fld to tmb_spec_build
      - fld_arrived, fld_value, delta_acc, pending field
      - Registered in tmb_spec_fld. The previous sum of the pending field is
@@ -785,22 +851,29 @@ below.
        (field registers through a 32:1 select) and spec_beat.patch (listed
        below)
    * - tmb_spec_build to tmb_spec_ctx
-     - grant, bind, end of capture
-     - Builder registers, and spec_ready from the scheduler for the grant
+     - bind, end of capture
+     - Builder registers
    * - tmb_spec_build to tmb_spec_sess and back
      - bind_session, bind_seq
      - From the builder's session register through the 64:1 selects of the
-       next sequence number and snd_max to the header of beat 4 and seq_q,
-       a register-to-register path that neither wrapper times whole (the
-       builder's wrapper takes bind_seq at the port budget)
+       next sequence number and snd_max (flops) to the header of beat 4 and
+       seq_q, a register-to-register path that neither wrapper times whole
+       (the builder's wrapper takes bind_seq at the port budget)
    * - tmb_spec_adm to tmb_spec_tpl and back
      - adm_addr, adm_desc, adm_fsum
-     - The address comes from the request port. The RAM output passes a
-       registered 2:1 copy select into the checks of cycle 1
+     - The address comes from the request port, or for a change of template
+       from the decision port. The RAM output passes a registered 2:1 copy
+       select into the checks of cycle 1
+   * - tmb_spec_adm to tmb_spec_hdr and back
+     - q_valid, q_session, adm_scfg, adm_mir, new_hdr
+     - From the request port to the register file addresses and the decode
+       register of the rcv_nxt select. The register file output (218 ps
+       after the clock) and the rcv_nxt select enter the checks and the load
+       of cycle 1
    * - tmb_spec_adm to tmb_spec_sess and back
-     - q_session, q_avail_win, q_avail_ring
-     - From the request port through the 64:1 select of the credit table to
-       the registers of cycle 1
+     - q_sel, q_avail_win, q_avail_ring
+     - Registered one-hot session through the AND-OR of the delayed credit
+       copy into the limits and compares of cycle 1
 
 The paths that cross the budget by design are listed below.
 
@@ -819,9 +892,15 @@ The paths that cross the budget by design are listed below.
        register. The patch is given 60% of the period in the unit and 40%
        for the wiring and that mux (output delay 1,024 ps on the port
        spec_patch of the builder's wrapper)
-   * - ord_dec to the builder's state registers and the context state
+   * - ord_dec, ord_fld, spec_ready and pause_prio to the builder's state
+       registers and the context state
      - A decision or abort for the picked context holds the offer in the same
-       cycle
+       cycle, an abort of the frame on its last beat holds the next offer, and
+       a pause rising in the cycle of the pick holds it
+   * - pause_prio to the load data
+     - The pick follows the pause of its own cycle, so the load select
+       waits for it. The port meets one 8:1 select per context, the age
+       compare and the one-hot AND-OR
    * - ord_dec to the descriptor RAM address
      - A change of template enters the admission pipeline in its own cycle,
        so the fields that follow it meet the new field map. The decision
@@ -839,10 +918,17 @@ SILENT on both sides.
 
 The registered reads of admission cycle 0 carry every session field that
 the header of a new order needs, because a new order on an idle port is
-loaded in cycle 1 from them. Their address comes from the request port, or
-from the decision port for a change of template, and drives about 270 bits
-of 64:1 selects. The context wrapper fails on that address by up to
--2,941.3 ps (``doc/timing.rst`` section 7.5). Reading only the fields of
-beat 0 and of spec_desc in cycle 0, and the others in cycle 1 by the
-registered session for the header sums of O+1, would keep the wide selects
-off the port.
+loaded in cycle 1 from them. Since the copies moved into register files, the
+request port drives their two address ports and a 6-to-64 decode register,
+instead of about 270 bits of 64:1 selects, and the decision port drives none
+of them. The 64:1 selects of rcv_nxt and of the credit table moved to
+admission cycle 1, behind the registered decode.
+
+The pick follows pause_prio of its own cycle, and the load select follows
+the pick, so the port reaches the load data through one 8:1 select per
+context, the age compare and the buffer tree of the one-hot pick. In the
+context wrapper this in-to-out path has about 958 ps of logic and fails by
+-1,520.4 ps on 66893fb (``make synth-unit UNIT=tmb_spec_ctx_wrap``, ``doc/timing.rst``
+section 7.5). Taking the pause from a register would let an order be offered
+in the cycle after its priority is paused, which changes a cycle of the
+order's start, so it was not done.

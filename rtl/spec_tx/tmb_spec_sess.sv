@@ -10,13 +10,14 @@ module tmb_spec_sess
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
-    input  tmb_spec_mir_t  [ SESSIONS-1:0] mirror,
+    input  tmb_spec_cred_t [ SESSIONS-1:0] credit,
     // The pin is read by the assertions only.
     // verilator lint_off UNUSEDSIGNAL
     input  tmb_retx_pin_t                  retx_pin,
     // verilator lint_on UNUSEDSIGNAL
     // Admission query
-    input  logic           [SESSION_W-1:0] q_session,
+    // Admission query, one-hot session registered in cycle 0
+    input  logic           [ SESSIONS-1:0] q_sel,
     output logic           [  AVAIL_W-1:0] q_avail_win,
     output logic           [  AVAIL_W-1:0] q_avail_ring,
     // Reservations
@@ -51,16 +52,43 @@ module tmb_spec_sess
   logic [SESSIONS-1:0][ OCNT_W-1:0] ocnt_q;
   logic [SESSIONS-1:0][  SEQ_W-1:0] next_seq_q;
 
-  assign q_avail_win  = avail_win_q[q_session];
-  assign q_avail_ring = avail_ring_q[q_session];
-  assign win_neg      = win_neg_q;
+  assign win_neg = win_neg_q;
+
+  // ===========================================================================
+  // Admission query
+  // ===========================================================================
+
+  // The query is answered in cycle 1 from a copy of the entries one cycle
+  // old, which are the entries of cycle 0, so the request port drives only
+  // the decode of its session into q_sel and no select of the table.
+  logic [SESSIONS-1:0][AVAIL_W-1:0] avail_win_d_q;
+  logic [SESSIONS-1:0][AVAIL_W-1:0] avail_ring_d_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      avail_win_d_q  <= '0;
+      avail_ring_d_q <= '0;
+    end else begin
+      avail_win_d_q  <= avail_win_q;
+      avail_ring_d_q <= avail_ring_q;
+    end
+  end
+
+  always_comb begin
+    q_avail_win  = '0;
+    q_avail_ring = '0;
+    for (int s = 0; s < SESSIONS; s++) begin
+      q_avail_win  = q_avail_win | (avail_win_d_q[s] & {AVAIL_W{q_sel[s]}});
+      q_avail_ring = q_avail_ring | (avail_ring_d_q[s] & {AVAIL_W{q_sel[s]}});
+    end
+  end
 
   always_comb begin
     for (int s = 0; s < SESSIONS; s++) ocnt_nz[s] = (ocnt_q[s] != '0);
   end
 
   assign bind_seq = (ocnt_nz[bind_session] || bind_live) ? next_seq_q[bind_session] :
-                    mirror[bind_session].snd_max;
+                    credit[bind_session].snd_max;
 
   // ===========================================================================
   // Credit less reservations, saturated
@@ -68,9 +96,9 @@ module tmb_spec_sess
 
   localparam int LEFT_W = RES_W + 2;
 
-  function automatic logic signed [LEFT_W-1:0] credit_left(input logic [RES_W-1:0] credit,
+  function automatic logic signed [LEFT_W-1:0] credit_left(input logic [RES_W-1:0] limit,
                                                            input logic [RES_W-1:0] reserved);
-    return signed'(LEFT_W'(credit)) - signed'(LEFT_W'(reserved));
+    return signed'(LEFT_W'(limit)) - signed'(LEFT_W'(reserved));
   endfunction
 
   function automatic logic [AVAIL_W:0] credit_sat(input logic signed [LEFT_W-1:0] left);
@@ -79,7 +107,7 @@ module tmb_spec_sess
     return {1'b0, left[AVAIL_W-1:0]};
   endfunction
 
-  // The copy of the mirror shows a commit's new snd_max, and credits without
+  // The credit copy shows a commit's new snd_max, and credits without
   // its bytes, in the cycle commit_wb is presented, but reserved_q lets go of
   // the bytes only at the end of that cycle. The table adds the write-back's
   // length back in that cycle to avoid counting it twice. The add follows the
@@ -112,12 +140,12 @@ module tmb_spec_sess
         // verilator lint_off UNUSEDSIGNAL
         logic        [ AVAIL_W:0] ring_avail;
         // verilator lint_on UNUSEDSIGNAL
-        win_clip  = mirror[s].win_clip;
-        ring_use  = mirror[s].ring_credit;
-        ring_clip = ring_use[RING_W-1] ? {RES_W{1'b1}} : ring_use[RES_W-1:0];
+        win_clip   = credit[s].win_clip;
+        ring_use   = credit[s].ring_credit;
+        ring_clip  = ring_use[RING_W-1] ? {RES_W{1'b1}} : ring_use[RES_W-1:0];
 
-        win_left  = credit_left(win_clip, reserved_q[s]);
-        ring_left = credit_left(ring_clip, reserved_q[s]);
+        win_left   = credit_left(win_clip, reserved_q[s]);
+        ring_left  = credit_left(ring_clip, reserved_q[s]);
 
         win_avail  = credit_sat(wb_hit[s] ? win_left + wb_len : win_left);
         ring_avail = credit_sat(wb_hit[s] ? ring_left + wb_len : ring_left);
@@ -144,16 +172,16 @@ module tmb_spec_sess
         logic [RES_W-1:0] sub;
         add = '0;
         sub = '0;
-        if (res_add_valid && (res_add_session == SESSION_W'(unsigned'(s))))
-          add = unsigned'(RES_W'(res_add_delta));
+        // The one-hot query register names the session of the admission,
+        // so its 64 loads need no compare of res_add_session
+        if (res_add_valid && q_sel[s]) add = unsigned'(RES_W'(res_add_delta));
         if (res_rel_valid && (res_rel_session == SESSION_W'(unsigned'(s))))
           sub = RES_W'(res_rel_len);
         if (wb_hit[s]) sub = sub + RES_W'(commit_wb.len);
         reserved_q[s] <= reserved_q[s] + add - sub;
 
         case ({
-          out_valid && (out_session == SESSION_W'(unsigned'(s))),
-          wb_hit[s]
+          out_valid && (out_session == SESSION_W'(unsigned'(s))), wb_hit[s]
         })
           2'b10:   ocnt_q[s] <= ocnt_q[s] + 1'b1;
           2'b01:   ocnt_q[s] <= ocnt_q[s] - 1'b1;
@@ -181,7 +209,7 @@ module tmb_spec_sess
   logic [SEQ_W+1:0] pin_need;
 
   always_comb begin
-    pin_need = (SEQ_W + 2)'(mirror[res_add_session].snd_max - retx_pin.start) +
+    pin_need = (SEQ_W + 2)'(credit[res_add_session].snd_max - retx_pin.start) +
         (SEQ_W + 2)'(reserved_q[res_add_session]) + (SEQ_W + 2)'(res_add_delta[8:0]);
     if (commit_wb_valid && (commit_wb.session == res_add_session)) begin
       pin_need = pin_need - (SEQ_W + 2)'(commit_wb.len);
@@ -221,6 +249,14 @@ module tmb_spec_sess
   assert property (@(posedge clk) disable iff (!rst_n)
                    commit_wb_valid |-> ocnt_q[commit_wb.session] != '0)
   else $error("tmb_spec_sess: write-back without an outstanding commit");
+
+  a_add_session :
+  assert property (@(posedge clk) disable iff (!rst_n) res_add_valid |-> q_sel[res_add_session])
+  else $error("tmb_spec_sess: admission for a session other than the query's");
+
+  a_query_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(q_sel))
+  else $error("tmb_spec_sess: admission query for two sessions");
 
   a_ocnt_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> ocnt_q[out_session] != '1)
