@@ -16,6 +16,8 @@ module tmb_tcp_ctrl_tx
     // verilator lint_on UNUSEDSIGNAL
     input  tmb_rx_mirror_t [ SESSIONS-1:0] rx_mirror,
     // Registered table reads of the selected session
+    output logic                           rd_valid,
+    output logic           [SESSION_W-1:0] rd_session,
     output logic           [ SESSIONS-1:0] rd_hot,
     input  tmb_sess_cfg_t                  sel_cfg,
     // verilator lint_off UNUSEDSIGNAL
@@ -108,10 +110,12 @@ module tmb_tcp_ctrl_tx
     pick_session = first_hi[SESSION_W] ? first_hi[SESSION_W-1:0] : first_any[SESSION_W-1:0];
   end
 
-  // The table reads select with sel_hot_q, which is loaded one cycle before
-  // sel_valid_q rises, so sel_cfg, sel_mir and sel_rxm equal the entries of
+  // The tables are read in the cycle of read_valid_q, at sel_session_q and
+  // its one-hot copy, so sel_cfg, sel_mir and sel_rxm hold the entries of
   // sel_session_q whenever sel_valid_q is set.
-  assign rd_hot = sel_hot_q;
+  assign rd_valid   = read_valid_q;
+  assign rd_session = sel_session_q;
+  assign rd_hot     = sel_hot_q;
 
   // Per-session values of the selected session, read through the one-hot
   // copy of sel_session_q so that no select net reaches every entry

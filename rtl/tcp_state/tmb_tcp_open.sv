@@ -11,8 +11,11 @@ module tmb_tcp_open
     // verilator lint_off UNUSEDSIGNAL
     input  tmb_glb_cfg_t                  glb_cfg,
     // verilator lint_on UNUSEDSIGNAL
-    input  tmb_sess_cfg_t [ SESSIONS-1:0] sess_cfg,
-    input  tmb_mirror_t   [ SESSIONS-1:0] mirror,
+    // Connection state and 4-tuple keys of every session
+    input  tmb_tcp_state_e [SESSIONS-1:0]       sess_state,
+    input  logic           [SESSIONS-1:0][31:0] key_peer_ip,
+    input  logic           [SESSIONS-1:0][15:0] key_peer_port,
+    input  logic           [SESSIONS-1:0][15:0] key_local_port,
     // Command
     input  logic                          start,
     input  logic          [SESSION_W-1:0] start_session,
@@ -68,10 +71,10 @@ module tmb_tcp_open
       match_q <= '0;
     end else begin
       for (int s = 0; s < SESSIONS; s++) begin
-        match_q[s] <= (mirror[s].state != TCP_CLOSED) &&
-                      (mirror[s].local_port == port_q) &&
-                      (sess_cfg[s].peer_ip == peer_ip_q) &&
-                      (sess_cfg[s].peer_port == peer_port_q);
+        match_q[s] <= (sess_state[s] != TCP_CLOSED) &&
+                      (key_local_port[s] == port_q) &&
+                      (key_peer_ip[s] == peer_ip_q) &&
+                      (key_peer_port[s] == peer_port_q);
       end
     end
   end
@@ -96,8 +99,8 @@ module tmb_tcp_open
             state_q <= sample_grant ? OPEN_COMPARE : OPEN_PORT;
             if (sample_grant) port_q <= glb_cfg.port_base + 16'(sample[PORT_BITS-1:0]);
             session_q   <= start_session;
-            peer_ip_q   <= sess_cfg[start_session].peer_ip;
-            peer_port_q <= sess_cfg[start_session].peer_port;
+            peer_ip_q   <= key_peer_ip[start_session];
+            peer_port_q <= key_peer_port[start_session];
           end
         end
         OPEN_PORT: begin
@@ -146,7 +149,7 @@ module tmb_tcp_open
 
   a_no_collision :
   assert property (@(posedge clk) disable iff (!rst_n) state_q == OPEN_MATCH && match_q == '0 |->
-      mirror[session_q].state == TCP_CLOSED)
+      sess_state[session_q] == TCP_CLOSED)
   else $error("tmb_tcp_open: opening session is not closed");
 `endif
 

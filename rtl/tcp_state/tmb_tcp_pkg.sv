@@ -319,7 +319,8 @@ package tmb_tcp_pkg;
   // Lowest set bit of a session vector, with a found flag on top
   // ===========================================================================
 
-  localparam int PICK_GROUP = 8;
+  // Two groups at least, so a reduced build keeps a group index
+  localparam int PICK_GROUP = (SESSIONS > 16) ? 8 : SESSIONS / 2;
   localparam int PICK_GROUPS = SESSIONS / PICK_GROUP;
   localparam int PICK_GROUP_W = $clog2(PICK_GROUP);
 

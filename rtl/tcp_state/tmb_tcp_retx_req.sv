@@ -10,8 +10,10 @@ module tmb_tcp_retx_req
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
+    // Mirror writes, of which the copy keeps four fields
+    input  logic                        mirror_wr_valid,
     // verilator lint_off UNUSEDSIGNAL
-    input  tmb_mirror_t [ SESSIONS-1:0] mirror,
+    input  tmb_mirror_wr_t              mirror_wr,
     // verilator lint_on UNUSEDSIGNAL
     // Fast retransmit from stage A
     input  logic                        fast_valid,
@@ -24,6 +26,60 @@ module tmb_tcp_retx_req
     input  logic                        retx_req_ready,
     output REQ_T                        retx_req
 );
+
+  // ===========================================================================
+  // Mirror copy
+  // ===========================================================================
+
+  typedef struct packed {
+    tmb_tcp_state_e   state;
+    logic [SEQ_W-1:0] snd_una;
+    logic [SEQ_W-1:0] snd_max;
+    logic [15:0]      peer_mss;
+  } retx_view_t;
+
+  // Writes reach the copy one cycle late, so a pick reads the entry as it
+  // stood in the pick cycle, without the write-back of that cycle.
+  logic                 view_wr_valid_q;
+  logic [SESSION_W-1:0] view_wr_session_q;
+  retx_view_t           view_wr_q;
+  logic                 view_rd_valid;
+  retx_view_t           view_rd;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      view_wr_valid_q   <= 1'b0;
+      view_wr_session_q <= '0;
+      view_wr_q         <= '0;
+    end else begin
+      view_wr_valid_q <= mirror_wr_valid;
+      if (mirror_wr_valid) begin
+        view_wr_session_q  <= mirror_wr.session;
+        view_wr_q.state    <= mirror_wr.rec.state;
+        view_wr_q.snd_una  <= mirror_wr.rec.snd_una;
+        view_wr_q.snd_max  <= mirror_wr.rec.snd_max;
+        view_wr_q.peer_mss <= mirror_wr.rec.peer_mss;
+      end
+    end
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic view_ready;
+  // verilator lint_on UNUSEDSIGNAL
+
+  tmb_sess_ram #(
+      .T(retx_view_t)
+  ) u_view (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ready     (view_ready),
+      .wr_valid  (view_wr_valid_q),
+      .wr_session(view_wr_session_q),
+      .wr_data   (view_wr_q),
+      .rd_valid  (view_rd_valid),
+      .rd_session(retx_pick[SESSION_W-1:0]),
+      .rd_data   (view_rd)
+  );
 
   // ===========================================================================
   // Request register
@@ -42,10 +98,10 @@ module tmb_tcp_retx_req
   logic [  SESSION_W:0] retx_pick;
   logic                 r1_valid_q;
   logic [SESSION_W-1:0] r1_session_q;
-  logic [         31:0] r1_una_q;
-  logic [         31:0] r1_max_q;
-  logic [         15:0] r1_mss_q;
-  logic                 r1_live_q;
+  logic [         31:0] r1_una;
+  logic [         31:0] r1_max;
+  logic [         15:0] r1_mss;
+  logic                 r1_live;
   logic [         31:0] r1_flight;
   logic                 r1_load;
   logic                 r1_drop;
@@ -55,8 +111,13 @@ module tmb_tcp_retx_req
   assign rq_free        = !rq_valid_q || retx_req_ready;
   assign fast_load      = fast_valid && rq_free;
   assign retx_pick      = first_set(retx_pend_q);
-  assign r1_flight      = r1_max_q - r1_una_q;
-  assign r1_drop        = r1_valid_q && (!r1_live_q || r1_flight == '0);
+  assign view_rd_valid  = !r1_valid_q && retx_pick[SESSION_W];
+  assign r1_una         = view_rd.snd_una;
+  assign r1_max         = view_rd.snd_max;
+  assign r1_mss         = view_rd.peer_mss;
+  assign r1_live        = view_rd.state != TCP_CLOSED && view_rd.state != TCP_SYN_SENT;
+  assign r1_flight      = r1_max - r1_una;
+  assign r1_drop        = r1_valid_q && (!r1_live || r1_flight == '0);
   assign r1_load        = r1_valid_q && !r1_drop && rq_free && !fast_load;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -66,10 +127,6 @@ module tmb_tcp_retx_req
       retx_pend_q  <= '0;
       r1_valid_q   <= 1'b0;
       r1_session_q <= '0;
-      r1_una_q     <= '0;
-      r1_max_q     <= '0;
-      r1_mss_q     <= '0;
-      r1_live_q    <= 1'b0;
     end else begin
       // Output register
       if (fast_load) begin
@@ -78,8 +135,8 @@ module tmb_tcp_retx_req
       end else if (r1_load) begin
         rq_valid_q   <= 1'b1;
         rq_q.session <= r1_session_q;
-        rq_q.seq     <= r1_una_q;
-        rq_q.len     <= (r1_flight < 32'(r1_mss_q)) ? PLEN_W'(r1_flight) : PLEN_W'(r1_mss_q);
+        rq_q.seq     <= r1_una;
+        rq_q.len     <= (r1_flight < 32'(r1_mss)) ? PLEN_W'(r1_flight) : PLEN_W'(r1_mss);
       end else if (retx_req_ready) begin
         rq_valid_q <= 1'b0;
       end
@@ -91,11 +148,6 @@ module tmb_tcp_retx_req
       end else if (retx_pick[SESSION_W]) begin
         r1_valid_q <= 1'b1;
         r1_session_q <= retx_pick[SESSION_W-1:0];
-        r1_una_q <= mirror[retx_pick[SESSION_W-1:0]].snd_una;
-        r1_max_q <= mirror[retx_pick[SESSION_W-1:0]].snd_max;
-        r1_mss_q <= mirror[retx_pick[SESSION_W-1:0]].peer_mss;
-        r1_live_q    <= mirror[retx_pick[SESSION_W-1:0]].state != TCP_CLOSED &&
-                        mirror[retx_pick[SESSION_W-1:0]].state != TCP_SYN_SENT;
         retx_pend_q[retx_pick[SESSION_W-1:0]] <= 1'b0;
       end
       if (fast_valid && !fast_load) retx_pend_q[fast_req.session] <= 1'b1;

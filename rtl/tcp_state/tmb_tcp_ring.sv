@@ -35,11 +35,12 @@ module tmb_tcp_ring
     output logic        [ SESSIONS-1:0] refresh,
     // Sessions with a retransmission presented, accepted or pinned
     output logic        [ SESSIONS-1:0] retx_busy,
-    // Mirror of the write-back before its credits, and the mirror table,
+    // Mirror of the write-back before its credits, and the mirror writes,
     // both read by the assertions only
     // verilator lint_off UNUSEDSIGNAL
     input  tmb_mirror_t                 w_mir,
-    input  tmb_mirror_t [ SESSIONS-1:0] mirror
+    input  logic                        mirror_wr_valid,
+    input  tmb_mirror_wr_t              mirror_wr
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -179,6 +180,17 @@ module tmb_tcp_ring
   a_ring_credit_pin :
   assert property (@(posedge clk) disable iff (!rst_n) w_valid |-> w_room_q <= live_room)
   else $error("tmb_tcp_ring: ring credit counts space that the live pin holds");
+
+  // Model of the mirror table, for the pin check below
+  tmb_mirror_t mirror[SESSIONS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < SESSIONS; s++) mirror[s] <= '0;
+    end else if (mirror_wr_valid) begin
+      mirror[mirror_wr.session] <= mirror_wr.rec;
+    end
+  end
 
   // A new pin never finds a mirror that counts its bytes as free
   a_pin_after_credit :

@@ -80,8 +80,9 @@ module tmb_tcp_state
   // Per-session flops
   // ===========================================================================
 
-  tmb_mirror_t    [ SESSIONS-1:0] mirror_q;
-  tmb_sess_cfg_t  [ SESSIONS-1:0] sess_cfg;
+  logic           [ SESSIONS-1:0][31:0] key_peer_ip;
+  logic           [ SESSIONS-1:0][15:0] key_peer_port;
+  logic           [ SESSIONS-1:0][15:0] key_local_port;
   tmb_rx_mirror_t [ SESSIONS-1:0] rx_mirror;
   logic           [ SESSIONS-1:0] busy_q;
   logic           [ SESSIONS-1:0] fin_sent_q;
@@ -95,13 +96,16 @@ module tmb_tcp_state
   // Session tables
   // ===========================================================================
 
+  logic                           tables_ready;
+  logic                           issue;
+  tmb_tcp_ev_t                    issue_ev;
   logic           [ SESSIONS-1:0] issue_hot;
-  logic           [ SESSIONS-1:0] ctrl_rd_hot;
-  // The issue stage reads ts_en and ws_en only.
-  // verilator lint_off UNUSEDSIGNAL
-  tmb_sess_cfg_t                  issue_cfg;
-  // verilator lint_on UNUSEDSIGNAL
+  logic                           issue_ts_en;
+  logic                           issue_ws_en;
   tmb_mirror_t                    issue_mir;
+  logic                           ctrl_rd_valid;
+  logic           [SESSION_W-1:0] ctrl_rd_session;
+  logic           [ SESSIONS-1:0] ctrl_rd_hot;
   tmb_sess_cfg_t                  ctrl_cfg;
   tmb_mirror_t                    ctrl_mir;
   tmb_rx_mirror_t                 ctrl_rxm;
@@ -109,23 +113,30 @@ module tmb_tcp_state
   tmb_tcp_tables u_tables (
       .clk            (clk),
       .rst_n          (rst_n),
+      .ready          (tables_ready),
       .scfg_wr_valid  (scfg_wr_valid),
       .scfg_wr        (scfg_wr),
       .rxm_wr_valid   (rxm_wr_valid),
       .rxm_wr         (rxm_wr),
       .mirror_wr_valid(mirror_wr_valid),
       .mirror_wr      (mirror_wr),
-      .sess_cfg       (sess_cfg),
+      .sess_state     (sess_state),
+      .key_peer_ip    (key_peer_ip),
+      .key_peer_port  (key_peer_port),
+      .key_local_port (key_local_port),
       .rx_mirror      (rx_mirror),
-      .mirror         (mirror_q),
+      .issue_valid    (issue),
+      .issue_session  (issue_ev.session),
       .issue_hot      (issue_hot),
-      .issue_cfg      (issue_cfg),
+      .issue_ts_en    (issue_ts_en),
+      .issue_ws_en    (issue_ws_en),
       .issue_mir      (issue_mir),
+      .ctrl_valid     (ctrl_rd_valid),
+      .ctrl_session   (ctrl_rd_session),
       .ctrl_hot       (ctrl_rd_hot),
       .ctrl_cfg       (ctrl_cfg),
       .ctrl_mir       (ctrl_mir),
       .ctrl_rxm       (ctrl_rxm),
-      .sess_state     (sess_state),
       .mir_rd_session (mir_rd_session),
       .mir_rd         (mir_rd)
   );
@@ -183,8 +194,10 @@ module tmb_tcp_state
       .clk          (clk),
       .rst_n        (rst_n),
       .glb_cfg      (glb_q),
-      .sess_cfg     (sess_cfg),
-      .mirror       (mirror_q),
+      .sess_state    (sess_state),
+      .key_peer_ip   (key_peer_ip),
+      .key_peer_port (key_peer_port),
+      .key_local_port(key_local_port),
       .start        (open_start),
       .start_session(open_start_session),
       .idle         (open_idle),
@@ -202,8 +215,6 @@ module tmb_tcp_state
   // Event issue
   // ===========================================================================
 
-  logic                         issue;
-  tmb_tcp_ev_t                  issue_ev;
   logic                         seg_fire;
   logic         [SESSION_W-1:0] seg_session;
   tmb_ack_req_e                 seg_ack_req;
@@ -306,8 +317,8 @@ module tmb_tcp_state
     a_ctx.fin_sent      = a_fin_sent_q;
     a_ctx.close_pending = a_close_pending_q;
     a_ctx.mir           = issue_mir;
-    a_ctx.ts_en         = issue_cfg.ts_en;
-    a_ctx.ws_en         = issue_cfg.ws_en;
+    a_ctx.ts_en         = issue_ts_en;
+    a_ctx.ws_en         = issue_ws_en;
   end
 
   tmb_ram_1r1w #(
@@ -404,7 +415,8 @@ module tmb_tcp_state
       .refresh        (refresh),
       .retx_busy      (retx_busy),
       .w_mir          (w_ctx.mir),
-      .mirror         (mirror_q)
+      .mirror_wr_valid(mirror_wr_valid),
+      .mirror_wr      (mirror_wr)
   );
 
   always_comb begin
@@ -469,8 +481,8 @@ module tmb_tcp_state
       cam_wr_valid        <= w_act.cam_set || w_act.cam_clear;
       cam_wr.session      <= w_session;
       cam_wr.valid        <= w_act.cam_set;
-      cam_wr.peer_ip      <= sess_cfg[w_session].peer_ip;
-      cam_wr.peer_port    <= sess_cfg[w_session].peer_port;
+      cam_wr.peer_ip      <= key_peer_ip[w_session];
+      cam_wr.peer_port    <= key_peer_port[w_session];
       cam_wr.local_port   <= w_mir.local_port;
     end
   end
@@ -507,7 +519,8 @@ module tmb_tcp_state
   ) u_retx_req (
       .clk           (clk),
       .rst_n         (rst_n),
-      .mirror        (mirror_q),
+      .mirror_wr_valid(mirror_wr_valid),
+      .mirror_wr     (mirror_wr),
       .fast_valid    (fast_valid),
       .fast_req      (fast_req),
       .wb_retx       (w_act.retx),
@@ -533,6 +546,8 @@ module tmb_tcp_state
       .rst_n             (rst_n),
       .glb_cfg           (glb_q),
       .rx_mirror         (rx_mirror),
+      .rd_valid          (ctrl_rd_valid),
+      .rd_session        (ctrl_rd_session),
       .rd_hot            (ctrl_rd_hot),
       .sel_cfg           (ctrl_cfg),
       .sel_mir           (ctrl_mir),
@@ -596,26 +611,33 @@ module tmb_tcp_state
   assert property (@(posedge clk) disable iff (!rst_n) $countones(busy_q) <= PIPE_SLOTS)
   else $error("tmb_tcp_state: more sessions busy than pipeline stages");
 
-  for (genvar s = 0; s < SESSIONS; s++) begin : g_session_asserts
-    a_una_le_max :
-    assert property (@(posedge clk) disable iff (!rst_n) seq_le(
-        mirror_q[s].snd_una, mirror_q[s].snd_max
-    ))
-    else $error("tmb_tcp_state: snd_una beyond snd_max on session %0d", s);
+  // Nothing reaches the tables while they sweep their reset values
+  a_no_issue_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) !tables_ready |-> !issue)
+  else $error("tmb_tcp_state: event issued during the table reset sweep");
 
-    a_ring_credit_range :
-    assert property (@(posedge clk) disable iff (!rst_n) 32'(mirror_q[s].ring_credit) <= 32'(unsigned'(RING)))
-    else $error("tmb_tcp_state: ring credit above the ring size on session %0d", s);
+  // Mirror entries change only by these writes, and the reset record meets
+  // every check, so each record is checked as it is written.
+  a_una_le_max :
+  assert property (@(posedge clk) disable iff (!rst_n) mirror_wr_valid |-> seq_le(
+      mirror_wr.rec.snd_una, mirror_wr.rec.snd_max
+  ))
+  else $error("tmb_tcp_state: snd_una beyond snd_max on session %0d", mirror_wr.session);
 
-    a_win_credit_sign :
-    assert property (@(posedge clk) disable iff (!rst_n) !mirror_q[s].win_credit[31])
-    else $error("tmb_tcp_state: window credit wrapped on session %0d", s);
+  a_ring_credit_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   mirror_wr_valid |-> 32'(mirror_wr.rec.ring_credit) <= 32'(unsigned'(RING)))
+  else $error("tmb_tcp_state: ring credit above the ring size on session %0d", mirror_wr.session);
 
-    a_flight_in_ring :
-    assert property (@(posedge clk) disable iff (!rst_n) mirror_q[s].state != TCP_CLOSED |->
-        (mirror_q[s].snd_max - mirror_q[s].snd_una) <= 32'(unsigned'(RING)))
-    else $error("tmb_tcp_state: bytes in flight exceed the ring on session %0d", s);
-  end
+  a_win_credit_sign :
+  assert property (@(posedge clk) disable iff (!rst_n) mirror_wr_valid |-> !mirror_wr.rec.win_credit[31])
+  else $error("tmb_tcp_state: window credit wrapped on session %0d", mirror_wr.session);
+
+  a_flight_in_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   mirror_wr_valid && mirror_wr.rec.state != TCP_CLOSED |->
+                   (mirror_wr.rec.snd_max - mirror_wr.rec.snd_una) <= 32'(unsigned'(RING)))
+  else $error("tmb_tcp_state: bytes in flight exceed the ring on session %0d", mirror_wr.session);
 `endif
 
 endmodule

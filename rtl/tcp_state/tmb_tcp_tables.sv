@@ -1,41 +1,78 @@
 // =============================================================================
-// tmb_tcp_tables.sv : session table copies, mirror and read ports
+// tmb_tcp_tables.sv : session configuration and mirror copies
 // =============================================================================
 
 module tmb_tcp_tables
   import tmb_pkg::*;
 (
-    input  logic                              clk,
-    input  logic                              rst_n,
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    output logic                                 ready,
     // Write broadcasts
-    input  logic                              scfg_wr_valid,
-    input  tmb_sess_cfg_wr_t                  scfg_wr,
-    input  logic              [RXM_LANES-1:0] rxm_wr_valid,
-    input  tmb_rx_mirror_wr_t [RXM_LANES-1:0] rxm_wr,
-    input  logic                              mirror_wr_valid,
-    input  tmb_mirror_wr_t                    mirror_wr,
-    // Entries
-    output tmb_sess_cfg_t     [ SESSIONS-1:0] sess_cfg,
-    output tmb_rx_mirror_t    [ SESSIONS-1:0] rx_mirror,
-    output tmb_mirror_t       [ SESSIONS-1:0] mirror,
-    // Registered reads for the issue stage and the control builder
-    input  logic              [ SESSIONS-1:0] issue_hot,
-    output tmb_sess_cfg_t                     issue_cfg,
-    output tmb_mirror_t                       issue_mir,
-    input  logic              [ SESSIONS-1:0] ctrl_hot,
-    output tmb_sess_cfg_t                     ctrl_cfg,
-    output tmb_mirror_t                       ctrl_mir,
-    output tmb_rx_mirror_t                    ctrl_rxm,
-    // Other units and the host
-    output tmb_tcp_state_e    [ SESSIONS-1:0] sess_state,
-    input  logic              [SESSION_W-1:0] mir_rd_session,
-    output tmb_mirror_t                       mir_rd
+    input  logic                                 scfg_wr_valid,
+    input  tmb_sess_cfg_wr_t                     scfg_wr,
+    input  logic              [RXM_LANES-1:0]    rxm_wr_valid,
+    input  tmb_rx_mirror_wr_t [RXM_LANES-1:0]    rxm_wr,
+    input  logic                                 mirror_wr_valid,
+    input  tmb_mirror_wr_t                       mirror_wr,
+    // Flops seen for every session
+    output tmb_tcp_state_e    [ SESSIONS-1:0]    sess_state,
+    output logic              [ SESSIONS-1:0][31:0] key_peer_ip,
+    output logic              [ SESSIONS-1:0][15:0] key_peer_port,
+    output logic              [ SESSIONS-1:0][15:0] key_local_port,
+    output tmb_rx_mirror_t    [ SESSIONS-1:0]    rx_mirror,
+    // Issue read, data in stage A
+    input  logic                                 issue_valid,
+    input  logic              [SESSION_W-1:0]    issue_session,
+    input  logic              [ SESSIONS-1:0]    issue_hot,
+    output logic                                 issue_ts_en,
+    output logic                                 issue_ws_en,
+    output tmb_mirror_t                          issue_mir,
+    // Control read, data in the decision cycle
+    input  logic                                 ctrl_valid,
+    input  logic              [SESSION_W-1:0]    ctrl_session,
+    input  logic              [ SESSIONS-1:0]    ctrl_hot,
+    output tmb_sess_cfg_t                        ctrl_cfg,
+    output tmb_mirror_t                          ctrl_mir,
+    output tmb_rx_mirror_t                       ctrl_rxm,
+    // Host read, entry as it stood in the read cycle
+    input  logic              [SESSION_W-1:0]    mir_rd_session,
+    output tmb_mirror_t                          mir_rd
 );
 
+  localparam int OPT_W = 2;
+  localparam int READ_ISSUE = 0;
+  localparam int READ_CTRL = 1;
+
   // ===========================================================================
-  // Entries
+  // Flop tables
   // ===========================================================================
 
+  // State and the 4-tuple are compared against every session at once, and
+  // the two option enables are too narrow for a register file.
+  logic [SESSIONS-1:0][OPT_W-1:0] opt_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sess_state     <= '{default: TCP_CLOSED};
+      key_peer_ip    <= '0;
+      key_peer_port  <= '0;
+      key_local_port <= '0;
+      for (int s = 0; s < SESSIONS; s++) opt_q[s] <= {SESS_CFG_RESET.ts_en, SESS_CFG_RESET.ws_en};
+    end else begin
+      if (scfg_wr_valid) begin
+        key_peer_ip[scfg_wr.session]   <= scfg_wr.rec.peer_ip;
+        key_peer_port[scfg_wr.session] <= scfg_wr.rec.peer_port;
+        opt_q[scfg_wr.session]         <= {scfg_wr.rec.ts_en, scfg_wr.rec.ws_en};
+      end
+      if (mirror_wr_valid) begin
+        sess_state[mirror_wr.session]     <= mirror_wr.rec.state;
+        key_local_port[mirror_wr.session] <= mirror_wr.rec.local_port;
+      end
+    end
+  end
+
+  // Receive mirror, lanes applied in index order so the highest lane wins
   logic           [RXM_LANES-1:0][SESSION_W-1:0] rxm_wr_session;
   tmb_rx_mirror_t [RXM_LANES-1:0]                rxm_wr_rec;
 
@@ -46,97 +83,75 @@ module tmb_tcp_tables
     end
   end
 
-  // Local copies of the host configuration and the receive mirror. Receive
-  // lanes are applied in index order, so the highest lane wins when two
-  // lanes write one entry in the same cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int s = 0; s < SESSIONS; s++) begin
-        sess_cfg[s]  <= SESS_CFG_RESET;
-        rx_mirror[s] <= '0;
-      end
+      rx_mirror <= '0;
     end else begin
-      if (scfg_wr_valid) sess_cfg[scfg_wr.session] <= scfg_wr.rec;
       for (int l = 0; l < RXM_LANES; l++) begin
         if (rxm_wr_valid[l]) rx_mirror[rxm_wr_session[l]] <= rxm_wr_rec[l];
       end
     end
   end
 
-  // The mirror table takes only its own broadcast, so every copy fed from
-  // mirror_wr equals it in every cycle.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int s = 0; s < SESSIONS; s++) mirror[s] <= '0;
-    end else if (mirror_wr_valid) begin
-      mirror[mirror_wr.session] <= mirror_wr.rec;
-    end
-  end
-
-  always_comb begin
-    for (int s = 0; s < SESSIONS; s++) sess_state[s] = mirror[s].state;
-  end
-
   // ===========================================================================
-  // Registered read ports
+  // Issue and control reads
   // ===========================================================================
 
-  // Every port selects with a one-hot session. The issue stage and the
-  // control builder form theirs from flops and registers of their own, so
-  // no binary address reaches the 64 entries.
-  tmb_tcp_table_read #(
-      .T    (tmb_sess_cfg_t),
-      .RESET(SESS_CFG_RESET)
-  ) u_issue_cfg (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .entries   (sess_cfg),
-      .wr_valid  (scfg_wr_valid),
-      .wr_session(scfg_wr.session),
-      .wr_data   (scfg_wr.rec),
-      .rd_hot    (issue_hot),
-      .rd_data   (issue_cfg)
-  );
+  logic                     mirror_ready;
+  logic                     cfg_ready;
+  logic                     host_ready;
+  logic        [OPT_W-1:0]  issue_opt;
+  tmb_mirror_t [      1:0]  mir_rdata;
 
-  tmb_tcp_table_read #(
-      .T(tmb_mirror_t)
-  ) u_issue_mir (
+  tmb_sess_ram #(
+      .T    (tmb_mirror_t),
+      .READS(2)
+  ) u_mirror (
       .clk       (clk),
       .rst_n     (rst_n),
-      .entries   (mirror),
+      .ready     (mirror_ready),
       .wr_valid  (mirror_wr_valid),
       .wr_session(mirror_wr.session),
       .wr_data   (mirror_wr.rec),
-      .rd_hot    (issue_hot),
-      .rd_data   (issue_mir)
+      .rd_valid  ({ctrl_valid, issue_valid}),
+      .rd_session({ctrl_session, issue_session}),
+      .rd_data   (mir_rdata)
   );
 
-  tmb_tcp_table_read #(
+  assign issue_mir = mir_rdata[READ_ISSUE];
+  assign ctrl_mir  = mir_rdata[READ_CTRL];
+
+  tmb_sess_ram #(
       .T    (tmb_sess_cfg_t),
       .RESET(SESS_CFG_RESET)
-  ) u_ctrl_cfg (
+  ) u_cfg (
       .clk       (clk),
       .rst_n     (rst_n),
-      .entries   (sess_cfg),
+      .ready     (cfg_ready),
       .wr_valid  (scfg_wr_valid),
       .wr_session(scfg_wr.session),
       .wr_data   (scfg_wr.rec),
-      .rd_hot    (ctrl_hot),
+      .rd_valid  (ctrl_valid),
+      .rd_session(ctrl_session),
       .rd_data   (ctrl_cfg)
   );
 
   tmb_tcp_table_read #(
-      .T(tmb_mirror_t)
-  ) u_ctrl_mir (
+      .T    (logic [OPT_W-1:0]),
+      .RESET({SESS_CFG_RESET.ts_en, SESS_CFG_RESET.ws_en})
+  ) u_issue_opt (
       .clk       (clk),
       .rst_n     (rst_n),
-      .entries   (mirror),
-      .wr_valid  (mirror_wr_valid),
-      .wr_session(mirror_wr.session),
-      .wr_data   (mirror_wr.rec),
-      .rd_hot    (ctrl_hot),
-      .rd_data   (ctrl_mir)
+      .entries   (opt_q),
+      .wr_valid  (scfg_wr_valid),
+      .wr_session(scfg_wr.session),
+      .wr_data   ({scfg_wr.rec.ts_en, scfg_wr.rec.ws_en}),
+      .rd_hot    (issue_hot),
+      .rd_data   (issue_opt)
   );
+
+  assign issue_ts_en = issue_opt[1];
+  assign issue_ws_en = issue_opt[0];
 
   tmb_tcp_table_read #(
       .T    (tmb_rx_mirror_t),
@@ -152,22 +167,69 @@ module tmb_tcp_tables
       .rd_data   (ctrl_rxm)
   );
 
-  // Host read port, without a write bypass
-  logic [SESSIONS-1:0] host_hot;
+  // ===========================================================================
+  // Host read
+  // ===========================================================================
 
-  assign host_hot = SESSIONS'(1'b1) << mir_rd_session;
+  // The host copy takes each write one cycle late. Its registered read then
+  // returns the entry as it stood in the read cycle, without the write-back
+  // of that cycle, because the APB read of connection state is defined so.
+  logic           host_wr_valid_q;
+  tmb_mirror_wr_t host_wr_q;
 
-  tmb_tcp_table_read #(
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_wr_valid_q <= 1'b0;
+      host_wr_q       <= '0;
+    end else begin
+      host_wr_valid_q <= mirror_wr_valid;
+      if (mirror_wr_valid) host_wr_q <= mirror_wr;
+    end
+  end
+
+  tmb_sess_ram #(
       .T(tmb_mirror_t)
-  ) u_host_mir (
+  ) u_host_mirror (
       .clk       (clk),
       .rst_n     (rst_n),
-      .entries   (mirror),
-      .wr_valid  (1'b0),
-      .wr_session('0),
-      .wr_data   ('0),
-      .rd_hot    (host_hot),
+      .ready     (host_ready),
+      .wr_valid  (host_wr_valid_q),
+      .wr_session(host_wr_q.session),
+      .wr_data   (host_wr_q.rec),
+      .rd_valid  (host_ready),
+      .rd_session(mir_rd_session),
       .rd_data   (mir_rd)
   );
+
+  assign ready = mirror_ready && cfg_ready && host_ready;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // Every copy sweeps from the same reset, so all are ready together
+  a_ready_together :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   mirror_ready == cfg_ready && cfg_ready == host_ready)
+  else $error("tmb_tcp_tables: copies left the reset sweep in different cycles");
+
+  a_issue_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   issue_valid |-> issue_hot == (SESSIONS'(1'b1) << issue_session))
+  else $error("tmb_tcp_tables: issue index and one-hot select differ");
+
+  a_ctrl_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ctrl_valid |-> ctrl_hot == (SESSIONS'(1'b1) << ctrl_session))
+  else $error("tmb_tcp_tables: control index and one-hot select differ");
+
+  // No write-back meets the issue of its own session, so the issue read never
+  // needs the bypass of its copy
+  a_issue_no_bypass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   issue_valid && mirror_wr_valid |-> mirror_wr.session != issue_session)
+  else $error("tmb_tcp_tables: write-back met the issue of its session");
+`endif
 
 endmodule

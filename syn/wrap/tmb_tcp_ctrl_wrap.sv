@@ -2,25 +2,28 @@
 // tmb_tcp_ctrl_wrap.sv : control segment source for unit timing
 // =============================================================================
 
-// The receive mirror and its read port are built as in tmb_tcp_tables. The configuration and mirror reads of the
-// selected session are registered here from ports, because their tables are
-// too large for a submodule run. The segment, expiry and write-back requests
-// come from flops of the issue stage and the pipeline in tmb_tcp_state, so
-// they are registered here too.
+// The receive mirror, the control copies of the configuration and mirror
+// and their read ports are built as in tmb_tcp_tables. Their writes, the
+// segment, expiry and write-back requests come from flops of the host, the
+// issue stage and the pipeline, so they are registered here from ports.
 module tmb_tcp_ctrl_wrap
   import tmb_pkg::*;
   import tmb_tcp_pkg::*;
 (
     input  logic                              clk,
+    // The sweep assertions of the copies count as a synchronous use.
+    // verilator lint_off SYNCASYNCNET
     input  logic                              rst_n,
+    // verilator lint_on SYNCASYNCNET
     input  tmb_glb_cfg_t                      glb_cfg,
     // Receive mirror writes
     input  logic              [RXM_LANES-1:0] rxm_wr_valid,
     input  tmb_rx_mirror_wr_t [RXM_LANES-1:0] rxm_wr,
-    // Table reads of the selected session
-    output logic              [ SESSIONS-1:0] rd_hot_out,
-    input  tmb_sess_cfg_t                     sel_cfg,
-    input  tmb_mirror_t                       sel_mir,
+    // Configuration and mirror writes
+    input  logic                              scfg_wr_valid,
+    input  tmb_sess_cfg_wr_t                  scfg_wr,
+    input  logic                              mirror_wr_valid,
+    input  tmb_mirror_wr_t                    mirror_wr,
     // FIN flags
     input  logic                              fin_set_valid,
     input  logic              [SESSION_W-1:0] fin_set_session,
@@ -54,8 +57,10 @@ module tmb_tcp_ctrl_wrap
   // ===========================================================================
 
   tmb_glb_cfg_t                  glb_q;
-  tmb_sess_cfg_t                 sel_cfg_q;
-  tmb_mirror_t                   sel_mir_q;
+  logic                          scfg_wr_valid_q;
+  tmb_sess_cfg_wr_t              scfg_wr_q;
+  logic                          mirror_wr_valid_q;
+  tmb_mirror_wr_t                mirror_wr_q;
   logic          [ SESSIONS-1:0] fin_sent_q;
   logic                          seg_fire_q;
   logic          [SESSION_W-1:0] seg_session_q;
@@ -69,8 +74,10 @@ module tmb_tcp_ctrl_wrap
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       glb_q            <= GLB_CFG_RESET;
-      sel_cfg_q        <= SESS_CFG_RESET;
-      sel_mir_q        <= '0;
+      scfg_wr_valid_q   <= 1'b0;
+      scfg_wr_q         <= '0;
+      mirror_wr_valid_q <= 1'b0;
+      mirror_wr_q       <= '0;
       fin_sent_q       <= '0;
       seg_fire_q       <= 1'b0;
       seg_session_q    <= '0;
@@ -82,8 +89,10 @@ module tmb_tcp_ctrl_wrap
       wb_req_q         <= '0;
     end else begin
       glb_q            <= glb_cfg;
-      sel_cfg_q        <= sel_cfg;
-      sel_mir_q        <= sel_mir;
+      scfg_wr_valid_q   <= scfg_wr_valid;
+      scfg_wr_q         <= scfg_wr;
+      mirror_wr_valid_q <= mirror_wr_valid;
+      mirror_wr_q       <= mirror_wr;
       seg_fire_q       <= seg_fire;
       seg_session_q    <= seg_session;
       seg_ack_req_q    <= seg_ack_req;
@@ -138,7 +147,47 @@ module tmb_tcp_ctrl_wrap
       .rd_data   (sel_rxm)
   );
 
-  assign rd_hot_out = rd_hot;
+  // ===========================================================================
+  // Control copies
+  // ===========================================================================
+
+  logic                 rd_valid;
+  logic [SESSION_W-1:0] rd_session;
+  tmb_sess_cfg_t        sel_cfg;
+  tmb_mirror_t          sel_mir;
+  // verilator lint_off UNUSEDSIGNAL
+  logic                 cfg_ready;
+  logic                 mirror_ready;
+  // verilator lint_on UNUSEDSIGNAL
+
+  tmb_sess_ram #(
+      .T    (tmb_sess_cfg_t),
+      .RESET(SESS_CFG_RESET)
+  ) u_cfg (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ready     (cfg_ready),
+      .wr_valid  (scfg_wr_valid_q),
+      .wr_session(scfg_wr_q.session),
+      .wr_data   (scfg_wr_q.rec),
+      .rd_valid  (rd_valid),
+      .rd_session(rd_session),
+      .rd_data   (sel_cfg)
+  );
+
+  tmb_sess_ram #(
+      .T(tmb_mirror_t)
+  ) u_mirror (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ready     (mirror_ready),
+      .wr_valid  (mirror_wr_valid_q),
+      .wr_session(mirror_wr_q.session),
+      .wr_data   (mirror_wr_q.rec),
+      .rd_valid  (rd_valid),
+      .rd_session(rd_session),
+      .rd_data   (sel_mir)
+  );
 
   // ===========================================================================
   // Control segments
@@ -167,9 +216,11 @@ module tmb_tcp_ctrl_wrap
       .rst_n             (rst_n),
       .glb_cfg           (glb_q),
       .rx_mirror         (rx_mirror),
+      .rd_valid          (rd_valid),
+      .rd_session        (rd_session),
       .rd_hot            (rd_hot),
-      .sel_cfg           (sel_cfg_q),
-      .sel_mir           (sel_mir_q),
+      .sel_cfg           (sel_cfg),
+      .sel_mir           (sel_mir),
       .sel_rxm           (sel_rxm),
       .fin_sent          (fin_sent_q),
       .ts_now            (ts_now),

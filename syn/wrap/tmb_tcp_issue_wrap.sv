@@ -2,10 +2,11 @@
 // tmb_tcp_issue_wrap.sv : event issue and issue-stage reads for unit timing
 // =============================================================================
 
-// The issue stage with the configuration and mirror tables, their issue read
-// ports and the TCB RAM, as tmb_tcp_state and tmb_tcp_tables connect them. Signals that come
-// from flops of other submodules (open sequencer, control builder, stage E
-// and the retransmit request) are registered here from ports.
+// The issue stage with the issue copy of the mirror, the option flops and
+// their read ports and the TCB RAM, as tmb_tcp_state and tmb_tcp_tables
+// connect them. Signals that come from flops of other submodules (open
+// sequencer, control builder, stage E, the write-back and the retransmit
+// request) are registered here from ports.
 module tmb_tcp_issue_wrap
   import tmb_pkg::*;
   import tmb_tcp_pkg::*;
@@ -90,6 +91,10 @@ module tmb_tcp_issue_wrap
   logic                            w_set_fin_sent_q;
   logic                            w_set_close_pending_q;
   logic          [ SESSIONS-1:0]   spec_busy_q;
+  logic                            scfg_wr_valid_q;
+  tmb_sess_cfg_wr_t                scfg_wr_q;
+  logic                            mirror_wr_valid_q;
+  tmb_mirror_wr_t                  mirror_wr_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -111,6 +116,10 @@ module tmb_tcp_issue_wrap
       w_set_fin_sent_q      <= 1'b0;
       w_set_close_pending_q <= 1'b0;
       spec_busy_q           <= '0;
+      scfg_wr_valid_q       <= 1'b0;
+      scfg_wr_q             <= '0;
+      mirror_wr_valid_q     <= 1'b0;
+      mirror_wr_q           <= '0;
     end else begin
       open_idle_q           <= open_idle;
       open_valid_q          <= open_valid;
@@ -130,6 +139,10 @@ module tmb_tcp_issue_wrap
       w_set_fin_sent_q      <= w_set_fin_sent;
       w_set_close_pending_q <= w_set_close_pending;
       spec_busy_q           <= spec_busy;
+      scfg_wr_valid_q       <= scfg_wr_valid;
+      scfg_wr_q             <= scfg_wr;
+      mirror_wr_valid_q     <= mirror_wr_valid;
+      mirror_wr_q           <= mirror_wr;
     end
   end
 
@@ -137,55 +150,55 @@ module tmb_tcp_issue_wrap
   // Tables
   // ===========================================================================
 
-  tmb_sess_cfg_t  [SESSIONS-1:0] sess_cfg;
-  tmb_mirror_t    [SESSIONS-1:0] mirror;
-  tmb_sess_cfg_t                 issue_cfg;
-  tmb_tcp_state_e [SESSIONS-1:0] sess_state;
-  logic           [ SESSIONS-1:0] issue_hot;
-  tmb_mirror_t                   issue_mir;
+  logic        issue;
+  tmb_tcp_ev_t issue_ev;
+
+  logic           [ SESSIONS-1:0][1:0] opt_q;
+  logic           [           1:0]      issue_opt;
+  tmb_tcp_state_e [ SESSIONS-1:0]       sess_state;
+  logic           [ SESSIONS-1:0]       issue_hot;
+  tmb_mirror_t                          issue_mir;
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                 mirror_ready;
+  // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int e = 0; e < SESSIONS; e++) begin
-        sess_cfg[e] <= SESS_CFG_RESET;
-        mirror[e]   <= '0;
-      end
+      sess_state <= '{default: TCP_CLOSED};
+      opt_q      <= '1;
     end else begin
-      if (scfg_wr_valid) sess_cfg[scfg_wr.session] <= scfg_wr.rec;
-      if (mirror_wr_valid) mirror[mirror_wr.session] <= mirror_wr.rec;
+      if (scfg_wr_valid_q) opt_q[scfg_wr_q.session] <= {scfg_wr_q.rec.ts_en, scfg_wr_q.rec.ws_en};
+      if (mirror_wr_valid_q) sess_state[mirror_wr_q.session] <= mirror_wr_q.rec.state;
     end
   end
 
   tmb_tcp_table_read #(
-      .T    (tmb_sess_cfg_t),
-      .RESET(SESS_CFG_RESET)
-  ) u_issue_cfg (
+      .T    (logic [1:0]),
+      .RESET(2'b11)
+  ) u_issue_opt (
       .clk       (clk),
       .rst_n     (rst_n),
-      .entries   (sess_cfg),
-      .wr_valid  (scfg_wr_valid),
-      .wr_session(scfg_wr.session),
-      .wr_data   (scfg_wr.rec),
+      .entries   (opt_q),
+      .wr_valid  (scfg_wr_valid_q),
+      .wr_session(scfg_wr_q.session),
+      .wr_data   ({scfg_wr_q.rec.ts_en, scfg_wr_q.rec.ws_en}),
       .rd_hot    (issue_hot),
-      .rd_data   (issue_cfg)
+      .rd_data   (issue_opt)
   );
 
-  tmb_tcp_table_read #(
+  tmb_sess_ram #(
       .T(tmb_mirror_t)
   ) u_issue_mir (
       .clk       (clk),
       .rst_n     (rst_n),
-      .entries   (mirror),
-      .wr_valid  (mirror_wr_valid),
-      .wr_session(mirror_wr.session),
-      .wr_data   (mirror_wr.rec),
-      .rd_hot    (issue_hot),
+      .ready     (mirror_ready),
+      .wr_valid  (mirror_wr_valid_q),
+      .wr_session(mirror_wr_q.session),
+      .wr_data   (mirror_wr_q.rec),
+      .rd_valid  (issue),
+      .rd_session(issue_ev.session),
       .rd_data   (issue_mir)
   );
-
-  always_comb begin
-    for (int s = 0; s < SESSIONS; s++) sess_state[s] = mirror[s].state;
-  end
 
   // ===========================================================================
   // Ring flags
@@ -193,8 +206,6 @@ module tmb_tcp_issue_wrap
 
   logic [SESSIONS-1:0] refresh;
   logic [SESSIONS-1:0] retx_busy;
-  logic                issue;
-  tmb_tcp_ev_t         issue_ev;
 
   tmb_tcp_ring u_ring (
       .clk            (clk),
@@ -207,14 +218,15 @@ module tmb_tcp_issue_wrap
       .e_session      (e_session_q),
       .w_valid        (w_valid_q),
       .w_session      (w_session_q),
-      .w_write_mirror (mirror_wr_valid),
+      .w_write_mirror (mirror_wr_valid_q),
       .w_room         (w_room),
       .refresh_issue  (issue && issue_ev.kind == EV_REFRESH),
       .refresh_session(issue_ev.session),
       .refresh        (refresh),
       .retx_busy      (retx_busy),
       .w_mir          (e_mir_q),
-      .mirror         (mirror)
+      .mirror_wr_valid(mirror_wr_valid_q),
+      .mirror_wr      (mirror_wr_q)
   );
 
   assign w_room_valid = w_valid_q;
@@ -310,8 +322,8 @@ module tmb_tcp_issue_wrap
     a_ctx.fin_sent      = a_fin_sent_q;
     a_ctx.close_pending = a_close_pending_q;
     a_ctx.mir           = issue_mir;
-    a_ctx.ts_en         = issue_cfg.ts_en;
-    a_ctx.ws_en         = issue_cfg.ws_en;
+    a_ctx.ts_en         = issue_opt[1];
+    a_ctx.ws_en         = issue_opt[0];
   end
 
   assign a_valid = a_valid_q;

@@ -3,15 +3,17 @@
 // =============================================================================
 
 // The stage A context and the TCB read address are registered here, as the
-// issue stage and the table read ports of tmb_tcp_state register them. The
-// mirror table read by the retransmit request sits in flops written one entry
-// per cycle, so the wrapper keeps its input count small.
+// issue stage of tmb_tcp_state registers them. The issue copy of the mirror
+// is read with the TCB and written by the write-back, as in tmb_tcp_tables.
 module tmb_tcp_pipe_wrap
   import tmb_pkg::*;
   import tmb_tcp_pkg::*;
 (
     input  logic                           clk,
+    // The sweep assertions of the mirror copy count as a synchronous use.
+    // verilator lint_off SYNCASYNCNET
     input  logic                           rst_n,
+    // verilator lint_on SYNCASYNCNET
     input  tmb_glb_cfg_t                   glb_cfg,
     // Stage A inputs
     input  logic                           a_valid,
@@ -19,12 +21,8 @@ module tmb_tcp_pipe_wrap
     input  logic            [        31:0] a_ts,
     input  logic                           a_fin_sent,
     input  logic                           a_close_pending,
-    input  tmb_mirror_t                    a_mir,
     input  logic                           a_ts_en,
     input  logic                           a_ws_en,
-    // Mirror table writes
-    input  logic                           tab_wr_valid,
-    input  tmb_mirror_wr_t                 tab_wr,
     input  logic            [SESSIONS-1:0] spec_busy,
     // Retransmit channel
     output logic                           retx_req_valid,
@@ -61,7 +59,6 @@ module tmb_tcp_pipe_wrap
   tmb_tcp_ctx_t                        a_ctx_q;
   logic                                issue_q;
   logic         [SESSION_W-1:0]        issue_session_q;
-  tmb_mirror_t  [ SESSIONS-1:0]        mirror_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -78,16 +75,11 @@ module tmb_tcp_pipe_wrap
       a_ctx_q.ts            <= a_ts;
       a_ctx_q.fin_sent      <= a_fin_sent;
       a_ctx_q.close_pending <= a_close_pending;
-      a_ctx_q.mir           <= a_mir;
       a_ctx_q.ts_en         <= a_ts_en;
       a_ctx_q.ws_en         <= a_ws_en;
       issue_q               <= a_valid;
       issue_session_q       <= a_ev.session;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (tab_wr_valid) mirror_q[tab_wr.session] <= tab_wr.rec;
   end
 
   // ===========================================================================
@@ -125,12 +117,38 @@ module tmb_tcp_pipe_wrap
       .wdata(w_tcb)
   );
 
+  tmb_mirror_t a_mir;
+  // verilator lint_off UNUSEDSIGNAL
+  logic        mirror_ready;
+  // verilator lint_on UNUSEDSIGNAL
+
+  tmb_sess_ram #(
+      .T(tmb_mirror_t)
+  ) u_issue_mir (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ready     (mirror_ready),
+      .wr_valid  (mirror_wr_valid),
+      .wr_session(mirror_wr.session),
+      .wr_data   (mirror_wr.rec),
+      .rd_valid  (issue_q),
+      .rd_session(issue_session_q),
+      .rd_data   (a_mir)
+  );
+
+  tmb_tcp_ctx_t a_ctx;
+
+  always_comb begin
+    a_ctx     = a_ctx_q;
+    a_ctx.mir = a_mir;
+  end
+
   tmb_tcp_pipe u_pipe (
       .clk       (clk),
       .rst_n     (rst_n),
       .glb_cfg   (glb_q),
       .a_valid   (a_valid_q),
-      .a_ctx     (a_ctx_q),
+      .a_ctx     (a_ctx),
       .a_tcb     (tmb_tcb_t'(tcb_rdata)),
       .fast_valid(fast_valid),
       .fast_req  (fast_req),
@@ -183,7 +201,8 @@ module tmb_tcp_pipe_wrap
       .refresh        (refresh),
       .retx_busy      (retx_busy),
       .w_mir          (w_ctx.mir),
-      .mirror         (mirror_q)
+      .mirror_wr_valid(mirror_wr_valid),
+      .mirror_wr      (mirror_wr)
   );
 
   always_comb begin
@@ -226,7 +245,8 @@ module tmb_tcp_pipe_wrap
   tmb_tcp_retx_req u_retx_req (
       .clk           (clk),
       .rst_n         (rst_n),
-      .mirror        (mirror_q),
+      .mirror_wr_valid(mirror_wr_valid),
+      .mirror_wr     (mirror_wr),
       .fast_valid    (fast_valid),
       .fast_req      (fast_req),
       .wb_retx       (w_act.retx),

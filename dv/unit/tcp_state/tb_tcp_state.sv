@@ -10,6 +10,7 @@ module tb_tcp_state;
   localparam logic [63:0] LFSR_RESET = 64'h5DEE_CE66_D1CE_4E5B;
   localparam int TAPS[4] = '{64, 45, 31, 14};
   localparam int RING = 4096;
+  localparam int SWEEP_CYCLES = SESSIONS + 1;  // reset sweep of the session tables
 
   // ===========================================================================
   // DUT
@@ -362,7 +363,7 @@ module tb_tcp_state;
         end
       end
       mir_rd_exp   <= mirror[mir_rd_session];
-      mir_rd_armed <= 1'b1;
+      mir_rd_armed <= (cyc >= SWEEP_CYCLES);
       table_checked++;
     end
   end
@@ -886,6 +887,9 @@ module tb_tcp_state;
     lfsr_checked  = 0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
+    // The host holds its writes until the session tables have swept their
+    // reset values
+    repeat (SWEEP_CYCLES) @(negedge clk);
     for (int s = 0; s < SESSIONS; s++) write_sess_cfg(s, sess_cfg_init[s]);
 
     // -------------------------------------------------------------------------
