@@ -36,9 +36,9 @@ The sub-modules are listed below.
      - TCB row, event, stage A flag, congestion datapath, write-back action and
        control segment types, serial compares, carry-save sums, lowest set bit
    * - tmb_tcp_tables
-     - Copies of the session configuration and receive mirror, the mirror
-       table, the registered table reads, ``sess_state`` and the host read
-       port
+     - Register-file copies of the mirror and session configuration, the
+       flop tables of state, 4-tuple keys, option enables and receive
+       mirror, and the host read port
    * - tmb_tcp_compare
      - Stage A compares of an event against its TCB row and mirror
    * - tmb_tcp_pipe
@@ -49,7 +49,8 @@ The sub-modules are listed below.
    * - tmb_tcp_timer_arm
      - Timer command mux and the fixed-delay arm bitmaps
    * - tmb_tcp_retx_req
-     - Retransmit request register and the pending-session path
+     - Retransmit request register, the pending-session path and its mirror
+       copy
    * - tmb_tcp_ctrl_tx
      - Per-session control segment requests, delayed ACK counting, session
        pick and field gather
@@ -69,9 +70,9 @@ The sub-modules are listed below.
 
 Each per-session table has one owner, which sends every write as a valid,
 a session and the whole new record in the cycle its own entry takes the
-value. A copy is a flop array in tmb_tcp_tables fed from that broadcast, so
-it equals the owner's entry in every cycle, including the reset value. The
-tables of the unit are listed below.
+value. Every copy in the unit is loaded from that broadcast, so it equals the
+owner's entry after every edge, including the reset value. The tables of the
+unit are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -97,44 +98,131 @@ tables of the unit are listed below.
      - ``mirror_wr``
      - 0
      - Issue stage, open sequencer, retransmit requests, control builder,
-       host read port
+       host read port, ``sess_state``
 
-``mirror_wr`` is the write enable, session and data of the mirror table
-itself, unregistered. The mirror table takes no other write, so a copy fed
-from ``mirror_wr`` cannot differ from it. ``sess_state`` is the state field of
-every mirror entry.
+``mirror_wr`` is the write enable, session and data of the mirror
+write-back, unregistered. Nothing else writes the mirror, so a copy fed from
+``mirror_wr`` cannot differ from the mirror of the other units.
 
-2.2 Registered reads
---------------------
+2.2 Register-file copies
+------------------------
 
-A select that is registered ahead of its use goes through a read port of the
-table (tmb_tcp_table_read). The port loads the entry of its session, or the
-broadcast record when a write to that session arrives in the same cycle, so
-the registered value equals the entry in the cycle it is used. Every port
-selects with a one-hot session. Each entry is masked by its select line and
-the masked entries meet in a balanced OR tree, so a select line drives one
-gate per bit. A binary address had to be buffered to every bit of every
-entry, which cost about 1.9 ns of buffer chains at WC. The selects that are
-registered ahead are listed below.
+The mirror (226 bits a session, 14,464 bits in all) and the session
+configuration (128 bits, 8,192 bits) are held in 1R1W register files
+(tmb_sess_ram over fakeregfile_64x64). A register file has one read port, so
+each reader that reads at its own session in a cycle has its own copy, and
+every copy takes the same write stream. The copies are listed below.
 
 .. list-table::
    :header-rows: 1
 
-   * - Select
-     - Index source
-     - Used in
-   * - Mirror and configuration of the issuing event
-     - ``issue_hot`` of the arbitration, the grant applied to each source's
-       session decoded from its register
+   * - Copy
+     - Record
+     - Macros
+     - Read index
+     - Writes
+     - Data used in
+   * - Mirror, issue
+     - tmb_mirror_t
+     - 4
+     - ``issue_ev.session`` of the issue cycle
+     - ``mirror_wr``
      - Stage A
-   * - Mirror, configuration and receive mirror of the control builder
-     - The one-hot copy of the registered pick
+   * - Mirror, control
+     - tmb_mirror_t
+     - 4
+     - Registered pick of tmb_tcp_ctrl_tx
+     - ``mirror_wr``
      - Frame kind decision and field gather
+   * - Mirror, host
+     - tmb_mirror_t
+     - 4
+     - ``mir_rd_session``, every cycle
+     - ``mirror_wr`` one cycle late
+     - ``mir_rd``
+   * - Mirror, retransmit (tmb_tcp_retx_req)
+     - state, snd_una, snd_max, peer_mss
+     - 2
+     - Pick of the pending bitmap
+     - ``mirror_wr`` one cycle late
+     - Request length and drop
+   * - Configuration, control
+     - tmb_sess_cfg_t
+     - 2
+     - Registered pick of tmb_tcp_ctrl_tx
+     - ``scfg_wr``
+     - Field gather
 
-The host read port ``mir_rd`` is a flop loaded in every cycle with the mirror
-entry of ``mir_rd_session``, decoded at the port, as it stands in that cycle,
-without the bypass,
-so a read returns the entry of the cycle in which its address was presented.
+The read is registered, with data in the cycle after the index, as the flop
+tables gave it. A read of a copy returns the entry after the writes of the
+read cycle, and when the write of that cycle is to the read session the
+written record comes from a bypass register, because the register file
+returns undefined data for a read of the address it writes. The issue read
+never needs the bypass, because a session is busy from its issue to its
+write-back (section 3.3). The host and retransmit copies take each write one
+cycle after ``mirror_wr``, so their read returns the entry as it stood in the
+read cycle, without the write-back of that cycle. The host read port is
+specified so (interface section 6.1), and the retransmit pick keeps the values
+it had from the flop table. A write-back in the cycle before the read reaches
+these copies in the read cycle and is returned by the bypass.
+
+A register-file address is a handful of loads, so the late issue index drives
+the copies directly. The 2-bit option table of the issue stage and the
+receive mirror of the control builder are still read through one-hot AND-OR
+ports (tmb_tcp_table_read), selected by ``issue_hot`` and by the one-hot copy
+of the pick.
+
+2.3 Flop tables
+---------------
+
+The per-session bits that must be seen for every session at once stay in
+flops. No flop table of the unit is over 4,096 bits. They are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Bits
+     - Reason
+   * - State (from ``mirror_wr``)
+     - 256
+     - ``sess_state`` is read for every session by tmb_host, tmb_tcp_rx and
+       the 4-tuple compare
+   * - 4-tuple key: peer_ip, peer_port (``scfg_wr``), local_port
+       (``mirror_wr``)
+     - 4,096
+     - Compared with a new tuple for every session in one cycle by
+       tmb_tcp_open, and read at the write-back session for ``cam_wr``
+   * - ts_en, ws_en
+     - 128
+     - Read by the issue stage, too narrow for a register file
+   * - Receive mirror
+     - 2,112
+     - Two write lanes in one cycle
+   * - Control requests, duplicate counts and references, delayed-ACK
+       counts, held frames (tmb_tcp_ctrl_tx)
+     - 3,008
+     - Set by segments and write-backs and cleared by the pick in one cycle
+   * - Busy, FIN sent, close pending, refresh, retransmit pending, arm
+       bitmaps
+     - 64 each
+     - Searched by the issue arbitration and the pickers
+
+2.4 Reset sweep
+---------------
+
+Register-file contents are not reset. From the first cycle after reset every
+copy writes its reset record into entry 0, 1 and so on, one per cycle, so the
+sweep fills the first ``SESSIONS`` cycles, and every copy of every unit is
+ready in the same cycle. An asynchronous reset in mid-sweep starts the sweep
+again at entry 0 and clears the delayed writes and every pipeline valid, so
+no half-swept entry or write in flight survives. Nothing may read or write a
+copy during the sweep, which tmb_sess_ram asserts. Commands and configuration
+writes come from tmb_host, which holds APB and the order channel until its
+own tables are ready. Segments need a CAM entry, commits an admitted order and
+expiries an armed timer, so none can arrive. Control, refresh and retransmit
+requests need a write-back or a pin. The host read port is addressed in every
+cycle, so its read is enabled by the copy's ready.
 
 3 Event pipeline
 ================
@@ -337,10 +425,11 @@ Request flags, duplicate counts with their rcv_nxt reference and delayed-ACK
 counts are flops per session in tmb_tcp_ctrl_tx. A round-robin pick over the
 sessions with requests starts a frame only when no other frame is being
 built. The picked session is registered, together with a one-hot copy, and
-addresses the table read ports (section 2.2) from that register. Its entries
-arrive in the next cycle, and the session is served in the cycle after the
-pick register was loaded. The kind decision and the field gather thus read
-flops, and the per-session flags and counts of the served session are read
+addresses the control copies and the receive mirror port (section 2.2) from
+that register. Its entries arrive in the next cycle, and the session is served
+in the cycle after the pick register was loaded. The kind decision and the
+field gather read the registered data, and the per-session flags and counts
+of the served session are read
 through AND-OR trees of the one-hot copy, so no select net reaches every
 entry. tmb_tcp_ctrl_build takes the gathered fields of one frame at once, so
 a configuration write never gives a frame half old and half new fields. The
@@ -368,9 +457,9 @@ assertion checks that every offered frame is 60 to 80 bytes long.
 tmb_tcp_open accepts one OPEN at a time. It requests the first port sample in
 its start cycle, compares the candidate 4-tuple with all 64 sessions in one
 registered stage, repeats the draw on a match, then takes the ISN and offset
-samples and offers an open event to the pipeline. The compare reads the
-configuration copy and the mirror table in flops, with no select, so a
-configuration write on the same edge gives the same result as in the owner.
+samples and offers an open event to the pipeline. The compare reads the state
+and 4-tuple key flops (section 2.3), with no select, so a configuration write
+on the same edge gives the same result as in the owner.
 The open event waits while the session still has control segment requests
 or frames in the control builder. tmb_tcp_ctrl_tx counts the frames of each
 session from their gather to their last beat (two bits a session, at most
@@ -395,8 +484,10 @@ TCP checksums. It owns the session configuration and receive tables the way
 tmb_host and tmb_tcp_rx do and sends their writes on ``scfg_wr`` and
 ``rxm_wr``, the rx_ctl OPEN on lane 1. Its mirror checks read a copy loaded
 from ``mirror_wr``. In every cycle it compares ``sess_state`` with that copy
-and ``mir_rd`` with the copy's entry of the previous cycle, and
-``mir_rd_session`` sweeps all sessions every 64 cycles. It is run with
+and, from the end of the reset sweep, ``mir_rd`` with the copy's entry of
+the previous cycle, and ``mir_rd_session`` sweeps all sessions every 64
+cycles. Like tmb_host, it sends its first configuration writes after the
+sweep. It is run with
 
    scripts/run_unit_tests.sh build/unit tcp_state
 
@@ -448,12 +539,10 @@ scheduler is released, the two ACKs and the RST must carry the old local port,
 the old rcv_nxt and the old snd_max and leave before the mirror shows
 SYN_SENT, and the SYN must carry the new port.
 
-Two reset values in the unit cannot be observed at its ports. The retransmit
-pending bitmap drains one session every two cycles after reset and drops each
-entry whose session is CLOSED or SYN_SENT, so every bit is clear by cycle 127.
-No session can leave CLOSED before cycle 130, because the open event is issued
-only after three LFSR samples spaced 64 cycles apart, the first in cycle 1.
-The FIN request flag is set only by write-backs of synchronized states, and the
+The retransmit pending bitmap must reset to zero, because a set bit would be
+picked during the reset sweep and read the retransmit copy, which tmb_sess_ram
+reports. The reset value of the FIN request flag cannot be observed at the ports of
+the unit. The flag is set only by write-backs of synchronized states, and the
 open event of a session is held while that session has any queued control
 request, so the flag is always clear while the session is in SYN_SENT and the
 clear in that state has no effect.

@@ -40,6 +40,7 @@ module tmb_tcp_retx_req
 
   // Writes reach the copy one cycle late, so a pick reads the entry as it
   // stood in the pick cycle, without the write-back of that cycle.
+  logic [  SESSION_W:0] retx_pick;
   logic                 view_wr_valid_q;
   logic [SESSION_W-1:0] view_wr_session_q;
   retx_view_t           view_wr_q;
@@ -95,7 +96,6 @@ module tmb_tcp_retx_req
   REQ_T                 rq_q;
   logic                 rq_free;
   logic                 fast_load;
-  logic [  SESSION_W:0] retx_pick;
   logic                 r1_valid_q;
   logic [SESSION_W-1:0] r1_session_q;
   logic [         31:0] r1_una;
