@@ -67,11 +67,18 @@ module tmb_sess_ram
   // One register file per read port, all written alike. A read that meets a
   // write of its session in the same cycle takes the written record from a
   // register at the output, because the register file returns undefined data
-  // for a read of the address being written.
+  // for a read of the address being written. The register takes every write,
+  // so the late read index reaches only the hit flag and not its enables.
+  T bypass_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bypass_q <= RESET;
+    else if (wr_valid) bypass_q <= wr_data;
+  end
+
   for (genvar r = 0; r < READS; r++) begin : g_read
     logic             hit;
     logic             hit_q;
-    T                 bypass_q;
     // The padding above the record is written as zero and never read
     // verilator lint_off UNUSEDSIGNAL
     logic [RAM_W-1:0] ram_rdata;
@@ -93,13 +100,8 @@ module tmb_sess_ram
     );
 
     always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        hit_q    <= 1'b0;
-        bypass_q <= RESET;
-      end else if (rd_valid[r]) begin
-        hit_q <= hit;
-        if (hit) bypass_q <= wr_data;
-      end
+      if (!rst_n) hit_q <= 1'b0;
+      else if (rd_valid[r]) hit_q <= hit;
     end
 
     assign rd_data[r] = hit_q ? bypass_q : T'(ram_rdata[DATA_W-1:0]);

@@ -29,7 +29,8 @@ module tmb_tcp_issue
     input  logic                           timer_exp_valid,
     output logic                           timer_exp_ready,
     input  TIMER_EXP_T                     timer_exp,
-    // Session state
+    // Session tables, swept after reset until ready
+    input  logic                           tables_ready,
     input  tmb_tcp_state_e [ SESSIONS-1:0] sess_state,
     input  logic           [ SESSIONS-1:0] busy,
     input  logic           [ SESSIONS-1:0] fin_sent,
@@ -59,8 +60,15 @@ module tmb_tcp_issue
     output logic           [SESSION_W-1:0] delack_session
 );
 
+  // The ports take transfers from the first cycle after reset, but no event
+  // leaves its input register before the session tables have swept their
+  // reset values, because the issue reads them. An OPEN reads only flops, so
+  // its draw starts at once.
   logic run;
+  logic go;
+
   assign run = rst_n;
+  assign go  = run && tables_ready;
 
   // ===========================================================================
   // Command register
@@ -208,37 +216,37 @@ module tmb_tcp_issue
     issue_ev.commit = commit_in;
     issue_ev.tmr    = exp_in.kind;
     issue_ev.open   = open_data;
-    issue           = run;
+    issue           = go;
     seg_in_ready    = 1'b0;
     commit_in_ready = 1'b0;
-    exp_in_ready    = run && exp_in_valid && tmr_delack;
+    exp_in_ready    = go && exp_in_valid && tmr_delack;
     cmd_in_take     = run && cmd_in_valid_q && (cmd_in_q.op == CMD_OPEN);
     open_ready      = 1'b0;
     if (cand_seg) begin
       issue_ev.kind    = EV_SEG;
       issue_ev.session = seg_in.session;
       issue_hot        = seg_hot;
-      seg_in_ready     = run;
+      seg_in_ready     = go;
     end else if (cand_commit) begin
       issue_ev.kind    = EV_COMMIT;
       issue_ev.session = commit_in.session;
       issue_hot        = commit_hot;
-      commit_in_ready  = run;
+      commit_in_ready  = go;
     end else if (cand_timer) begin
       issue_ev.kind    = EV_TIMER;
       issue_ev.session = exp_in.session;
       issue_hot        = exp_hot;
-      exp_in_ready     = run;
+      exp_in_ready     = go;
     end else if (cand_cmd) begin
       issue_ev.kind    = (cmd_in_q.op == CMD_CLOSE) ? EV_CLOSE : EV_RESET;
       issue_ev.session = cmd_in_q.session;
       issue_hot        = cmd_hot;
-      cmd_in_take      = run;
+      cmd_in_take      = go;
     end else if (cand_open) begin
       issue_ev.kind    = EV_OPEN;
       issue_ev.session = open_session;
       issue_hot        = open_hot;
-      open_ready       = run;
+      open_ready       = go;
     end else if (cand_fin) begin
       issue_ev.kind    = EV_FIN;
       issue_ev.session = fin_pick[SESSION_W-1:0];
@@ -263,6 +271,10 @@ module tmb_tcp_issue
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  a_issue_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) issue || seg_fire || delack_fire |-> tables_ready)
+  else $error("tmb_tcp_issue: event taken during the table reset sweep");
+
   a_issue_not_busy :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> !busy[issue_ev.session])
   else $error("tmb_tcp_issue: event issued for a session in the pipeline");

@@ -241,6 +241,7 @@ module tmb_tcp_state
       .timer_exp_valid   (timer_exp_valid),
       .timer_exp_ready   (timer_exp_ready),
       .timer_exp         (timer_exp),
+      .tables_ready      (tables_ready),
       .sess_state        (sess_state),
       .busy              (busy_q),
       .fin_sent          (fin_sent_q),

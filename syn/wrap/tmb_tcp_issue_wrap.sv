@@ -158,9 +158,7 @@ module tmb_tcp_issue_wrap
   tmb_tcp_state_e [ SESSIONS-1:0]       sess_state;
   logic           [ SESSIONS-1:0]       issue_hot;
   tmb_mirror_t                          issue_mir;
-  // verilator lint_off UNUSEDSIGNAL
   logic                                 mirror_ready;
-  // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -254,6 +252,7 @@ module tmb_tcp_issue_wrap
       .timer_exp_valid   (timer_exp_valid),
       .timer_exp_ready   (timer_exp_ready),
       .timer_exp         (timer_exp),
+      .tables_ready      (mirror_ready),
       .sess_state        (sess_state),
       .busy              (busy_q),
       .fin_sent          (fin_sent_q),

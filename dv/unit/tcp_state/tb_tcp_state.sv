@@ -1689,6 +1689,73 @@ module tb_tcp_state;
       check(mirror[9].state == TCP_SYN_SENT, "open after reset");
     end
 
+    // -------------------------------------------------------------------------
+    // Commands from the first cycle after reset wait for the sweep
+    // -------------------------------------------------------------------------
+    begin
+      int waited;
+      @(negedge clk);
+      rst_n = 1'b0;
+      repeat (3) @(negedge clk);
+      for (int s = 0; s < SESSIONS; s++) tm_armed[s] = '{default: 0};
+      frames.delete();
+      cmd_valid   = 1'b1;
+      cmd.session = 6'd12;
+      cmd.op      = CMD_RESET;
+      rst_n       = 1'b1;
+      #2;
+      check(cmd_ready, "RESET taken in the first cycle after reset");
+      @(negedge clk);
+      cmd.session = 6'd13;
+      cmd.op      = CMD_CLOSE;
+      waited      = 0;
+      #2;
+      while (!cmd_ready) begin
+        @(negedge clk);
+        #2;
+        waited++;
+      end
+      @(negedge clk);
+      cmd_valid = 1'b0;
+      check(waited >= SESSIONS - 1, $sformatf(
+            "second command taken %0d cycles later, before the sweep ended", waited));
+      settle(200);
+      check(frames.size() == 0, "no segment for commands to closed sessions");
+      for (int s = 0; s < SESSIONS; s++) begin
+        check(sess_state[s] == TCP_CLOSED && mirror[s].state == TCP_CLOSED,
+              $sformatf("session %0d closed after commands in the sweep", s));
+      end
+    end
+
+    // -------------------------------------------------------------------------
+    // Reset in mid-sweep, then a configuration write and an open
+    // -------------------------------------------------------------------------
+    begin
+      seg_info_t si;
+      @(negedge clk);
+      rst_n = 1'b0;
+      repeat (3) @(negedge clk);
+      for (int s = 0; s < SESSIONS; s++) tm_armed[s] = '{default: 0};
+      rst_n = 1'b1;
+      repeat (SESSIONS / 2) @(negedge clk);
+      rst_n = 1'b0;
+      repeat (2) @(negedge clk);
+      rst_n = 1'b1;
+      repeat (SWEEP_CYCLES) @(negedge clk);
+      check(mirror[9].state == TCP_CLOSED && sess_state[9] == TCP_CLOSED,
+            "reset in mid-sweep closes every session");
+      write_sess_cfg(5, sess_cfg_init[5]);
+      frames.delete();
+      cams.delete();
+      send_cmd(5, CMD_OPEN);
+      next_frame(si, 400);
+      check(si.flags == 8'h02 && si.dport == 32'(sess_cfg_init[5].peer_port),
+            "SYN to the configured peer after a reset in mid-sweep");
+      check(cams.size() == 1 && cams[0].peer_ip == sess_cfg_init[5].peer_ip,
+            "CAM entry of the configured peer after a reset in mid-sweep");
+      check(mirror[5].state == TCP_SYN_SENT, "open after a reset in mid-sweep");
+    end
+
     $display("LFSR compared over %0d cycles", lfsr_checked);
     $display("State vector and read port compared over %0d cycles", table_checked);
     for (int w = 0; w < 2; w++) begin
