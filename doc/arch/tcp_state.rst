@@ -217,12 +217,20 @@ sweep fills the first ``SESSIONS`` cycles, and every copy of every unit is
 ready in the same cycle. An asynchronous reset in mid-sweep starts the sweep
 again at entry 0 and clears the delayed writes and every pipeline valid, so
 no half-swept entry or write in flight survives. Nothing may read or write a
-copy during the sweep, which tmb_sess_ram asserts. Commands and configuration
-writes come from tmb_host, which holds APB and the order channel until its
-own tables are ready. Segments need a CAM entry, commits an admitted order and
-expiries an armed timer, so none can arrive. Control, refresh and retransmit
-requests need a write-back or a pin. The host read port is addressed in every
-cycle, so its read is enabled by the copy's ready.
+copy during the sweep, which tmb_sess_ram asserts.
+
+The event ports take transfers from the first cycle after reset, as before,
+but tmb_tcp_issue issues no event and passes no segment or delayed-ACK expiry
+to the control builder until the copies are ready. A transfer taken during the
+sweep waits in its input register, and the port backpressures when that
+register is full. An OPEN starts its draw at once, because the 4-tuple compare
+reads only flops, and its open event is issued no earlier than cycle 130. All
+control, refresh and retransmit requests follow from events or pins, so none
+is raised during the sweep. The host read port is addressed in every cycle, so
+its read is enabled by the copy's ready. ``scfg_wr`` has no ready. A
+configuration write during the sweep would be lost in the configuration copy
+while the 4-tuple key flops took it, so tmb_host must hold APB until the sweep
+has ended, and it does.
 
 3 Event pipeline
 ================
