@@ -155,9 +155,9 @@ more at the end.
 =======
 
 The tests are listed in ``dv/tests/tcp.list`` as name, seed and plusargs, and
-are described below. tcp_keepalive_probes, tcp_open_port_collision_syn_sent,
-tcp_send_wrap_wscale14 and the ARP and ICMP tests are listed in
-``dv/tests/cfg.list``.
+are described below. tcp_keepalive_probes, tcp_keepalive_limit,
+tcp_open_port_collision_syn_sent, tcp_send_wrap_wscale14 and the ARP and
+ICMP tests are listed in ``dv/tests/cfg.list``.
 
 .. list-table::
    :header-rows: 1
@@ -217,6 +217,15 @@ tcp_send_wrap_wscale14 and the ARP and ICMP tests are listed in
        and a bad FCS while orders are requested every 40 cycles
      - Every order frame's TSecr is a value the model held, never the bad
        segment's TSval, RX_FCS_ERR counts 1
+   * - rx_fcs_pending_moves_nothing
+     - Order A is committed and its ACK held by the peer. A 1,400-byte
+       segment that acknowledges A and carries a TSval far above ts_recent
+       arrives while orders are requested every 20 cycles and SND_UNA is read
+       back to back
+     - No engine frame whose /S/ is at or before the segment's last FCS byte
+       carries its TSval as TSecr or its end as ACK, no SND_UNA read whose
+       first access cycle is at or before that byte returns A's end, and a
+       later read does
    * - tcp_ring_before_window
      - The link loses every engine data segment while 32 orders of 128
        bytes fill the ring (cwnd 4,380), then 40 requests come every 27
@@ -318,6 +327,16 @@ tcp_send_wrap_wscale14 and the ARP and ICMP tests are listed in
      - Probes at snd_una - 1 with rcv_nxt, each one idle time (one tick
        either way) after the last segment received or the previous
        unanswered probe, session still ESTABLISHED and no RST
+   * - tcp_keepalive_limit
+     - KEEPALIVE of 8 ticks with PROBES at its reset value 9 (seed 1), 3
+       with two probes answered first (seed 2) and 1 (seed 3). The link
+       holds the peer's frames from the SYN-ACK or from the last answer on
+     - KEEPALIVE reads 0x09000000 after reset. Exactly PROBES probes, the
+       first one idle time after the end of the SYN-ACK or of the last
+       accepted segment and each later one, and the RST, one idle time after
+       the one before (one tick either way). Session CLOSED, SESS_EVENT
+       CLOSED and KEEPALIVE after ESTABLISHED and nothing more, IRQ_STATUS
+       CLOSED and KEEPALIVE without TIMEOUT, RST_SENT 1
    * - tcp_open_port_collision_syn_sent
      - As tcp_open_port_collision, with the first session in SYN_SENT
        toward a peer that never answers
@@ -464,9 +483,9 @@ tcp_send_wrap_wscale14 and the ARP and ICMP tests are listed in
      - Both route types with 1, 2 and 9 addresses and pointers 4, the last
        address, M, M + 2, M + 5, 0 and 255, an empty route with pointer 3,
        and an incomplete route after a Record Route
-     - No reply and no count for a pointer from 4 to M (20 requests), every
-       other request answered with all option bytes 0 and the request's
-       source as destination, no RX_CTL_DROP
+     - No reply for a pointer from 4 to M (20 requests) and ICMP_UNANSWERED
+       20, every other request answered with all option bytes 0 and the
+       request's source as destination, no RX_CTL_DROP
    * - icmp_echo_route_malformed
      - For both route types, a complete route made unusable by an option
        length of 0 or 1, an option or route past the header, a type in the
@@ -580,6 +599,8 @@ prints ``cover NAME`` lines where the point is counted rather than forced.
      - tcp_send_wrap_wscale14
    * - Keepalive probe answered and unanswered
      - tcp_keepalive_probes
+   * - Keepalive probe limit reached, from the SYN-ACK and from an answer
+     - tcp_keepalive_limit
    * - Ring reused beyond 4,096 bytes per session
      - tcp_orders_acked
    * - FIN behind an order in flight
@@ -647,7 +668,7 @@ and no drop counter moved. The test prints ``target rx_rate_64b`` with
 
 tcp_keepalive_probes, tcp_open_port_collision_syn_sent and
 tcp_send_wrap_wscale14 (``dv/tests/cfg.list``) pass with seeds 1 to 3. The
-interface specification sets no limit on unanswered keepalive probes, so
+test writes KEEPALIVE with PROBES 0, which sets no limit, so
 tcp_keepalive_probes checks that the session stays ESTABLISHED and sends no
 RST while four probes go unanswered.
 

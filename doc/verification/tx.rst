@@ -213,6 +213,16 @@ The tests and what each checks are listed below. Each runs with the seeds in
        taken in the first cycle after reset and refused NOT_EST, an APB read
        starting in that cycle returns ID, and the block opens a session and
        commits an order again
+   * - reset_sweep_first_access
+     - An APB write of PEER_IP of the last session and an order request are
+       held from the first cycle after reset (cycle 1), after a power-up
+       reset and again after a reset released halfway through a sweep.
+       ord_req_tready stays low in cycles 1 to N and pready up to N+2
+       (N sessions, interface section 8). The request transfers in N+1 and
+       is refused NOT_EST in N+3, the write completes in N+3, ord_fld,
+       ord_dec and htx are ready in cycle 1, the written value reads back in
+       the next access, and STATE, MODE, SND_MAX, CREDIT and PEER_IP read
+       their reset values with two wait states
    * - cfg_write_meets_request
      - A write of PEER_MAC_LO, then of VLAN (tag mode and VID), with its
        last access cycle swept from two cycles before to two cycles after an

@@ -147,6 +147,10 @@ inline Echo routed_echo(const std::string& name, Bytes options, int tags = 0, si
   return e;
 }
 
+// Counter of the requests that section 11.4.6 drops unanswered (interface
+// section 6.4)
+constexpr unsigned STAT_ICMP_UNANSWERED = 36;
+
 // =============================================================================
 // Requests and replies of a run
 // =============================================================================
@@ -166,6 +170,8 @@ struct EchoRun {
   unsigned                 unanswered = 0;
   unsigned                 stamped = 0;
   TickClock                clock;
+  // Checks ICMP_UNANSWERED against the requests not answered
+  bool                     count_unanswered = false;
 
   // Cycle of each request's /T/ on XGMII RX, 0 until it is seen, and the
   // reply latency bound checked on an idle port (0: not checked)
@@ -265,6 +271,11 @@ struct EchoRun {
     }
     env.check(t.stat(TMB_STAT_ICMP_REPLIES) == replies.size(),
               what + ": ICMP_REPLIES " + std::to_string(t.stat(TMB_STAT_ICMP_REPLIES)));
+    if (count_unanswered) {
+      uint64_t dropped = t.stat(STAT_ICMP_UNANSWERED);
+      env.check(dropped == unanswered, what + ": ICMP_UNANSWERED " + std::to_string(dropped) + ", expected " +
+                                           std::to_string(unanswered));
+    }
     env.note("%s: %zu replies, %u with a reversed route, %u with a timestamp, %u requests not answered",
              what.c_str(), replies.size(), routed, stamped, unanswered);
   }

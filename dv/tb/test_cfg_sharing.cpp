@@ -696,7 +696,7 @@ TB_TEST(cfg_write_queued_order) {
       bench.drain();
 
       // The port compares the frame with the model, which takes the
-      // values in force in S-1; here the test names which ones it saw
+      // values in force in the offer cycle; the test checks the edge too
       const OrderRecord& record = bench.port.record(index);
       if (!record.wire_seen || record.end_code != END_COMMITTED) {
         if (wrong++ < 5)
@@ -718,6 +718,11 @@ TB_TEST(cfg_write_queued_order) {
       bool expect_new = access + 1 <= offer;
       if (is_new) new_seen++;
       if (is_old) old_seen++;
+      if ((expect_new ? !is_new : !is_old) && wrong++ < 5)
+        env.error(text("%s access S%+lld, offer S%+lld: frame carries %s values, expected the %s ones",
+                       pass == 0 ? "VLAN" : "PEER_MAC_LO", (long long)access - (long long)record.start,
+                       (long long)offer - (long long)record.start, is_new ? "the new" : is_old ? "the old" : "mixed",
+                       expect_new ? "new" : "old"));
       env.note("%s access S%+lld, offer S%+lld: %s values expected, %s seen",
                pass == 0 ? "VLAN" : "PEER_MAC_LO", (long long)access - (long long)record.start,
                (long long)offer - (long long)record.start, expect_new ? "new" : "old",

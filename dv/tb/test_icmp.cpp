@@ -290,8 +290,9 @@ TB_TEST(icmp_echo_ssrr) { run_routes(env, OPT_SSRR); }
 // =============================================================================
 
 // A single route with a pointer from 4 to M has not reached its final
-// destination, and the request is not answered and not counted (interface
-// section 11.4.6). A route with another pointer that is not M + 1 is not
+// destination, and the request is dropped unanswered and counted in
+// ICMP_UNANSWERED (interface section 11.4.6), which icmp_echo_unanswered_count
+// reads. A route with another pointer that is not M + 1 is not
 // usable, and its request is answered directly, with every option byte 0 and
 // the request's source as destination (section 11.4.4). Each request waits
 // for the one before it to be answered or released.

@@ -559,6 +559,70 @@ Bytes random_option(TbEnv& env, size_t room) {
 
 }  // namespace
 
+// =============================================================================
+// Count of unanswered requests
+// =============================================================================
+
+// Requests of every kind that interface section 11.4.6 drops (an incomplete
+// LSRR and SSRR, a Record Route with room for part of an address, a
+// Timestamp with room for part of an entry and one full at overflow 15) are
+// sent one at a time between answered ones with complete or no routes, then
+// 60 random option lists. ICMP_UNANSWERED is read after every request and
+// must have counted exactly the requests the reference leaves unanswered by
+// then, and ICMP_REPLIES the replies.
+TB_TEST(icmp_echo_unanswered_count) {
+  TcpEnv t(env);
+  t.start();
+  PlannedRun run(t);
+  run.run.count_unanswered = true;
+  unsigned wrong = 0;
+  auto     counted = [&](const std::string& name) {
+    env.step(100);
+    uint64_t dropped = t.stat(STAT_ICMP_UNANSWERED);
+    if (dropped != run.run.unanswered && wrong++ < 6)
+      env.error(text("after %s: ICMP_UNANSWERED %llu, expected %u", name.c_str(), (unsigned long long)dropped,
+                     run.run.unanswered));
+  };
+
+  std::vector<uint32_t> two{random_address(env), random_address(env)};
+  for (uint8_t kind : {OPT_LSRR, OPT_SSRR}) {
+    std::string name = kind == OPT_LSRR ? "LSRR" : "SSRR";
+    run.add(name + " incomplete, pointer 4", joined({route_option(kind, two, 4)}), false);
+    counted(name + " incomplete, pointer 4");
+    run.add(name + " complete", joined({route_option(kind, two, 12)}), true);
+    counted(name + " complete");
+    run.add(name + " incomplete, pointer M", joined({route_option(kind, two, 11)}), false);
+    counted(name + " incomplete, pointer M");
+  }
+  run.add("Record Route with room for part of an address", joined({record_route(env, 1, 1, 2)}), false);
+  counted("partial Record Route");
+  run.add("no options", {}, true);
+  counted("no options");
+  run.add("Timestamp with room for part of an entry", joined({timestamp(env, 1, 1, 1, 4)}), false);
+  counted("partial Timestamp");
+  run.add("Timestamp full at overflow 15", joined({timestamp(env, 0, 3, 3, 0, 15)}), false);
+  counted("full Timestamp at overflow 15");
+  run.add("Timestamp full at overflow 14", joined({timestamp(env, 0, 3, 3, 0, 14)}), true);
+  counted("full Timestamp at overflow 14");
+
+  for (int i = 0; i < 60; i++) {
+    size_t words = size_t(env.random(1, 10));
+    Bytes  options;
+    while (options.size() < 4 * words) {
+      Bytes option = random_option(env, 4 * words - options.size());
+      options.insert(options.end(), option.begin(), option.end());
+    }
+    std::string name = text("mix %d", i);
+    Echo        e = routed_echo(name, options, int(env.random(0, 2)), size_t(env.random(0, 300)));
+    Bytes       request = run.run.expect(e, env);
+    t.inject(request);
+    env.step(REQUEST_GAP + request.size() / 8);
+    counted(name);
+  }
+  run.check("unanswered count");
+  t.final_checks(true);
+}
+
 // Random lists of NOP, End of Option List, Record Route, Timestamp, source
 // routes and an unknown type, with random lengths, pointers, flags and
 // overflow counts, filling up to 40 option bytes. The reference built from

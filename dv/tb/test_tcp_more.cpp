@@ -8,6 +8,7 @@
 #include "tcp_env.h"
 
 using tmb_tb::TbEnv;
+using tmb_tb::text;
 
 namespace tmb_tcp_tb {
 
@@ -98,6 +99,124 @@ TB_TEST(tcp_keepalive_probes) {
   t.hold_link = false;
   t.run_until_quiet(20000, "held answers delivered");
   t.final_checks(true);
+}
+
+// =============================================================================
+// Keepalive probe limit
+// =============================================================================
+
+namespace {
+
+// KEEPALIVE.PROBES, SESS_EVENT.KEEPALIVE and IRQ_STATUS.KEEPALIVE of
+// interface sections 6.3 and 7
+constexpr uint32_t KEEPALIVE_PROBES_SHIFT = 24;
+constexpr uint32_t KEEPALIVE_PROBES_MASK  = 0x0F000000u;
+constexpr uint32_t KEEPALIVE_RESET        = 0x09000000u;
+constexpr uint32_t EVENT_KEEPALIVE_MASK   = 0x00002000u;
+constexpr uint32_t IRQ_KEEPALIVE_MASK     = 0x00000040u;
+
+}  // namespace
+
+// KEEPALIVE has its reset value (PROBES 9) or, with +probes=N, PROBES N,
+// and TICKS is 8. The peer either stays silent after the SYN-ACK, or with
+// +answered=M answers M probes and then stays silent. From the SYN-ACK, or
+// from the last segment the engine accepted, the expiries of the next N idle
+// periods send one probe each, and the expiry after them sends an RST that
+// closes the session, reported by SESS_EVENT with CLOSED and KEEPALIVE and
+// by IRQ_STATUS (interface section 10.5.4). The first period after the
+// SYN-ACK is timed from the end of the SYN-ACK on XGMII RX, and every later
+// one from the probe or RST before it, with one tick either way for the
+// tick phase.
+TB_TEST(tcp_keepalive_limit) {
+  TcpEnv t(env);
+  t.start();
+  const uint32_t idle_ticks = 8;
+  const int      answered   = int(env.plusarg_int("answered", 0));
+  uint32_t       reset_value = t.apb.read_value(TMB_REG_KEEPALIVE);
+  env.check(reset_value == KEEPALIVE_RESET, text("KEEPALIVE reads 0x%08x after reset, expected 0x%08x",
+                                                 reset_value, KEEPALIVE_RESET));
+  uint32_t probes_field = (reset_value & KEEPALIVE_PROBES_MASK) >> KEEPALIVE_PROBES_SHIFT;
+  if (env.has_plusarg("probes")) probes_field = uint32_t(env.plusarg_int("probes", 9)) & 0xF;
+  const int limit = int(probes_field);
+  if (limit == 0) env.fail("+probes=0 sets no limit, which this test does not cover");
+  t.apb.write_ok(TMB_REG_KEEPALIVE, (probes_field << KEEPALIVE_PROBES_SHIFT) | idle_ticks);
+  t.apb.write_ok(TMB_REG_IRQ_STATUS, 0xFFFFFFFFu);
+
+  const int s = 13;
+  uint64_t  syn_ack_end = 0;
+  t.on_rx_frame = [&](const tmb_tb::RxSent& sent) {
+    tmb_tb::ParsedSegment parsed = tmb_tb::parse_segment(Bytes(sent.bytes.begin(), sent.bytes.end() - 4));
+    if (parsed.ok && (parsed.segment.flags & FLAG_SYN) && syn_ack_end == 0) syn_ack_end = sent.end_cycle;
+  };
+  SessionSetup setup = order_setup(env, s);
+  t.open(s, setup);
+  uint32_t snd_una = t.syns.at(s).segment.seq + 1;
+  if (syn_ack_end == 0) env.fail("SYN-ACK not seen on XGMII RX");
+  const uint64_t period = uint64_t(idle_ticks) * t.tick_cycles;
+  const uint64_t low    = period - t.tick_cycles;
+  const uint64_t high   = period + t.tick_cycles + 300;
+
+  // Answered probes, then silence
+  uint64_t quiet_from = syn_ack_end;
+  if (answered == 0) t.hold_link = true;
+  if (answered > 0) {
+    env.wait_until([&] { return int(probes(t, s, snd_una, syn_ack_end).size()) >= answered; },
+                   uint64_t(answered + 2) * period, "answered keepalive probes");
+    env.wait_until([&] { return last_received(t, s, env.cycle() + 1) > probes(t, s, snd_una, syn_ack_end).back().cycle; },
+                   2000, "the answer to the last answered probe");
+    t.hold_link = true;
+    quiet_from = last_received(t, s, env.cycle() + 1);
+  }
+
+  // Probes and the RST after the silence began
+  auto rst_seen = [&] {
+    for (const EngineSegment& seen : t.segments)
+      if (seen.session == s && (seen.segment.flags & FLAG_RST) && seen.cycle > quiet_from) return true;
+    return false;
+  };
+  env.wait_until(rst_seen, uint64_t(limit + 3) * period, "RST after unanswered keepalive probes");
+  std::vector<uint64_t> marks{quiet_from};
+  for (const EngineSegment& seen : probes(t, s, snd_una, quiet_from)) marks.push_back(seen.cycle);
+  uint64_t rst_cycle = 0;
+  for (const EngineSegment& seen : t.segments)
+    if (seen.session == s && (seen.segment.flags & FLAG_RST) && seen.cycle > quiet_from && rst_cycle == 0)
+      rst_cycle = seen.cycle;
+  int silent = int(marks.size()) - 1;
+  env.check(silent == limit, text("%d unanswered probes before the RST, expected %d", silent, limit));
+  marks.push_back(rst_cycle);
+  for (size_t i = 1; i < marks.size(); i++) {
+    uint64_t gap  = marks[i] - marks[i - 1];
+    uint64_t to  = i == 1 ? high + 100 : high;
+    env.check(gap >= low && gap <= to,
+              text("%s %zu came %llu cycles after the %s, expected %llu to %llu",
+                   i + 1 == marks.size() ? "RST" : "probe", i, (unsigned long long)gap,
+                   i == 1 ? (answered ? "last accepted segment" : "SYN-ACK") : "probe before",
+                   (unsigned long long)low, (unsigned long long)to));
+  }
+
+  // Closed, reported once with KEEPALIVE
+  env.step(200);
+  env.check(t.state(s) == TMB_TCP_CLOSED, "session not CLOSED after the keepalive RST");
+  uint32_t first = t.apb.read_value(TMB_REG_SESS_EVENT);
+  env.check(first == (uint32_t(s) | TMB_SESS_EVENT_ESTABLISHED_MASK),
+            text("first SESS_EVENT 0x%08x, expected ESTABLISHED of session %d", first, s));
+  uint32_t event = t.apb.read_value(TMB_REG_SESS_EVENT);
+  env.check(event == (uint32_t(s) | TMB_SESS_EVENT_CLOSED_MASK | EVENT_KEEPALIVE_MASK),
+            text("SESS_EVENT 0x%08x after the keepalive RST, expected CLOSED and KEEPALIVE of session %d", event, s));
+  env.check(t.apb.read_value(TMB_REG_SESS_EVENT) == TMB_SESS_EVENT_RESET, "a further session event");
+  uint32_t irq = t.apb.read_value(TMB_REG_IRQ_STATUS);
+  env.check((irq & (IRQ_KEEPALIVE_MASK | TMB_IRQ_CLOSED_MASK)) == (IRQ_KEEPALIVE_MASK | TMB_IRQ_CLOSED_MASK) &&
+                (irq & TMB_IRQ_TIMEOUT_MASK) == 0,
+            text("IRQ_STATUS 0x%08x after the keepalive RST, expected CLOSED and KEEPALIVE without TIMEOUT", irq));
+  env.check(t.stat(TMB_STAT_RST_SENT) == 1, "RST_SENT did not count the keepalive RST");
+  env.note("%d answered and %d unanswered probes, RST %llu cycles after the silence began", answered, silent,
+           (unsigned long long)(rst_cycle - quiet_from));
+
+  t.to_engine.clear();
+  t.hold_link = false;
+  t.model.close(s);
+  t.run_until_quiet(20000, "RST at the peer");
+  t.final_checks(false);
 }
 
 // =============================================================================
