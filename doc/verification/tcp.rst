@@ -222,8 +222,8 @@ ICMP tests are listed in ``dv/tests/cfg.list``.
        segment that acknowledges A and carries a TSval far above ts_recent
        arrives while orders are requested every 20 cycles and SND_UNA is read
        back to back
-     - No engine frame whose /S/ is at or before the segment's last FCS byte
-       carries its TSval as TSecr or its end as ACK, no SND_UNA read whose
+     - No engine frame whose TSecr beat (S+8) is at or before the segment's
+       last FCS byte carries its TSval as TSecr or its end as ACK, no SND_UNA read whose
        first access cycle is at or before that byte returns A's end, and a
        later read does
    * - tcp_ring_before_window

@@ -21,6 +21,9 @@ constexpr uint32_t TSVAL_STEP     = 100000;
 constexpr size_t   PAYLOAD_BYTES  = 1400;
 constexpr uint64_t ORDER_SPACING  = 20;
 constexpr uint64_t WATCH_AFTER    = 400;
+// Beat of an untagged timestamped frame that carries the end of TSecr
+// (bytes 62 to 65), after the ACK field in beat 5
+constexpr uint64_t TSECR_BEAT     = 8;
 
 struct RegisterRead {
   uint64_t first_access = 0;  // the state of this cycle is returned
@@ -39,8 +42,8 @@ struct RegisterRead {
 // values before it. Orders are requested every 20 cycles and SND_UNA is read
 // back to back from before the segment's /S/ to well after its last FCS
 // byte. Until that byte has arrived the segment must move nothing: no engine
-// frame that starts in or before that cycle carries its TSval as TSecr or
-// its end as ACK, and no SND_UNA read returns A's end.
+// frame whose ACK and TSecr beats have left by that cycle carries its TSval
+// as TSecr or its end as ACK, and no SND_UNA read returns A's end.
 TB_TEST(rx_fcs_pending_moves_nothing) {
   TcpEnv t(env);
   t.enable_orders();
@@ -118,7 +121,7 @@ TB_TEST(rx_fcs_pending_moves_nothing) {
   unsigned early_frames = 0;
   unsigned watched      = 0;
   for (const EngineSegment& seen : t.segments) {
-    if (seen.session != s || seen.cycle < segment.start_cycle || seen.cycle > fcs) continue;
+    if (seen.session != s || seen.cycle < segment.start_cycle || seen.cycle + TSECR_BEAT > fcs) continue;
     watched++;
     const Segment& f = seen.segment;
     bool ts_moved  = f.options.ts_valid && f.options.tsecr == tsval;
