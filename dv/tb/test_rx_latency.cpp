@@ -154,4 +154,165 @@ TB_TEST(rx_fcs_pending_moves_nothing) {
   t.final_checks(true);
 }
 
+// =============================================================================
+// Effects of a segment on an idle receive path
+// =============================================================================
+
+namespace {
+
+// Interface section 12.6, counted from F, the cycle of the last FCS byte
+constexpr uint64_t ACK_NUMBER_OFFER = 15;  // first order offered with the new ACK
+constexpr uint64_t TSECR_OFFER      = 22;  // first order offered with the new TSecr
+constexpr uint64_t ACK_START        = 29;  // /S/ of the ACK requested at once
+constexpr uint64_t ROUND_CYCLES     = 600;
+constexpr size_t   SEGMENT_BYTES    = 100;
+
+uint64_t tail_cycle(size_t bytes) {
+  size_t rest = bytes % 8;
+  return rest >= 1 && rest <= 4 ? 0 : 1;
+}
+
+}  // namespace
+
+// Every round sends one 100-byte peer segment of new data with a TSval above
+// every earlier one, 600 cycles after the last round, and requests an order
+// on the same idle session in cycle F + k, where F is the segment's last FCS
+// byte and k runs from 8 to 28. The order is offered in F + k + 1, so its
+// ACK field must be the segment's end exactly when k + 1 >= F + 15 + d, and
+// its TSecr the segment's TSval exactly when k + 1 >= 22 + d (interface
+// section 12.6). A round without an order sends a second segment 200 cycles
+// after the first, which reaches DELACK.SEGS (2), and the ACK it requests
+// must start in F + 29 + d and carry its TSval.
+TB_TEST(rx_effect_latency) {
+  TcpEnv t(env);
+  t.enable_orders();
+  t.header_slack_cycles = 4096;
+  t.start();
+  const int s = 12;
+  t.write_template(s, 0, order_template(64, 0x2B));
+  SessionSetup setup   = order_setup(env, s);
+  setup.offer_ts       = true;
+  setup.peer.offer_ts  = true;
+  setup.peer.ack_every = 1;
+  t.open(s, setup);
+  t.run_until_quiet(20000, "open settled");
+  PeerSession& peer = t.peer.session(s);
+
+  // Cycles from handing a frame of this size to the driver to its last FCS byte
+  uint64_t ended = 0;
+  auto     chained = t.on_rx_frame;
+  t.on_rx_frame = [&](const tmb_tb::RxSent& sent) {
+    if (chained) chained(sent);
+    ended = sent.end_cycle;
+  };
+
+  uint8_t  tag = 1;
+  uint64_t inject_to_end = 0;
+  unsigned wrong = 0;
+  unsigned wrong_order = 0;
+  unsigned segments = 0;
+  unsigned ack_checks = 0;
+  std::vector<int> ack_edge;
+  std::vector<int> ts_edge;
+  for (int k = 6; k <= 30; k++) {
+    for (int with_order = 0; with_order < 2; with_order++) {
+      env.step(ROUND_CYCLES);
+      peer.config.ts_start += 1000;
+      Bytes payload(SEGMENT_BYTES, uint8_t(0x50 + k));
+      uint32_t old_end = peer.snd_nxt;
+      uint32_t old_ts  = t.order_model->sessions[size_t(s)].ts_recent;
+      Bytes    frame   = t.peer.frame(s, peer.snd_nxt, FLAG_ACK | FLAG_PSH, payload);
+      tmb_tb::ParsedSegment parsed = tmb_tb::parse_segment(frame);
+      uint32_t tsval = parsed.segment.options.tsval;
+      uint64_t extra = tail_cycle(frame.size() + 4);
+      // Without an order, two segments in a row, so one of them reaches
+      // DELACK.SEGS
+      uint64_t first_fcs   = 0;
+      uint32_t first_tsval = 0;
+      if (!with_order && inject_to_end != 0) {
+        t.peer.record_sent(s, payload, env.cycle());
+        first_fcs   = env.cycle() + inject_to_end;
+        first_tsval = tsval;
+        t.inject(frame);
+        segments++;
+        env.step(200);
+        peer.config.ts_start += 1000;
+        old_end = peer.snd_nxt;
+        frame   = t.peer.frame(s, peer.snd_nxt, FLAG_ACK | FLAG_PSH, payload);
+        parsed  = tmb_tb::parse_segment(frame);
+        tsval   = parsed.segment.options.tsval;
+      }
+      t.peer.record_sent(s, payload, env.cycle());
+      uint64_t handed = env.cycle();
+      ended = 0;
+      t.inject(frame);
+      segments++;
+
+      // Probe round: learn the driver's delay first
+      if (inject_to_end == 0) {
+        env.wait_until([&] { return ended != 0; }, 400, "segment on XGMII RX");
+        inject_to_end = ended - handed;
+        continue;
+      }
+      uint64_t fcs = handed + inject_to_end;
+      size_t   index = 0;
+      if (with_order) index = t.submit_order(tag++, s, 0, fcs + uint64_t(k));
+      env.wait_until([&] { return ended != 0; }, 400, "segment on XGMII RX");
+      if (ended != fcs) env.fail(text("segment ended in %llu, planned %llu", (unsigned long long)ended,
+                                      (unsigned long long)fcs));
+      t.orders->drain(20000);
+      env.step(100);
+
+      if (with_order) {
+        const tmb_tb::OrderRecord& record = t.orders->record(index);
+        tmb_tb::ParsedSegment      seen   = tmb_tb::parse_segment(record.wire.payload_without_fcs());
+        if (!record.wire_seen || !seen.ok || record.request_cycle != fcs + uint64_t(k)) {
+          env.error(text("k %d: order requested in F%+lld, frame %s", k, (long long)(record.request_cycle - fcs),
+                         record.wire_seen ? "not parsed" : "not seen"));
+          continue;
+        }
+        const Segment& f        = seen.segment;
+        uint64_t       offer    = record.request_cycle + 1 - fcs;
+        bool           ack_new  = offer >= ACK_NUMBER_OFFER + extra;
+        bool           ts_new   = offer >= TSECR_OFFER + extra;
+        uint32_t       want_ack = ack_new ? old_end + uint32_t(SEGMENT_BYTES) : old_end;
+        uint32_t       want_ts  = ts_new ? tsval : old_ts;
+        if (f.ack == old_end + uint32_t(SEGMENT_BYTES)) ack_edge.push_back(k);
+        if (f.options.tsecr == tsval) ts_edge.push_back(k);
+        if ((f.ack != want_ack || f.options.tsecr != want_ts) && wrong_order++ < 8)
+          env.error(text("order offered in F+%llu (d %llu): ACK %s, TSecr %s; expected ACK %s, TSecr %s",
+                         (unsigned long long)offer, (unsigned long long)extra,
+                         f.ack == want_ack ? "as expected" : "wrong", f.options.tsecr == want_ts ? "as expected" : "wrong",
+                         ack_new ? "new" : "old", ts_new ? "new" : "old"));
+      } else {
+        // An ACK within 100 cycles of a segment was requested at once by it
+        bool any = false;
+        for (int which = 0; which < 2; which++) {
+          uint64_t at = which == 0 ? first_fcs : fcs;
+          uint32_t ts = which == 0 ? first_tsval : tsval;
+          const EngineSegment* ack = nullptr;
+          for (const EngineSegment& e : t.segments)
+            if (e.session == s && e.cycle > at && e.cycle <= at + 100 && e.segment.payload.empty() && !ack) ack = &e;
+          if (!ack) continue;
+          any = true;
+          ack_checks++;
+          if (ack->cycle != at + ACK_START + extra && wrong++ < 8)
+            env.error(text("ACK requested at once by a segment started in F%+lld, expected F+%llu",
+                           (long long)(ack->cycle - at), (unsigned long long)(ACK_START + extra)));
+          if (ack->segment.options.tsecr != ts && wrong++ < 8)
+            env.error(text("ACK in F%+lld carries TSecr %u, the TSval of the segment that requested it is %u",
+                           (long long)(ack->cycle - at), ack->segment.options.tsecr, ts));
+        }
+        if (!any && wrong++ < 8) env.error(text("k %d: neither of two segments in a row got an ACK at once", k));
+      }
+    }
+  }
+  t.on_rx_frame = chained;
+  env.check(ack_checks >= 8, text("only %u immediate ACKs timed", ack_checks));
+  env.note("%u segments, new ACK number from k = %d, new TSecr from k = %d, %u immediate ACKs timed", segments,
+           ack_edge.empty() ? -1 : ack_edge.front(), ts_edge.empty() ? -1 : ts_edge.front(), ack_checks);
+  t.run_until_quiet(100000, "orders acknowledged");
+  t.final_checks(true);
+}
+
 }  // namespace tmb_tcp_tb
