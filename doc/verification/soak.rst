@@ -198,10 +198,15 @@ link delay can put two requests on the wire in the other order.
 1.4 Slack in the model
 ----------------------
 
-The interface specification does not give the number of cycles from a peer
-segment on XGMII RX to the credit used by admission or to the ACK and TSecr
-fields of an order frame. The soak therefore takes the following, and every
-use is counted in the test's summary.
+Interface section 12.6 gives the first cycle in which a peer segment is
+seen, counted from F, the cycle of its last FCS byte on XGMII RX: an order
+offered in F + 15 + d carries its acknowledgment number, one offered in
+F + 22 + d its TSval as TSecr, and a request in F + 23 + d sees its credit.
+No effect comes earlier, and the model places every segment's values from
+those cycles. With frames queued ahead in the receive path the effects come
+later, by amounts that the soak does not count, so a value seen by an offer
+or request up to 256 cycles earlier is also taken. The soak takes the
+following, and every use is counted in the test's summary.
 
 .. list-table::
    :header-rows: 1
@@ -209,8 +214,8 @@ use is counted in the test's summary.
    * - Case
      - Taken
    * - Admission WINDOW, RING or ACCEPTED
-     - Any code that a credit the model held in the 256 cycles before the
-       request gives
+     - Any code that a credit seen by a request in the 256 cycles up to the
+       request gives, a segment's credit being seen from F + 23 + d
    * - Admission RING with a retransmission of the session in the last
        3,000 cycles
      - The retransmit pin
@@ -230,12 +235,12 @@ use is counted in the test's summary.
      - A grant from cycle N+2 to N+16 of a request in cycle 0 (interface
        section 3.6)
    * - ACK and TSecr of an order frame
-     - Any value between the model's values 256 cycles before the cycle
-       after the request and at the ACK beat (S+5), and the TSval of a
-       segment whose /S/ was on XGMII RX before beat 8. The header takes
-       the session's values in the offer cycle (interface section 3.3),
-       which lies in that span, and an order can wait there up to the stale
-       bound
+     - Any value that an offer from 256 cycles before the cycle after the
+       request up to the cycle before the grant S sees, a segment's
+       acknowledgment number being seen from F + 15 + d and its TSval from
+       F + 22 + d. The header takes the session's values in the offer cycle
+       (interface section 6.5), which lies in that span, and an order can
+       wait there up to the stale bound
    * - ACK of an order frame once a segment found every reorder slot of
        the model taken
      - Any value from the model's value 256 cycles before the ACK beat up

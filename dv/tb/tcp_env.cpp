@@ -250,18 +250,34 @@ void TcpEnv::record_header_values() {
   }
 }
 
-// The ACK beat (beat 5) leaves in cycle S+5. rcv_nxt and ts_recent only
-// grow, and the engine can show a value between two of the model's, for
-// example when a filled hole drains the reorder slots one after another.
+// Interface section 12.6: an order offered in F + 15 + d or later carries
+// the segment's acknowledgment number, and one offered in F + 22 + d or
+// later its TSval
+constexpr uint64_t ACK_NUMBER_LATENCY = 15;
+constexpr uint64_t TSECR_LATENCY      = 22;
+constexpr uint64_t CREDIT_LATENCY     = 23;
+
+void TcpEnv::note_header(int s, uint64_t end_cycle, int extra) {
+  if (!order_model || header_slack_cycles == 0) return;
+  const tmb_tb::SessionModel& o    = order_model->sessions[size_t(s)];
+  std::deque<HeaderValue>&    list = header_history_[s];
+  if (!list.empty() && list.back().rcv_nxt == o.rcv_nxt && list.back().ts_recent == o.ts_recent) return;
+  list.push_back({end_cycle, o.rcv_nxt, o.ts_recent, extra});
+}
+
+// The header takes the session's values in the cycle O in which the frame
+// is offered (interface section 6.5), which lies between the cycle after the
+// request and the grant S. rcv_nxt and ts_recent only grow, and the engine
+// can show a value between two of the model's, for example when a filled
+// hole drains the reorder slots one after another. A segment's values can
+// come later than section 12.6 gives when the receive path is busy, so the
+// span reaches back header_slack_cycles before the request.
 bool TcpEnv::header_allowed(int s, uint64_t start, uint32_t ack, uint32_t tsecr, bool tsecr_known) const {
   if (header_slack_cycles == 0) return false;
   auto found = header_history_.find(s);
   if (found == header_history_.end() || found->second.empty()) return false;
-  // The header takes the session's values in the cycle the frame is
-  // offered (interface section 3.3), which lies between the cycle after the
-  // request and S, so the window reaches back from the request
-  uint64_t last  = start + 5;
-  uint64_t from  = last;
+  uint64_t last = start - 1;
+  uint64_t from = last;
   if (orders)
     for (size_t i = orders->records(); i-- > 0;) {
       const tmb_tb::OrderRecord& record = orders->record(i);
@@ -271,44 +287,45 @@ bool TcpEnv::header_allowed(int s, uint64_t start, uint32_t ack, uint32_t tsecr,
     }
   uint64_t first = from > header_slack_cycles ? from - header_slack_cycles : 0;
   const std::deque<HeaderValue>& list = found->second;
-  const HeaderValue* low  = nullptr;
-  const HeaderValue* high = nullptr;
-  for (size_t i = 0; i < list.size(); i++) {
-    uint64_t until = i + 1 < list.size() ? list[i + 1].cycle : ~uint64_t(0);
-    if (list[i].cycle > last || until <= first) continue;
-    if (!low) low = &list[i];
-    high = &list[i];
-  }
-  if (!low) return false;
+
+  // Lowest and highest value of a field seen by an offer in [first, last]
+  auto span = [&](uint64_t latency, bool of_ack, uint32_t& low, uint32_t& high) {
+    auto visible = [&](const HeaderValue& v) { return v.extra < 0 ? v.cycle : v.cycle + latency + uint64_t(v.extra); };
+    bool any = false;
+    for (size_t i = 0; i < list.size(); i++) {
+      uint64_t until = i + 1 < list.size() ? visible(list[i + 1]) : ~uint64_t(0);
+      if (visible(list[i]) > last || until <= first) continue;
+      uint32_t value = of_ack ? list[i].rcv_nxt : list[i].ts_recent;
+      if (!any || seq_lt(value, low)) low = value;
+      if (!any || seq_gt(value, high)) high = value;
+      any = true;
+    }
+    return any;
+  };
+  uint32_t ack_low = 0, ack_high = 0, ts_low = 0, ts_high = 0;
+  if (!span(ACK_NUMBER_LATENCY, true, ack_low, ack_high) || !span(TSECR_LATENCY, false, ts_low, ts_high))
+    return false;
   if (trace_)
     for (const HeaderValue& value : list)
-      env.note("  session %d header history: cycle %llu rcv_nxt %u ts_recent %u (window %llu to %llu)", s,
-               (unsigned long long)value.cycle, value.rcv_nxt, value.ts_recent,
+      env.note("  session %d header history: cycle %llu (+%d) rcv_nxt %u ts_recent %u (offers %llu to %llu)", s,
+               (unsigned long long)value.cycle, value.extra, value.rcv_nxt, value.ts_recent,
                (unsigned long long)first, (unsigned long long)last);
-  bool ack_in = seq_ge(ack, low->rcv_nxt) && seq_le(ack, high->rcv_nxt);
+  bool ack_in = seq_ge(ack, ack_low) && seq_le(ack, ack_high);
 
   // Once the model has lost track of the shared reorder slots, the engine
   // can hold a segment that the model dropped, so any ACK up to the end of
   // the data that has reached XGMII RX is taken
   auto reached = rx_data_end_.find(s);
   if (!ack_in && model.is_open(s) && model.session(s).slots_exhausted && reached != rx_data_end_.end())
-    ack_in = seq_ge(ack, low->rcv_nxt) && seq_le(ack, reached->second);
+    ack_in = seq_ge(ack, ack_low) && seq_le(ack, reached->second);
   // After an ingress drop that was not placed, the engine may lack any of
   // the segments since the floor
   bool unplaced = model.is_open(s) && model.session(s).ingress_unplaced;
   if (!ack_in && unplaced && reached != rx_data_end_.end())
     ack_in = seq_ge(ack, model.session(s).ingress_floor) && seq_le(ack, reached->second);
-  bool ts_in   = !tsecr_known || (seq_ge(tsecr, low->ts_recent) && seq_le(tsecr, high->ts_recent));
+  bool ts_in = !tsecr_known || (seq_ge(tsecr, ts_low) && seq_le(tsecr, ts_high));
   if (!ts_in && unplaced)
-    ts_in = seq_ge(tsecr, model.session(s).ingress_ts_floor) && seq_le(tsecr, high->ts_recent);
-
-  // The engine can show the TSval of a segment whose end has not yet
-  // reached the model, once its header has arrived (TSecr is in beats 7
-  // and 8)
-  auto early = rx_tsvals_.find(s);
-  if (tsecr_known && !ts_in && early != rx_tsvals_.end())
-    for (const auto& entry : early->second)
-      if (entry.first <= start + 8 && entry.second == tsecr && seq_ge(tsecr, low->ts_recent)) ts_in = true;
+    ts_in = seq_ge(tsecr, model.session(s).ingress_ts_floor) && seq_le(tsecr, ts_high);
   return ack_in && ts_in;
 }
 
@@ -643,15 +660,17 @@ void TcpEnv::on_rx_sent(const tmb_tb::RxSent& sent) {
   uint32_t data_end = f.seq + uint32_t(f.payload.size());
   auto     reached  = rx_data_end_.find(s);
   if (reached == rx_data_end_.end() || seq_gt(data_end, reached->second)) rx_data_end_[s] = data_end;
-  if (order_model && f.options.ts_valid && header_slack_cycles) {
-    auto& list = rx_tsvals_[s];
-    list.push_back({sent.start_cycle, f.options.tsval});
-    while (list.size() > 16) list.pop_front();
-  }
+  size_t rest  = sent.bytes.size() % 8;
+  int    extra = rest >= 1 && rest <= 4 ? 0 : 1;
+  if (track_ingress_drops && !rx_pending_.empty() && rx_pending_.back().cycle == sent.end_cycle)
+    rx_pending_.back().extra = extra;
 
   RxEvent event = apply_segment(s, f, sent.end_cycle);
   received.push_back(event);
+  sync_visible = sent.end_cycle + CREDIT_LATENCY + uint64_t(extra);
   sync_order_model(s);
+  sync_visible = 0;
+  note_header(s, sent.end_cycle, extra);
   if (trace_)
     env.note("rx session %d seq %u len %u ack %u: %s, rcv_nxt %u, cwnd %u ssthresh %u recovery %d", s, f.seq,
              event.length, f.ack, ack_rule_name(event.rule), event.rcv_nxt, model.session(s).cwnd,
@@ -807,11 +826,11 @@ void TcpEnv::take_out_segment(size_t index) {
   // Later segments of the session, with their header values rebuilt
   std::deque<HeaderValue>& history = header_history_[s];
   while (!history.empty() && history.back().cycle >= dropped.cycle) history.pop_back();
-  auto header_now = [&](uint64_t cycle) {
+  auto header_now = [&](uint64_t cycle, int extra) {
     uint32_t recent = order_model ? order_model->sessions[size_t(s)].ts_recent : 0;
-    history.push_back({cycle, live.rcv_nxt, recent});
+    history.push_back({cycle, live.rcv_nxt, recent, extra});
   };
-  header_now(dropped.cycle);
+  header_now(dropped.cycle, dropped.extra);
   for (size_t i = index + 1; i < rx_pending_.size(); i++) {
     RxPending& later = rx_pending_[i];
     if (later.session != s || !later.modeled) continue;
@@ -823,7 +842,7 @@ void TcpEnv::take_out_segment(size_t index) {
     if (order_model) later.ts_recent = order_model->sessions[size_t(s)].ts_recent;
     RxEvent again = apply_segment(s, later.segment, later.cycle);
     if (later.event < received.size()) received[later.event] = again;
-    header_now(later.cycle);
+    header_now(later.cycle, later.extra);
   }
   sync_order_model(s);
 }

@@ -189,9 +189,15 @@ class TcpEnv {
   bool     follow_timeouts = false;
   uint64_t timeout_slack   = 3000;
 
-  // Order frames may carry any rcv_nxt and ts_recent the model held in the
-  // this many cycles before their ACK beat (0: exact)
+  // Order frames may carry any rcv_nxt and ts_recent that an order offered
+  // up to this many cycles before its request could see (0: exact). A
+  // segment's values are seen from the cycles of interface section 12.6.
   uint64_t header_slack_cycles = 0;
+
+  // Cycle from which admission sees the credit of the model update in
+  // progress: the last FCS byte of a segment plus 23 + d (interface section
+  // 12.6), or 0 for an update that is seen at once
+  uint64_t sync_visible = 0;
 
   // Receive-side model check of every engine ACK
   bool check_acks = true;
@@ -239,14 +245,17 @@ class TcpEnv {
   void follow_timeout_admission();
   void retransmission_seen(int session, uint32_t seq, uint64_t start);
 
+  // A value taken from a segment (extra >= 0) is seen by an order offered
+  // from its last FCS byte plus the latency of interface section 12.6 plus
+  // extra (d); any other from its cycle
   struct HeaderValue {
     uint64_t cycle;
     uint32_t rcv_nxt;
     uint32_t ts_recent;
+    int      extra = -1;
   };
   std::map<int, std::deque<HeaderValue>> header_history_;
-  // TSval of accepted segments by the cycle of their /S/ on XGMII RX
-  std::map<int, std::deque<std::pair<uint64_t, uint32_t>>> rx_tsvals_;
+  void note_header(int session, uint64_t end_cycle, int extra);
   // End of the highest peer data on XGMII RX, for each session
   std::map<int, uint32_t> rx_data_end_;
   void record_header_values();
@@ -262,6 +271,7 @@ class TcpEnv {
     uint32_t     ts_recent      = 0;
     uint64_t     send_events    = 0;
     size_t       event          = 0;
+    int          extra          = 0;  // d of interface section 12.6
   };
   std::deque<RxPending> rx_pending_;
   uint64_t ingress_placed_    = 0;  // counter value accounted for

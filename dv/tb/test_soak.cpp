@@ -44,10 +44,11 @@ constexpr uint32_t RETRY_COUNT      = 3;
 constexpr uint64_t OPEN_ON_HIT      = 16;
 constexpr uint64_t OPEN_RESOLVED    = 64;
 
-// The specification gives no cycle count from the end of a peer segment on
-// XGMII RX to the credit that admission uses, so a refusal or acceptance
-// that a credit within this many cycles before the request explains is
-// taken.
+// Interface section 12.6 gives the first request that sees a segment's
+// credit, F + 23 + d, and the first order offered with its ACK number and
+// TSecr, on an idle receive path. With segments queued ahead the effects
+// come later by amounts the model does not count, so a credit or header
+// value seen from up to this many cycles before the request is taken.
 constexpr uint64_t SETTLE_CYCLES  = 256;
 // A retransmission timeout is seen only when its frame leaves, so a WINDOW
 // answer that the model explains by a retransmission this close is taken.
@@ -1057,10 +1058,16 @@ void Soak::pause_hook() {
   for (int p = 0; p < 8; p++) t_.orders->paused[size_t(p)] = paused_at(p, now);
 }
 
+// Kept in the order admission sees them: a segment's credit from its last
+// FCS byte plus 23 + d, any other update at once
 void Soak::snapshot(int s) {
   const tmb_tb::SessionModel& o = t_.order_model->sessions[size_t(s)];
   std::deque<Snapshot>&        list = snapshots_[s];
-  list.push_back({env_.cycle(), o.snd_una, std::min(o.peer_window, o.cwnd)});
+  uint64_t                     at = t_.sync_visible ? t_.sync_visible : env_.cycle();
+  Snapshot                     snap{at, o.snd_una, std::min(o.peer_window, o.cwnd)};
+  auto                         place = list.end();
+  while (place != list.begin() && std::prev(place)->cycle > at) --place;
+  list.insert(place, snap);
   while (list.size() > 2 && list[1].cycle + 4 * SETTLE_CYCLES < env_.cycle()) list.pop_front();
 }
 
@@ -1121,12 +1128,13 @@ std::set<uint8_t> Soak::credit_codes(const tmb_tb::OrderRecord& record, uint64_t
   bool    paused_now  = paused_at(priority, record.request_cycle);
   bool    paused_next = paused_at(priority, record.request_cycle + 1);
   uint64_t from    = record.request_cycle > SETTLE_CYCLES ? record.request_cycle - SETTLE_CYCLES : 0;
+  uint64_t until   = std::min(record.request_cycle, now);
 
   const std::deque<Snapshot>& list = snapshots_[s];
   for (size_t i = 0; i < list.size(); i++) {
     const Snapshot& snap = list[i];
     bool last_before = snap.cycle < from && (i + 1 == list.size() || list[i + 1].cycle >= from);
-    if (!(last_before || (snap.cycle >= from && snap.cycle <= now))) continue;
+    if (!(last_before || (snap.cycle >= from && snap.cycle <= until))) continue;
     int64_t flight = int64_t(uint32_t(o.next_seq - snap.snd_una));
     int64_t window = std::max<int64_t>(int64_t(snap.window) - flight, 0) - reserved;
     int64_t ring   = std::max<int64_t>(tmb_tb::RING_BYTES - flight, 0) - reserved;
