@@ -327,14 +327,24 @@ outstanding, or the /S/ of data sent with nothing outstanding (interface
 section 10.5.3). A timeout clears the duplicate-ACK count, also in
 recovery. A timeout retransmission that starts below the model's SND_UNA
 expired before the ACKs that moved SND_UNA past its start, so the model
-applies the expiry first and those ACKs after it. The specification does
-not bound the cycles from an expiry to its retransmission on XGMII TX, and
-the engine was seen to count a duplicate ACK that ended up to 118 cycles
-before the retransmission's /S/ after the clear. The model therefore counts
-every duplicate ACK that ended within 128 cycles before that /S/ after the
-clear.
+applies the expiry first and those ACKs after it. Interface section 10.5.5
+puts the retransmission's /S/ 42 cycles after the expiry enters the
+pipeline on an idle port, and later when it waits behind other frames, which
+the soak does not count. The engine was seen to count a duplicate ACK that
+ended up to 118 cycles before the retransmission's /S/ after the clear, so
+the model counts every duplicate ACK that ended within 128 cycles before
+that /S/ after the clear.
 
-Two readings of one retransmission are kept where the wire does not settle
+Interface section 10.5.5 now fixes the order of an expiry and a duplicate
+ACK of one session: the one that enters the pipeline first is taken first,
+the segment on a tie, with the expiry of tick T entering in c(T) + 81 and
+the segment in F + 17 + d when nothing else waits. tcp_rto_dupack_order
+checks that rule and the bound to the retransmission on an idle port. The
+soak does not yet follow it, because it learns an expiry only from its
+retransmission, and when that frame waits behind others the soak can't tell
+the expiry's tick without computing the RTO deadline (SRTT, RTTVAR, backoff
+and the tick of every restart), which the model does not do. Two readings of
+one retransmission are therefore still kept where the wire does not settle
 which event asked for it. The first is taken, and the second, an expiry, is
 kept beside it as a copy of the session's send state that follows every
 later ACK, send and retransmission. The two cases are listed below.

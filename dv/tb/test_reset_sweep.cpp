@@ -7,10 +7,13 @@
 #include <string>
 #include <vector>
 
+#include "model_lfsr.h"
 #include "tb_env.h"
 #include "tmb_regs.h"
 
 namespace tmb_tb {
+
+using tmb_tcp_tb::LfsrModel;
 
 namespace {
 
@@ -262,6 +265,9 @@ void check_round(TbEnv& env, SweepProbe& probe, const char* round, uint32_t valu
 // and the session registers then read the written value and their reset
 // values. The second round resets again halfway through a sweep, which
 // starts the sweep over.
+// A read of LFSR_LO held from cycle 1 of a third reset returns the state of
+// cycle N+1 and completes in N+3, as a read set up in N+1 would, and
+// LFSR_HI returns the upper half of the same state.
 TB_TEST(reset_sweep_first_access) {
   env.set_watchdog(std::max<uint64_t>(env.watchdog(), 20000));
   SweepProbe probe(env);
@@ -289,6 +295,27 @@ TB_TEST(reset_sweep_first_access) {
   probe.reset(4);
   probe.arm(write, probe.first());
   check_round(env, probe, "reset in mid-sweep", PEER_IP_VALUE + 1);
+
+  // LFSR_LO held through the sweep
+  env.step(20);
+  probe.reset(8);
+  Access lfsr_read;
+  lfsr_read.address = TMB_REG_LFSR_LO;
+  probe.arm(lfsr_read, probe.first(), false);
+  env.wait_until([&] { return probe.apb().done; }, SWEEP_CYCLES + 64, "LFSR_LO read held through the sweep");
+  Seen low = probe.apb();
+  probe.stop();
+  Access upper_read;
+  upper_read.address = TMB_REG_LFSR_HI;
+  Seen       upper = run_access(env, probe, upper_read, env.cycle() + 1);
+  LfsrModel  lfsr;
+  uint64_t   state = lfsr.at(SWEEP_CYCLES);
+  env.check(!low.error && low.cycle == probe.first() + SWEEP_CYCLES + 2,
+            text("LFSR_LO read set up in cycle 1 completed in cycle %lld, expected N+3",
+                 (long long)(low.cycle - probe.first() + 1)));
+  env.check(low.data == uint32_t(state) && upper.data == uint32_t(state >> 32),
+            text("LFSR read held through the sweep returned 0x%08x%08x, the state of cycle N+1 is 0x%016llx",
+                 upper.data, low.data, (unsigned long long)state));
 }
 
 }  // namespace tmb_tb

@@ -181,24 +181,19 @@ TB_TEST(tcp_open_peer_plain) {
 // =============================================================================
 
 // LFSR_LO returns state bits 31:0 of its setup cycle and latches bits 63:32
-// of the same cycle for LFSR_HI. Reads at random gaps, the first one set up
-// in the first cycle after reset, are compared with the model bit for bit.
-// The first read is held through the reset sweep and returns the state of
-// the cycle after the sweep, as a read set up there would (interface
-// section 8).
+// of the same cycle for LFSR_HI. Reads at random gaps, the first one in the
+// first cycle after reset, are compared with the model bit for bit.
 TB_TEST(tcp_lfsr_stream) {
   TcpEnv    t(env);
   LfsrModel lfsr;
   env.reset(8);
   env.step(t.reset_end() - env.cycle());
   uint64_t zero  = t.reset_end();
-  uint64_t sweep_end = zero + TMB_SESSIONS;
   int      reads = int(env.plusarg_int("reads", 200));
   int      wrong = 0;
-  t.apb.set_timeout(TMB_SESSIONS + 64);
 
   for (int i = 0; i < reads; i++) {
-    uint64_t          setup = std::max(env.cycle(), sweep_end);
+    uint64_t          setup = env.cycle();
     tmb_tb::ApbResult low   = t.apb.read(TMB_REG_LFSR_LO);
     tmb_tb::ApbResult upper = t.apb.read(TMB_REG_LFSR_HI);
     env.check(low.cycle == setup + 2,
