@@ -200,8 +200,8 @@ link delay can put two requests on the wire in the other order.
 
 Interface section 12.6 gives the first cycle in which a peer segment is
 seen, counted from F, the cycle of its last FCS byte on XGMII RX: an order
-offered in F + 15 + d carries its acknowledgment number, one offered in
-F + 22 + d its TSval as TSecr, and a request in F + 23 + d sees its credit.
+offered in F + 16 + d carries its acknowledgment number, one offered in
+F + 24 + d its TSval as TSecr, and a request in F + 25 + d sees its credit.
 No effect comes earlier, and the model places every segment's values from
 those cycles. With frames queued ahead in the receive path the effects come
 later, by amounts that the soak does not count, so a value seen by an offer
@@ -215,7 +215,7 @@ following, and every use is counted in the test's summary.
      - Taken
    * - Admission WINDOW, RING or ACCEPTED
      - Any code that a credit seen by a request in the 256 cycles up to the
-       request gives, a segment's credit being seen from F + 23 + d
+       request gives, a segment's credit being seen from F + 25 + d
    * - Admission RING with a retransmission of the session in the last
        3,000 cycles
      - The retransmit pin
@@ -228,17 +228,14 @@ following, and every use is counted in the test's summary.
        withdrawn with nothing on the wire, not explained so
      - Taken when a retransmission of the session is seen within 3,000
        cycles, because a timeout is seen only when its frame leaves
-   * - A WINDOW or ACCEPTED answer, or a WINDOW end, that the second
-       reading of a retransmission gives
-     - The second reading, which the model then takes (see below)
    * - A grant withdrawn at the stale bound
      - A grant from cycle N+2 to N+16 of a request in cycle 0 (interface
        section 3.6)
    * - ACK and TSecr of an order frame
      - Any value that an offer from 256 cycles before the cycle after the
        request up to the cycle before the grant S sees, a segment's
-       acknowledgment number being seen from F + 15 + d and its TSval from
-       F + 22 + d. The header takes the session's values in the offer cycle
+       acknowledgment number being seen from F + 16 + d and its TSval from
+       F + 24 + d. The header takes the session's values in the offer cycle
        (interface section 6.5), which lies in that span, and an order can
        wait there up to the stale bound
    * - ACK of an order frame once a segment found every reorder slot of
@@ -328,54 +325,54 @@ section 10.5.3). A timeout clears the duplicate-ACK count, also in
 recovery. A timeout retransmission that starts below the model's SND_UNA
 expired before the ACKs that moved SND_UNA past its start, so the model
 applies the expiry first and those ACKs after it. Interface section 10.5.5
-puts the retransmission's /S/ 42 cycles after the expiry enters the
+puts the retransmission's /S/ 19 cycles after the expiry enters the
 pipeline on an idle port, and later when it waits behind other frames, which
 the soak does not count. The engine was seen to count a duplicate ACK that
 ended up to 118 cycles before the retransmission's /S/ after the clear, so
 the model counts every duplicate ACK that ended within 128 cycles before
 that /S/ after the clear.
 
-Interface section 10.5.5 now fixes the order of an expiry and a duplicate
-ACK of one session: the one that enters the pipeline first is taken first,
-the segment on a tie, with the expiry of tick T entering in c(T) + 81 and
-the segment in F + 17 + d when nothing else waits. tcp_rto_dupack_order
-checks that rule and the bound to the retransmission on an idle port. The
-soak does not yet follow it, because it learns an expiry only from its
-retransmission, and when that frame waits behind others the soak can't tell
-the expiry's tick without computing the RTO deadline (SRTT, RTTVAR, backoff
-and the tick of every restart), which the model does not do. Two readings of
-one retransmission are therefore still kept where the wire does not settle
-which event asked for it. The first is taken, and the second, an expiry, is
-kept beside it as a copy of the session's send state that follows every
-later ACK, send and retransmission. The two cases are listed below.
+Interface section 10.5.5 fixes the order of an expiry and an ACK of one
+session: the one that enters the pipeline first is taken first, the segment
+on a tie. A segment enters in F + 17 + d (section 12.6), and the expiry of
+tick T in c(T) + 81, where c(T) is the first cycle of the tick counted from
+the first cycle after reset. Its retransmission starts in c(T) + 100 on an
+idle port. The model keeps the entry cycle of every ACK, and a
+retransmission whose /S/ lies on that grid places its expiry 19 cycles
+before it. The model follows one reading, by the rules below, and
+tcp_rto_dupack_order checks the order and the bound on an idle port.
 
 .. list-table::
    :header-rows: 1
 
-   * - Retransmission
-     - Second reading
-   * - Taken as a kept request, at least 59 ticks after the last RTO
-       restart
-     - An expiry that entered before the third duplicate ACK or partial
-       ACK, which cleared the duplicate-ACK count first
-   * - Taken as a request by the RTO_MIN bound alone (no kept request
-       explains it)
-     - An expiry that entered before the last new ACKs, whose request was
-       formed again from the mirror after them (interface section 10.4.4).
-       It is placed in the latest gap of at least 59 ticks between an RTO
-       restart and the next new ACK, because no expiry can fall in a
-       shorter one, and the ACKs after it are applied after the expiry
+   * - Retransmission on the expiry grid
+     - Taken as
+   * - Explained by a kept request, at least 59 ticks after the last RTO
+       restart, with the newest kept request's ACK entered after the
+       placed expiry
+     - The expiry's. The ACK counted after its clear of the duplicate-ACK
+       count and asked for nothing, so the kept requests are dropped
+   * - At or above SND_UNA, sooner than 59 ticks after the last RTO restart,
+       with new ACKs entered after the placed expiry
+     - The expiry's, its request formed again from the mirror after those
+       ACKs (interface section 10.4.4). The expiry takes the send state from
+       before them and they are applied after it
+   * - Any timeout
+     - Duplicate ACKs that entered after the placed expiry count after its
+       clear
 
-An admission answer or a WINDOW end that the model's credit does not give,
-but the second reading's does, makes the second reading the model's send
-state. The second reading is dropped when both agree on cwnd, ssthresh,
-recovery, the duplicate-ACK count, the backoff count and the kept
-requests. Both counts are printed at the end of the run.
+A retransmission off the grid waited behind other frames, and the soak
+does not count that wait, so it is taken by the first table, and the
+duplicate ACKs that ended within 128 cycles before its /S/ count after the
+clear (the engine was seen to count one that ended 118 cycles before).
+The number of timeouts placed on the grid is printed at the end of the run.
 
 The model still can't follow a request whose frame is held for 59 ticks or
 more, for example behind a long pause of its priority, which is taken as a
-timeout, nor an expiry next to a third duplicate ACK that no later answer
-shows.
+timeout, nor, off the grid, an expiry next to a third duplicate ACK. A
+retransmission of a request that lands on the grid by chance (one cycle in
+TICK.CYCLES) and whose ACK entered less than 19 cycles before it is taken as
+the expiry's.
 
 1.5 Runs
 --------

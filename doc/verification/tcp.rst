@@ -232,10 +232,10 @@ ICMP tests are listed in ``dv/tests/cfg.list``.
        requested in F + k for k from 6 to 30 (F the last FCS byte), and in
        the other rounds a second segment follows the first by 200 cycles
      - The order frame carries the segment's end as ACK exactly when it is
-       offered in F + 15 + d or later, and its TSval as TSecr exactly when
-       offered in F + 22 + d or later. An ACK requested at once starts in
-       F + 29 + d and carries the TSval of the segment that requested it
-       (interface section 12.6)
+       offered in F + 16 + d or later, and its TSval as TSecr exactly when
+       offered in F + 24 + d or later. An ACK requested at once starts in
+       F + 29 + d and carries ts_recent as it was before the segment that
+       requested it (interface section 12.6)
    * - tcp_ring_before_window
      - The link loses every engine data segment while 32 orders of 128
        bytes fill the ring (cwnd 4,380), then 40 requests come every 27
@@ -281,11 +281,11 @@ ICMP tests are listed in ``dv/tests/cfg.list``.
        rounds place the third duplicate ACK so that it enters the pipeline
        (F + 17 + d) 40, 3, 2, 1 and 0 cycles before the expiry (c(T) + 81)
        and 1, 2, 3 and 40 cycles after it, the first two 160 cycles earlier
-     - Round 0: one retransmission in c(T) + 123, RETX_TIMEOUT 1. ACK first:
+     - Round 0: one retransmission in c(T) + 100, RETX_TIMEOUT 1. ACK first:
        RETX_FAST 1 and RETX_TIMEOUT 1, the fast retransmission within 32
-       cycles of F and the timeout's 42 cycles after the expiry enters, no
+       cycles of F and the timeout's 19 cycles after the expiry enters, no
        earlier than the cycle after the ACK's write-back. Expiry first:
-       RETX_FAST 0, RETX_TIMEOUT 1, one retransmission in c(T) + 123
+       RETX_FAST 0, RETX_TIMEOUT 1, one retransmission in c(T) + 100
        (interface section 10.5.5)
    * - tcp_fast_retransmit_loaded
      - As above with rxp held low, two full-size segments already buffered

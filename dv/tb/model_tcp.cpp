@@ -43,7 +43,6 @@ void TcpModel::open(int s, const OpenParameters& p) {
   session.cwnd     = smss > 2190 ? 2 * smss : smss > 1095 ? 3 * smss : 4 * smss;
   session.ssthresh = 0xFFFFFFFF;
   sessions_[s]     = session;
-  alternatives_.erase(s);
 }
 
 bool TcpModel::is_open(int s) const {
@@ -153,22 +152,12 @@ void TcpModel::sent(int s, uint32_t seq, uint32_t length, uint64_t start) {
   found->second.send_events++;
   if (found->second.snd_una == found->second.snd_max && length) found->second.rto_start = start;
   if (seq_gt(end, found->second.snd_max)) found->second.snd_max = end;
-
-  auto other = alternatives_.find(s);
-  if (other == alternatives_.end()) return;
-  ModelSession& second = other->second.state;
-  if (second.snd_una == second.snd_max && length) second.rto_start = start;
-  if (seq_gt(end, second.snd_max)) second.snd_max = end;
 }
 
 RetransmitDue TcpModel::acknowledged(int s, const Segment& f) {
   auto found = sessions_.find(s);
   if (found == sessions_.end() || !(f.flags & FLAG_ACK)) return RetransmitDue();
-  RetransmitDue due = acknowledge(found->second, f);
-  auto other = alternatives_.find(s);
-  if (other != alternatives_.end()) acknowledge(other->second.state, f);
-  settle(s);
-  return due;
+  return acknowledge(found->second, f);
 }
 
 RetransmitDue TcpModel::acknowledge(ModelSession& session, const Segment& f) {
@@ -185,7 +174,7 @@ RetransmitDue TcpModel::acknowledge(ModelSession& session, const Segment& f) {
 
   if (seq_gt(f.ack, session.snd_una) && seq_le(f.ack, session.snd_max)) {
     uint32_t acked = f.ack - session.snd_una;
-    session.new_acks.push_back({session.snd_una, f.ack, session.backoff, now, session.rto_start});
+    session.new_acks.push_back({session.snd_una, f.ack, session.backoff, now, entry});
     while (session.new_acks.size() > 16) session.new_acks.pop_front();
     session.snd_una = f.ack;
     if (session.recovery) {
@@ -198,7 +187,7 @@ RetransmitDue TcpModel::acknowledge(ModelSession& session, const Segment& f) {
         session.cwnd    = (session.cwnd > acked ? session.cwnd - acked : 0) + session.mss;
         due.partial     = flight != 0;
         if (due.partial) {
-          session.owed.push_back(session.snd_una);
+          session.owed.push_back({session.snd_una, entry});
           session.owed_at = now;
         }
         due.seq         = session.snd_una;
@@ -230,7 +219,7 @@ RetransmitDue TcpModel::acknowledge(ModelSession& session, const Segment& f) {
   session.peer_window = send_window;
   if (!duplicate) return due;
   session.duplicate_acks++;
-  session.duplicate_cycles.push_back(now);
+  session.duplicate_cycles.push_back({now, entry});
   while (session.duplicate_cycles.size() > 16) session.duplicate_cycles.pop_front();
   if (session.duplicate_acks == 3 && !session.recovery) {
     uint32_t flight  = session.snd_max - session.snd_una;
@@ -239,7 +228,7 @@ RetransmitDue TcpModel::acknowledge(ModelSession& session, const Segment& f) {
     session.acked_bytes = 0;
     session.recovery = true;
     session.recover  = session.snd_max;
-    session.owed.assign(1, session.snd_una);
+    session.owed.assign(1, {session.snd_una, entry});
     session.owed_at = now;
     due.due          = true;
     due.seq          = session.snd_una;
@@ -250,13 +239,49 @@ RetransmitDue TcpModel::acknowledge(ModelSession& session, const Segment& f) {
   return due;
 }
 
+// =============================================================================
+// Retransmission timeouts
+// =============================================================================
+
+// Interface section 10.5.5: the expiry of tick T enters in c(T) + 81 and its
+// retransmission starts 19 cycles later on an idle port
+constexpr uint64_t EXPIRY_ENTRY    = 81;
+constexpr uint64_t EXPIRY_TO_START = 19;
+
+uint64_t TcpModel::expiry_entry(uint64_t start) const {
+  uint64_t lead = EXPIRY_ENTRY + EXPIRY_TO_START;
+  if (tick_cycles == 0 || start < tick_zero + lead) return 0;
+  if ((start - tick_zero - lead) % tick_cycles != 0) return 0;
+  return start - EXPIRY_TO_START;
+}
+
 RetransmitDue TcpModel::timeout(int s, uint32_t seq, uint64_t start) {
   ModelSession& session = sessions_.at(s);
   bool          replay  = seq_lt(seq, session.snd_una);
-  RetransmitDue due     = timeout(s, seq);
-  uint64_t      from    = start > expiry_window ? start - expiry_window : 0;
-  while (!replay && !session.duplicate_cycles.empty() && session.duplicate_cycles.front() < from)
+  uint64_t      placed  = expiry_entry(start);
+  RetransmitDue due;
+
+  // New ACKs that entered after an expiry placed on the grid follow it
+  std::vector<ModelSession::NewAck> after;
+  if (placed && !replay)
+    for (const ModelSession::NewAck& a : session.new_acks)
+      if (a.entry > placed) after.push_back(a);
+  if (!after.empty()) {
+    session.send_events++;
+    due = expire_before(session, after.front().from, after);
+    expiries_placed++;
+  } else {
+    due = timeout(s, seq);
+  }
+
+  // Duplicate ACKs after the expiry's clear of the count
+  while (!replay && !session.duplicate_cycles.empty()) {
+    const std::pair<uint64_t, uint64_t>& first = session.duplicate_cycles.front();
+    bool before = placed ? first.second <= placed
+                         : first.first < (start > expiry_window ? start - expiry_window : 0);
+    if (!before) break;
     session.duplicate_cycles.pop_front();
+  }
   session.duplicate_acks = int(session.duplicate_cycles.size());
   return due;
 }
@@ -271,8 +296,13 @@ RetransmitDue TcpModel::timeout(int s, uint32_t seq) {
   for (const ModelSession::NewAck& a : session.new_acks)
     if (seq_gt(a.ack, seq)) after.push_back(a);
   if (after.empty() || seq_lt(seq, after.front().from)) return timeout(s);
+  return expire_before(session, seq, after);
+}
 
-  // Expiry with the state before the first of them
+// Expiry with the send state from before the ACKs in `after`, which are
+// then applied again
+RetransmitDue TcpModel::expire_before(ModelSession& session, uint32_t seq,
+                                      const std::vector<ModelSession::NewAck>& after) {
   uint32_t flight = session.snd_max - seq;
   if (after.front().backoff == 0) session.ssthresh = std::max<uint32_t>(flight / 2, 2u * session.mss);
   session.cwnd             = session.mss;
@@ -322,110 +352,41 @@ RetransmitDue TcpModel::timeout(int s) {
 }
 
 bool TcpModel::retransmission_is_timeout(int s, uint32_t seq, uint64_t start) {
-  settle(s);
-  on_alternative(s, [&]() {
-    if (classify(s, seq, start, false)) timeout(s, seq, start);
-  });
-  return classify(s, seq, start, keep_alternatives);
+  return classify(s, seq, start);
 }
 
-bool TcpModel::classify(int s, uint32_t seq, uint64_t start, bool fork) {
-  ModelSession&         session = sessions_.at(s);
-  std::deque<uint32_t>& owed    = session.owed;
+bool TcpModel::classify(int s, uint32_t seq, uint64_t start) {
+  ModelSession&                     session = sessions_.at(s);
+  std::deque<ModelSession::Owed>&   owed    = session.owed;
   session.send_events++;
-  bool at_una = !seq_lt(seq, session.snd_una);
-  bool bound  = min_timeout_cycles != 0 && at_una;
-  bool late = bound && start >= session.rto_start + min_timeout_cycles;
+  bool     at_una = !seq_lt(seq, session.snd_una);
+  bool     bound  = min_timeout_cycles != 0 && at_una;
+  bool     late   = bound && start >= session.rto_start + min_timeout_cycles;
+  uint64_t placed = expiry_entry(start);
   if (late && (owed.empty() || start >= session.owed_at + min_timeout_cycles)) {
     owed.clear();
     return true;
   }
-  if (!owed.empty() && seq_le(owed.front(), seq)) {
-    if (fork && late) fork_expiry(s, seq, start, "expiry ahead of the request's duplicate ACKs");
+  if (!owed.empty() && seq_le(owed.front().seq, seq)) {
+    // The expiry entered before the ACK that would have asked for it, which
+    // then counted after the expiry's clear and asked for nothing
+    if (late && placed && owed.back().entry > placed) {
+      expiries_placed++;
+      return true;
+    }
     owed.pop_front();
     return false;
   }
   if (bound && !late) {
+    // An expiry ahead of the last new ACKs, its request formed again from
+    // the mirror after them
+    if (placed)
+      for (const ModelSession::NewAck& a : session.new_acks)
+        if (a.entry > placed) return true;
     retransmissions_by_rto_bound++;
-    if (fork) fork_expiry_before_acks(s);
     return false;
   }
   return true;
-}
-
-// Second reading: the retransmission is the expiry's
-void TcpModel::fork_expiry(int s, uint32_t seq, uint64_t start, const std::string& reason) {
-  Alternative second{sessions_.at(s), reason};
-  alternatives_[s] = std::move(second);
-  alternatives_made++;
-  on_alternative(s, [&]() { timeout(s, seq, start); });
-}
-
-// Second reading: an expiry between the RTO start of one of the last new
-// ACKs and that ACK, with that ACK and every later one applied after it.
-// The expiry can't lie between two ACKs less than RTO_MIN apart, so the
-// latest gap of RTO_MIN or more is taken.
-bool TcpModel::fork_expiry_before_acks(int s) {
-  const ModelSession& session = sessions_.at(s);
-  if (session.new_acks.empty() || session.new_acks.back().cycle != session.rto_start) return false;
-  for (size_t i = session.new_acks.size(); i-- > 0;) {
-    const ModelSession::NewAck& a = session.new_acks[i];
-    if (a.cycle < a.restart + min_timeout_cycles) continue;
-    uint32_t from = a.from;
-    Alternative second{session, "expiry ahead of the last new ACKs"};
-    alternatives_[s] = std::move(second);
-    alternatives_made++;
-    on_alternative(s, [&]() { timeout(s, from); });
-    return true;
-  }
-  return false;
-}
-
-template <typename Step>
-void TcpModel::on_alternative(int s, Step step) {
-  auto other = alternatives_.find(s);
-  if (other == alternatives_.end()) return;
-  std::swap(sessions_.at(s), other->second.state);
-  step();
-  std::swap(sessions_.at(s), other->second.state);
-}
-
-// Drops the second reading once the congestion state agrees
-void TcpModel::settle(int s) {
-  auto other = alternatives_.find(s);
-  if (other == alternatives_.end()) return;
-  const ModelSession& a = sessions_.at(s);
-  const ModelSession& b = other->second.state;
-  if (a.cwnd == b.cwnd && a.ssthresh == b.ssthresh && a.recovery == b.recovery &&
-      a.duplicate_acks == b.duplicate_acks && a.backoff == b.backoff && a.acked_bytes == b.acked_bytes &&
-      a.owed == b.owed && a.snd_una == b.snd_una)
-    alternatives_.erase(other);
-}
-
-void TcpModel::take_alternative(int s) {
-  auto other = alternatives_.find(s);
-  if (other == alternatives_.end()) return;
-  ModelSession&       live   = sessions_.at(s);
-  const ModelSession& second = other->second.state;
-  live.snd_una          = second.snd_una;
-  live.snd_max          = second.snd_max;
-  live.peer_window      = second.peer_window;
-  live.wl1              = second.wl1;
-  live.wl2              = second.wl2;
-  live.duplicate_acks   = second.duplicate_acks;
-  live.cwnd             = second.cwnd;
-  live.ssthresh         = second.ssthresh;
-  live.recovery         = second.recovery;
-  live.recover          = second.recover;
-  live.acked_bytes      = second.acked_bytes;
-  live.backoff          = second.backoff;
-  live.owed             = second.owed;
-  live.rto_start        = second.rto_start;
-  live.owed_at          = second.owed_at;
-  live.new_acks         = second.new_acks;
-  live.duplicate_cycles = second.duplicate_cycles;
-  alternatives_.erase(other);
-  alternatives_taken++;
 }
 
 void TcpModel::delivered_up_to(int s, size_t bytes) {

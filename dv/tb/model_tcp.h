@@ -53,8 +53,13 @@ struct ModelSession {
   uint32_t recover     = 0;
   uint32_t acked_bytes = 0;  // congestion avoidance byte count
   int      backoff     = 0;  // timeouts since the last new ACK
-  // Starts of the fast and partial-ACK retransmit requests not yet seen
-  std::deque<uint32_t> owed;
+  // Fast and partial-ACK retransmit requests not yet seen: start and the
+  // cycle in which the ACK that asked for it entered the pipeline
+  struct Owed {
+    uint32_t seq;
+    uint64_t entry;
+  };
+  std::deque<Owed> owed;
   // Last cycle from which the RTO ran anew: the end of a new ACK that left
   // data outstanding, or the /S/ of data sent with nothing outstanding
   uint64_t rto_start = 0;
@@ -66,11 +71,11 @@ struct ModelSession {
     uint32_t ack;
     int      backoff;  // before the ACK
     uint64_t cycle;    // end of the ACK on XGMII RX
-    uint64_t restart;  // rto_start before the ACK
+    uint64_t entry;    // its entry into the pipeline
   };
   std::deque<NewAck> new_acks;
-  // End cycles of the duplicate ACKs since the last new ACK
-  std::deque<uint64_t> duplicate_cycles;
+  // End and entry cycles of the duplicate ACKs since the last new ACK
+  std::deque<std::pair<uint64_t, uint64_t>> duplicate_cycles;
 
   uint64_t rule_count[4] = {0, 0, 0, 0};
   uint64_t send_events = 0;  // sent(), timeouts and retransmissions taken
@@ -105,10 +110,7 @@ class TcpModel {
       : reorder_slots_(reorder_slots), slot_bytes_(slot_bytes) {}
 
   void open(int session, const OpenParameters& parameters);
-  void close(int session) {
-    sessions_[session].open = false;
-    alternatives_.erase(session);
-  }
+  void close(int session) { sessions_[session].open = false; }
   bool is_open(int session) const;
   ModelSession&       session(int s) { return sessions_.at(s); }
   const ModelSession& session(int s) const { return sessions_.at(s); }
@@ -132,13 +134,25 @@ class TcpModel {
   RetransmitDue timeout(int session);
   RetransmitDue timeout(int session, uint32_t seq);
   // As above for a timeout whose retransmission has its /S/ in cycle
-  // `start`. The expiry is taken an unknown number of cycles before, so a
-  // duplicate ACK that ended within expiry_window cycles before `start`
-  // counts after the expiry's clear of the duplicate-ACK count.
+  // `start`. On an idle port that /S/ is in c(T) + 100 for the expiry of
+  // tick T, which entered the pipeline in c(T) + 81 (interface section
+  // 10.5.5). A frame on that grid places the expiry there: duplicate ACKs
+  // that entered after it count after its clear of the duplicate-ACK count,
+  // and new ACKs that entered after it are applied after it. A frame off
+  // the grid waited behind other frames, and the duplicate ACKs that ended
+  // within expiry_window cycles before it count after the clear.
   RetransmitDue timeout(int session, uint32_t seq, uint64_t start);
   uint64_t expiry_window = 0;
-  // End cycle of the segment passed to acknowledged()
-  uint64_t now = 0;
+  // Tick grid: cycle 0 and TICK.CYCLES (interface section 10.1)
+  uint64_t tick_zero   = 0;
+  uint64_t tick_cycles = 0;
+  // Entry of the expiry whose retransmission starts in `start` on an idle
+  // port, or 0 when `start` is off the grid
+  uint64_t expiry_entry(uint64_t start) const;
+  // End cycle of the segment passed to acknowledged(), and its entry into
+  // the pipeline (F + 17 + d of interface section 12.6)
+  uint64_t now   = 0;
+  uint64_t entry = 0;
   // A retransmission with its /S/ in cycle `start`, seen on the wire, is a
   // timeout's unless an owed request of a third duplicate ACK or partial
   // ACK explains it. A request held while the channel is busy is formed
@@ -147,49 +161,24 @@ class TcpModel {
   // min_timeout_cycles set, a frame at snd_una that starts sooner than that
   // after rto_start can't be a timeout, because every RTO is at least
   // RTO_MIN, and owed requests are dropped once both the RTO start and the
-  // newest of them are that far behind.
+  // newest of them are that far behind. A frame on the expiry grid is the
+  // expiry's where the order of interface section 10.5.5 makes it so: an
+  // owed request whose ACK entered after the expiry was never made, and a
+  // frame at snd_una with new ACKs entered after the expiry is the
+  // expiry's request formed again from the mirror.
   bool     retransmission_is_timeout(int session, uint32_t seq, uint64_t start);
   uint64_t min_timeout_cycles = 0;
   uint64_t retransmissions_by_rto_bound = 0;  // explained by no owed request
-
-  // Second reading of a retransmission that the wire does not settle. With
-  // keep_alternatives set, a retransmission taken as a request that an
-  // expiry also explains keeps the expiry's send state beside the model's.
-  // The two cases are a fast retransmission at least RTO_MIN after the RTO
-  // start, where the expiry may have cleared the duplicate-ACK count first,
-  // and a frame at snd_una sooner than RTO_MIN after a new ACK with no
-  // request owed, which is an expiry from before that ACK whose request
-  // was formed again from the mirror (interface section 10.4.4). The
-  // second reading follows every later ACK, send and retransmission, and
-  // is dropped when both readings agree again.
-  bool                keep_alternatives = false;
-  bool                has_alternative(int session) const { return alternatives_.count(session) != 0; }
-  const ModelSession& alternative(int session) const { return alternatives_.at(session).state; }
-  const std::string&  alternative_reason(int session) const { return alternatives_.at(session).reason; }
-  // Makes the second reading the model's send state
-  void                take_alternative(int session);
-  void                drop_alternative(int session) { alternatives_.erase(session); }
-  uint64_t            alternatives_made  = 0;
-  uint64_t            alternatives_taken = 0;
+  uint64_t expiries_placed = 0;               // timeouts placed on the grid by the order rule
 
  private:
-  struct Alternative {
-    ModelSession state;
-    std::string  reason;
-  };
   RetransmitDue acknowledge(ModelSession& session, const Segment& segment);
-  bool          classify(int session, uint32_t seq, uint64_t start, bool fork);
-  void          fork_expiry(int session, uint32_t seq, uint64_t start, const std::string& reason);
-  bool          fork_expiry_before_acks(int session);
-  void          settle(int session);
-  // Runs `step` on the second reading of the session in place of the model
-  template <typename Step>
-  void          on_alternative(int session, Step step);
+  RetransmitDue expire_before(ModelSession& session, uint32_t seq, const std::vector<ModelSession::NewAck>& after);
+  bool          classify(int session, uint32_t seq, uint64_t start);
 
   int                          reorder_slots_;
   uint32_t                     slot_bytes_;
   std::map<int, ModelSession>  sessions_;
-  std::map<int, Alternative>   alternatives_;
 };
 
 }  // namespace tmb_tcp_tb

@@ -250,12 +250,13 @@ void TcpEnv::record_header_values() {
   }
 }
 
-// Interface section 12.6: an order offered in F + 15 + d or later carries
-// the segment's acknowledgment number, and one offered in F + 22 + d or
+// Interface section 12.6: an order offered in F + 16 + d or later carries
+// the segment's acknowledgment number, and one offered in F + 24 + d or
 // later its TSval
-constexpr uint64_t ACK_NUMBER_LATENCY = 15;
-constexpr uint64_t TSECR_LATENCY      = 22;
-constexpr uint64_t CREDIT_LATENCY     = 23;
+constexpr uint64_t ACK_NUMBER_LATENCY = 16;
+constexpr uint64_t TSECR_LATENCY      = 24;
+constexpr uint64_t CREDIT_LATENCY     = 25;
+constexpr uint64_t SEGMENT_ENTRY      = 17;  // entry into the pipeline
 
 void TcpEnv::note_header(int s, uint64_t end_cycle, int extra) {
   if (!order_model || header_slack_cycles == 0) return;
@@ -665,6 +666,7 @@ void TcpEnv::on_rx_sent(const tmb_tb::RxSent& sent) {
   if (track_ingress_drops && !rx_pending_.empty() && rx_pending_.back().cycle == sent.end_cycle)
     rx_pending_.back().extra = extra;
 
+  rx_extra_     = extra;
   RxEvent event = apply_segment(s, f, sent.end_cycle);
   received.push_back(event);
   sync_visible = sent.end_cycle + CREDIT_LATENCY + uint64_t(extra);
@@ -693,6 +695,7 @@ RxEvent TcpEnv::apply_segment(int s, const Segment& f, uint64_t end_cycle) {
   event.session = s;
   event.rule    = model.receive(s, f);
   model.now     = end_cycle;
+  model.entry   = end_cycle + SEGMENT_ENTRY + uint64_t(rx_extra_);
   event.due     = acceptable ? model.acknowledged(s, f) : RetransmitDue();
   event.seq     = f.seq;
   event.ack     = f.ack;
@@ -840,6 +843,7 @@ void TcpEnv::take_out_segment(size_t index) {
     later.delivered_size = live.delivered.size();
     later.send_events    = live.send_events;
     if (order_model) later.ts_recent = order_model->sessions[size_t(s)].ts_recent;
+    rx_extra_     = later.extra;
     RxEvent again = apply_segment(s, later.segment, later.cycle);
     if (later.event < received.size()) received[later.event] = again;
     header_now(later.cycle, later.extra);

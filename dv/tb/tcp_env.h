@@ -195,7 +195,7 @@ class TcpEnv {
   uint64_t header_slack_cycles = 0;
 
   // Cycle from which admission sees the credit of the model update in
-  // progress: the last FCS byte of a segment plus 23 + d (interface section
+  // progress: the last FCS byte of a segment plus 25 + d (interface section
   // 12.6), or 0 for an update that is seen at once
   uint64_t sync_visible = 0;
 
@@ -274,6 +274,7 @@ class TcpEnv {
     int          extra          = 0;  // d of interface section 12.6
   };
   std::deque<RxPending> rx_pending_;
+  int                   rx_extra_ = 0;  // d of the segment being applied
   uint64_t ingress_placed_    = 0;  // counter value accounted for
   bool     ingress_read_busy_ = false;
   uint64_t ingress_next_read_ = 0;

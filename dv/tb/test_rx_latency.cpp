@@ -161,8 +161,8 @@ TB_TEST(rx_fcs_pending_moves_nothing) {
 namespace {
 
 // Interface section 12.6, counted from F, the cycle of the last FCS byte
-constexpr uint64_t ACK_NUMBER_OFFER = 15;  // first order offered with the new ACK
-constexpr uint64_t TSECR_OFFER      = 22;  // first order offered with the new TSecr
+constexpr uint64_t ACK_NUMBER_OFFER = 16;  // first order offered with the new ACK
+constexpr uint64_t TSECR_OFFER      = 24;  // first order offered with the new TSecr
 constexpr uint64_t ACK_START        = 29;  // /S/ of the ACK requested at once
 constexpr uint64_t ROUND_CYCLES     = 600;
 constexpr size_t   SEGMENT_BYTES    = 100;
@@ -177,12 +177,12 @@ uint64_t tail_cycle(size_t bytes) {
 // Every round sends one 100-byte peer segment of new data with a TSval above
 // every earlier one, 600 cycles after the last round, and requests an order
 // on the same idle session in cycle F + k, where F is the segment's last FCS
-// byte and k runs from 8 to 28. The order is offered in F + k + 1, so its
-// ACK field must be the segment's end exactly when k + 1 >= F + 15 + d, and
-// its TSecr the segment's TSval exactly when k + 1 >= 22 + d (interface
-// section 12.6). A round without an order sends a second segment 200 cycles
-// after the first, which reaches DELACK.SEGS (2), and the ACK it requests
-// must start in F + 29 + d and carry its TSval.
+// byte and k runs from 6 to 30. The order is offered in F + k + 1, so its
+// ACK field must be the segment's end exactly when k + 1 >= 16 + d, and its
+// TSecr the segment's TSval exactly when k + 1 >= 24 + d (interface section
+// 12.6). A round without an order sends a second segment 200 cycles after
+// the first, so one of the two reaches DELACK.SEGS (2). The ACK it requests
+// must start in F + 29 + d and carry ts_recent as it was before it.
 TB_TEST(rx_effect_latency) {
   TcpEnv t(env);
   t.enable_orders();
@@ -289,7 +289,8 @@ TB_TEST(rx_effect_latency) {
         bool any = false;
         for (int which = 0; which < 2; which++) {
           uint64_t at = which == 0 ? first_fcs : fcs;
-          uint32_t ts = which == 0 ? first_tsval : tsval;
+          // Built before the segment's mirror write, with ts_recent from before it
+          uint32_t ts = which == 0 ? old_ts : first_tsval;
           const EngineSegment* ack = nullptr;
           for (const EngineSegment& e : t.segments)
             if (e.session == s && e.cycle > at && e.cycle <= at + 100 && e.segment.payload.empty() && !ack) ack = &e;
@@ -300,7 +301,7 @@ TB_TEST(rx_effect_latency) {
             env.error(text("ACK requested at once by a segment started in F%+lld, expected F+%llu",
                            (long long)(ack->cycle - at), (unsigned long long)(ACK_START + extra)));
           if (ack->segment.options.tsecr != ts && wrong++ < 8)
-            env.error(text("ACK in F%+lld carries TSecr %u, the TSval of the segment that requested it is %u",
+            env.error(text("ACK in F%+lld carries TSecr %u, ts_recent before the segment that requested it is %u",
                            (long long)(ack->cycle - at), ack->segment.options.tsecr, ts));
         }
         if (!any && wrong++ < 8) env.error(text("k %d: neither of two segments in a row got an ACK at once", k));

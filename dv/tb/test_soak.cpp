@@ -45,7 +45,7 @@ constexpr uint64_t OPEN_ON_HIT      = 16;
 constexpr uint64_t OPEN_RESOLVED    = 64;
 
 // Interface section 12.6 gives the first request that sees a segment's
-// credit, F + 23 + d, and the first order offered with its ACK number and
+// credit, F + 25 + d, and the first order offered with its ACK number and
 // TSecr, on an idle receive path. With segments queued ahead the effects
 // come later by amounts the model does not count, so a credit or header
 // value seen from up to this many cycles before the request is taken.
@@ -176,7 +176,6 @@ class Soak {
   void ended(uint8_t tag, uint8_t code);
   bool paused_at(int priority, uint64_t cycle) const;
   std::set<uint8_t> credit_codes(const tmb_tb::OrderRecord& record, uint64_t now);
-  bool second_reading_gives(const tmb_tb::OrderRecord& record, uint8_t code);
   void on_frame(const tmb_tb::TxFrame& frame);
   void on_rx(const tmb_tb::RxSent& sent);
   void on_host_rx(const Bytes& frame, tmb_tb::u128 user);
@@ -276,7 +275,7 @@ Soak::Soak(TbEnv& environment)
   t_.model.expiry_window    = EXPIRY_WINDOW;
   // Ticks are counted whole, so an expiry can come one tick short of RTO_MIN
   t_.model.min_timeout_cycles = uint64_t(RTO_MIN_TICKS - 1) * t_.tick_cycles;
-  t_.model.keep_alternatives  = true;
+  t_.model.tick_cycles        = t_.tick_cycles;
   t_.rto_init_ticks = 100;
   t_.rto_min_ticks  = RTO_MIN_TICKS;
   t_.persist_ticks  = 40;
@@ -1150,35 +1149,6 @@ std::set<uint8_t> Soak::credit_codes(const tmb_tb::OrderRecord& record, uint64_t
   return codes;
 }
 
-// Whether the second reading of the session's send state, kept for a
-// retransmission that an expiry also explains, gives the code. When it
-// does, the model takes that reading.
-bool Soak::second_reading_gives(const tmb_tb::OrderRecord& record, uint8_t code) {
-  int s = record.plan.session;
-  if (!t_.model.is_open(s) || !t_.model.has_alternative(s)) return false;
-  const tmb_tcp_tb::ModelSession& second = t_.model.alternative(s);
-  const tmb_tb::SessionModel&     o      = t_.order_model->sessions[size_t(s)];
-  int64_t length   = o.templates[size_t(record.plan.tpl)].length;
-  int64_t reserved = int64_t(t_.order_model->reserved(s));
-  if (const tmb_tb::OrderModel* self = t_.order_model->live(record.plan.tag))
-    reserved -= self->descriptor.length;
-  int64_t flight = int64_t(uint32_t(o.next_seq - second.snd_una));
-  int64_t window = std::max<int64_t>(int64_t(std::min(second.peer_window, second.cwnd)) - flight, 0) - reserved;
-  int64_t ring   = std::max<int64_t>(tmb_tb::RING_BYTES - flight, 0) - reserved;
-  bool    short_window = length > window;
-  bool    gives = code == tmb_tb::ADM_WINDOW ? short_window
-                  : code == tmb_tb::ADM_ACCEPTED ? !short_window && length <= ring
-                                                 : false;
-  if (!gives) return false;
-  env_.note("session %d: second reading taken (%s), cwnd %u ssthresh %u, was %u %u", s,
-            t_.model.alternative_reason(s).c_str(), second.cwnd, second.ssthresh, t_.model.session(s).cwnd,
-            t_.model.session(s).ssthresh);
-  t_.model.take_alternative(s);
-  t_.sync_order_model(s);
-  counts_["second readings taken"]++;
-  return true;
-}
-
 void Soak::status_hook() {
   Vtmb_top& d = env_.dut();
   if (env_.in_reset() || !d.ord_sts_tvalid || !t_.orders) return;
@@ -1238,10 +1208,6 @@ void Soak::admission(uint8_t tag, uint8_t code) {
                  retransmissions_[record.plan.session].back() + RTO_SLACK >= record.request_cycle) {
         taken  = true;
         reason = "retransmit pin";
-      } else if ((code == tmb_tb::ADM_WINDOW || expected == tmb_tb::ADM_WINDOW) &&
-                 second_reading_gives(record, code)) {
-        taken  = true;
-        reason = "second reading of a retransmission";
       } else if (code == tmb_tb::ADM_WINDOW || expected == tmb_tb::ADM_WINDOW) {
         describe_session(record.plan.session, record.request_cycle);
         deferred_.push_back({record.plan.session, record.request_cycle,
@@ -1297,11 +1263,6 @@ void Soak::ended(uint8_t tag, uint8_t code) {
       short_credit              = credit_codes(probe, now).count(tmb_tb::ADM_WINDOW) != 0;
     }
     bool retransmitted = !retransmissions_[s].empty() && retransmissions_[s].back() + RTO_SLACK >= now;
-    if (!zero && !short_credit && !retransmitted && record) {
-      tmb_tb::OrderRecord probe = *record;
-      probe.request_cycle       = now;
-      short_credit              = second_reading_gives(probe, tmb_tb::ADM_WINDOW);
-    }
     if (zero || short_credit || retransmitted) {
       order->forced_end = code;
       forced_ends_++;
@@ -1555,8 +1516,8 @@ void Soak::final_checks() {
               (unsigned long long)t_.stat(TMB_STAT_RETX_TIMEOUT), (unsigned long long)t_.stat(TMB_STAT_RETX_FRAMES));
   std::printf("soak: retransmissions taken as requests by the RTO_MIN bound alone %llu\n",
               (unsigned long long)t_.model.retransmissions_by_rto_bound);
-  std::printf("soak: second readings of a retransmission kept %llu, taken %llu\n",
-              (unsigned long long)t_.model.alternatives_made, (unsigned long long)t_.model.alternatives_taken);
+  std::printf("soak: timeouts placed on the expiry grid by the order of expiry and ACKs %llu\n",
+              (unsigned long long)t_.model.expiries_placed);
   std::printf("soak: ingress drops placed %llu (by the payload rule %llu, send side kept %llu), NOT PLACED %llu, "
               "RX_INGRESS_DROP reads %llu\n",
               (unsigned long long)t_.ingress_drops_placed, (unsigned long long)t_.ingress_drops_by_payload,
@@ -1576,6 +1537,7 @@ void Soak::final_checks() {
 
 void Soak::run() {
   t_.start();
+  t_.model.tick_zero = t_.reset_end();
   configure();
   write_templates();
   open_sessions();

@@ -4,6 +4,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <map>
 
 #include "tcp_env.h"
 
@@ -144,9 +145,11 @@ TB_TEST(tcp_keepalive_limit) {
 
   const int s = 13;
   uint64_t  syn_ack_end = 0;
+  std::map<uint64_t, size_t> rx_sizes;
   t.on_rx_frame = [&](const tmb_tb::RxSent& sent) {
     tmb_tb::ParsedSegment parsed = tmb_tb::parse_segment(Bytes(sent.bytes.begin(), sent.bytes.end() - 4));
     if (parsed.ok && (parsed.segment.flags & FLAG_SYN) && syn_ack_end == 0) syn_ack_end = sent.end_cycle;
+    rx_sizes[sent.end_cycle] = sent.bytes.size();
   };
   SessionSetup setup = order_setup(env, s);
   t.open(s, setup);
@@ -193,6 +196,30 @@ TB_TEST(tcp_keepalive_limit) {
                    i == 1 ? (answered ? "last accepted segment" : "SYN-ACK") : "probe before",
                    (unsigned long long)low, (unsigned long long)to));
   }
+
+  // Expiry ticks: the idle period starts in the tick of the eighth cycle
+  // after the SYN-ACK enters the pipeline, or in the tick in which the last
+  // accepted segment enters (F + 17 + d, interface section 12.6), and the
+  // j-th expiry after it is due K j ticks later. Every probe follows the
+  // start of its expiry's tick by the same count, at least 81 cycles.
+  size_t   size  = rx_sizes.count(quiet_from) ? rx_sizes[quiet_from] : 0;
+  uint64_t extra = (size % 8 >= 1 && size % 8 <= 4) ? 0 : 1;
+  uint64_t entry = quiet_from + 17 + extra + (answered ? 0 : 8);
+  uint64_t zero  = t.reset_end();
+  uint64_t base  = (entry - zero) / t.tick_cycles;
+  int64_t  lag   = -1;
+  for (size_t j = 1; j < marks.size(); j++) {
+    uint64_t due  = zero + (base + j * idle_ticks) * t.tick_cycles;
+    int64_t  this_lag = int64_t(marks[j]) - int64_t(due);
+    bool     rst = j + 1 == marks.size();
+    if (j == 1) lag = this_lag;
+    if ((this_lag < 81 || this_lag > 81 + 200 || (!rst && this_lag != lag)) && j < 12)
+      env.error(text("%s %zu starts %lld cycles after the start of tick %llu, its expiry's, where the first "
+                     "probe starts %lld cycles after its tick",
+                     rst ? "RST" : "probe", j, (long long)this_lag, (unsigned long long)(base + j * idle_ticks),
+                     (long long)lag));
+  }
+  if (size == 0) env.error("the segment that began the silence was not seen on XGMII RX");
 
   // Closed, reported once with KEEPALIVE
   env.step(200);

@@ -20,7 +20,7 @@ namespace {
 // =============================================================================
 
 constexpr uint64_t EXPIRY_ENTRY    = 81;  // expiry of tick T enters in c(T) + 81
-constexpr uint64_t EXPIRY_TO_START = 42;  // its retransmission's /S/, idle port
+constexpr uint64_t EXPIRY_TO_START = 19;  // its retransmission's /S/, idle port
 constexpr uint64_t SEGMENT_ENTRY   = 17;  // segment enters in F + 17 + d
 constexpr uint64_t EVENT_CYCLES    = 7;   // an event is in progress e to e + 6
 constexpr uint64_t FAST_LIMIT      = 32;  // fast retransmit after the third ACK
@@ -55,16 +55,16 @@ uint64_t tail_cycle(size_t bytes) {
 // SYN-ACK's sample), requests a 64-byte order in cycle 20 of a tick and
 // loses it on the link. Round 0 sends no third duplicate ACK and measures
 // the expiry's tick T from the retransmission, which must start in
-// c(T) + 123 exactly (interface section 10.5.5). Every later round places
+// c(T) + 100 exactly (interface section 10.5.5). Every later round places
 // the third duplicate ACK so that it enters the pipeline (F + 17 + d) a
 // given number of cycles from the expiry's entry in c(T) + 81; the first two
 // come 160 cycles earlier. A duplicate ACK that enters in or before the
 // expiry's cycle is taken first: RETX_FAST and RETX_TIMEOUT count one each,
 // the fast retransmission starts within 32 cycles of F, and the timeout's
-// retransmission 42 cycles after the expiry enters, which waits for the
+// retransmission 19 cycles after the expiry enters, which waits for the
 // ACK's event to be written back. A later one follows the expiry, which
 // clears the count: RETX_TIMEOUT counts one, RETX_FAST none, and the only
-// retransmission starts in c(T) + 123.
+// retransmission starts in c(T) + 100.
 TB_TEST(tcp_rto_dupack_order) {
   TcpEnv t(env);
   t.enable_orders();
@@ -160,7 +160,7 @@ TB_TEST(tcp_rto_dupack_order) {
 
     std::string name = r == 0 ? std::string("round 0") : text("third ACK entering at expiry%+lld", (long long)round.offset);
     if (r == 0) {
-      // Expiry tick from the retransmission: /S/ in c(T) + 123
+      // Expiry tick from the retransmission: /S/ in c(T) + 100
       uint64_t start = round.retransmissions.empty() ? 0 : round.retransmissions.front();
       uint64_t lead  = EXPIRY_ENTRY + EXPIRY_TO_START;
       if (start < zero + lead || (start - zero - lead) % tick != 0)
