@@ -155,7 +155,7 @@ more at the end.
 =======
 
 The tests are listed in ``dv/tests/tcp.list`` as name, seed and plusargs, and
-are described below. tcp_keepalive_probes, tcp_keepalive_limit,
+are described below. tcp_keepalive_probes, tcp_keepalive_probe_limit,
 tcp_open_port_collision_syn_sent, tcp_send_wrap_wscale14 and the ARP and
 ICMP tests are listed in ``dv/tests/cfg.list``.
 
@@ -350,7 +350,7 @@ ICMP tests are listed in ``dv/tests/cfg.list``.
      - Probes at snd_una - 1 with rcv_nxt, each one idle time (one tick
        either way) after the last segment received or the previous
        unanswered probe, session still ESTABLISHED and no RST
-   * - tcp_keepalive_limit
+   * - tcp_keepalive_probe_limit
      - KEEPALIVE of 8 ticks with PROBES at its reset value 9 (seed 1), 3
        with two probes answered first (seed 2) and 1 (seed 3). The link
        holds the peer's frames from the SYN-ACK or from the last answer on
@@ -623,7 +623,7 @@ prints ``cover NAME`` lines where the point is counted rather than forced.
    * - Keepalive probe answered and unanswered
      - tcp_keepalive_probes
    * - Keepalive probe limit reached, from the SYN-ACK and from an answer
-     - tcp_keepalive_limit
+     - tcp_keepalive_probe_limit
    * - Ring reused beyond 4,096 bytes per session
      - tcp_orders_acked
    * - FIN behind an order in flight

@@ -128,7 +128,7 @@ constexpr uint32_t IRQ_KEEPALIVE_MASK     = 0x00000040u;
 // SYN-ACK is timed from the end of the SYN-ACK on XGMII RX, and every later
 // one from the probe or RST before it, with one tick either way for the
 // tick phase.
-TB_TEST(tcp_keepalive_limit) {
+TB_TEST(tcp_keepalive_probe_limit) {
   TcpEnv t(env);
   t.start();
   const uint32_t idle_ticks = 8;
