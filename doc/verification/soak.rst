@@ -521,6 +521,19 @@ of the top-level list not run with them.
      - 1,125,105 to 8,852,730
      - 884 s for the 24 seeds, two at a time
 
+   * - tcp_soak 1, 2, 3, 11, 12, 13 (``make test``), with one reading of
+       each retransmission and the segment latencies of section 1.4, on the
+       RTL before the keepalive, echo count and expiry timing changes
+     - Pass. No timeout lies on the expiry grid, because that RTL starts an
+       expiry's retransmission off it, so none is placed by the order rule
+     - 376,146 and 393,629 for seeds 1 and 2
+     - 165 s each for seeds 1 and 2, two at a time
+   * - Seeds 101 and 102 (``scripts/run_soak.sh build/top 2 1000000``), as
+       above
+     - 2 of 2 pass, with 211 and 286 timeouts, none placed on the grid
+     - 1,157,020 and 1,155,919
+     - About 18 minutes, two at a time on a loaded machine
+
 2 Busy target
 =============
 
