@@ -283,7 +283,7 @@ ICMP tests are listed in ``dv/tests/cfg.list``.
        and 1, 2, 3 and 40 cycles after it, the first two 160 cycles earlier
      - Round 0: one retransmission in c(T) + 100, RETX_TIMEOUT 1. ACK first:
        RETX_FAST 1 and RETX_TIMEOUT 1, the fast retransmission within 32
-       cycles of F and the timeout's 19 cycles after the expiry enters, no
+       cycles of F and the timeout's 19 cycles after the expiry enters (later when the fast one is still on the port), no
        earlier than the cycle after the ACK's write-back. Expiry first:
        RETX_FAST 0, RETX_TIMEOUT 1, one retransmission in c(T) + 100
        (interface section 10.5.5)

@@ -190,7 +190,14 @@ TB_TEST(tcp_rto_dupack_order) {
           env.check(round.retransmissions[0] <= round.third_end + FAST_LIMIT,
                     text("%s: fast retransmission %lld cycles after the third ACK's last FCS byte", name.c_str(),
                          (long long)(round.retransmissions[0] - round.third_end)));
-        if (round.retransmissions.size() >= 2)
+        // Exact only when the fast retransmission has left the port by then
+        bool idle = round.retransmissions.size() >= 2 && round.retransmissions[0] + 24 < waits + EXPIRY_TO_START;
+        if (round.retransmissions.size() >= 2 && !idle)
+          env.check(round.retransmissions[1] >= waits + EXPIRY_TO_START,
+                    text("%s: timeout retransmission %lld cycles after the expiry could enter, at least %llu",
+                         name.c_str(), (long long)(round.retransmissions[1] - waits),
+                         (unsigned long long)EXPIRY_TO_START));
+        if (idle)
           env.check(round.retransmissions[1] == waits + EXPIRY_TO_START,
                     text("%s: timeout retransmission %lld cycles after the expiry could enter, expected %llu",
                          name.c_str(), (long long)(round.retransmissions[1] - waits),
