@@ -44,10 +44,11 @@ constexpr uint32_t RETRY_COUNT      = 3;
 constexpr uint64_t OPEN_ON_HIT      = 16;
 constexpr uint64_t OPEN_RESOLVED    = 64;
 
-// The specification gives no cycle count from the end of a peer segment on
-// XGMII RX to the credit that admission uses, so a refusal or acceptance
-// that a credit within this many cycles before the request explains is
-// taken.
+// Interface section 12.6 gives the first request that sees a segment's
+// credit, F + 25 + d, and the first order offered with its ACK number and
+// TSecr, on an idle receive path. With segments queued ahead the effects
+// come later by amounts the model does not count, so a credit or header
+// value seen from up to this many cycles before the request is taken.
 constexpr uint64_t SETTLE_CYCLES  = 256;
 // A retransmission timeout is seen only when its frame leaves, so a WINDOW
 // answer that the model explains by a retransmission this close is taken.
@@ -175,7 +176,6 @@ class Soak {
   void ended(uint8_t tag, uint8_t code);
   bool paused_at(int priority, uint64_t cycle) const;
   std::set<uint8_t> credit_codes(const tmb_tb::OrderRecord& record, uint64_t now);
-  bool second_reading_gives(const tmb_tb::OrderRecord& record, uint8_t code);
   void on_frame(const tmb_tb::TxFrame& frame);
   void on_rx(const tmb_tb::RxSent& sent);
   void on_host_rx(const Bytes& frame, tmb_tb::u128 user);
@@ -275,7 +275,7 @@ Soak::Soak(TbEnv& environment)
   t_.model.expiry_window    = EXPIRY_WINDOW;
   // Ticks are counted whole, so an expiry can come one tick short of RTO_MIN
   t_.model.min_timeout_cycles = uint64_t(RTO_MIN_TICKS - 1) * t_.tick_cycles;
-  t_.model.keep_alternatives  = true;
+  t_.model.tick_cycles        = t_.tick_cycles;
   t_.rto_init_ticks = 100;
   t_.rto_min_ticks  = RTO_MIN_TICKS;
   t_.persist_ticks  = 40;
@@ -1057,10 +1057,16 @@ void Soak::pause_hook() {
   for (int p = 0; p < 8; p++) t_.orders->paused[size_t(p)] = paused_at(p, now);
 }
 
+// Kept in the order admission sees them: a segment's credit from its last
+// FCS byte plus 23 + d, any other update at once
 void Soak::snapshot(int s) {
   const tmb_tb::SessionModel& o = t_.order_model->sessions[size_t(s)];
   std::deque<Snapshot>&        list = snapshots_[s];
-  list.push_back({env_.cycle(), o.snd_una, std::min(o.peer_window, o.cwnd)});
+  uint64_t                     at = t_.sync_visible ? t_.sync_visible : env_.cycle();
+  Snapshot                     snap{at, o.snd_una, std::min(o.peer_window, o.cwnd)};
+  auto                         place = list.end();
+  while (place != list.begin() && std::prev(place)->cycle > at) --place;
+  list.insert(place, snap);
   while (list.size() > 2 && list[1].cycle + 4 * SETTLE_CYCLES < env_.cycle()) list.pop_front();
 }
 
@@ -1121,12 +1127,13 @@ std::set<uint8_t> Soak::credit_codes(const tmb_tb::OrderRecord& record, uint64_t
   bool    paused_now  = paused_at(priority, record.request_cycle);
   bool    paused_next = paused_at(priority, record.request_cycle + 1);
   uint64_t from    = record.request_cycle > SETTLE_CYCLES ? record.request_cycle - SETTLE_CYCLES : 0;
+  uint64_t until   = std::min(record.request_cycle, now);
 
   const std::deque<Snapshot>& list = snapshots_[s];
   for (size_t i = 0; i < list.size(); i++) {
     const Snapshot& snap = list[i];
     bool last_before = snap.cycle < from && (i + 1 == list.size() || list[i + 1].cycle >= from);
-    if (!(last_before || (snap.cycle >= from && snap.cycle <= now))) continue;
+    if (!(last_before || (snap.cycle >= from && snap.cycle <= until))) continue;
     int64_t flight = int64_t(uint32_t(o.next_seq - snap.snd_una));
     int64_t window = std::max<int64_t>(int64_t(snap.window) - flight, 0) - reserved;
     int64_t ring   = std::max<int64_t>(tmb_tb::RING_BYTES - flight, 0) - reserved;
@@ -1140,35 +1147,6 @@ std::set<uint8_t> Soak::credit_codes(const tmb_tb::OrderRecord& record, uint64_t
     }
   }
   return codes;
-}
-
-// Whether the second reading of the session's send state, kept for a
-// retransmission that an expiry also explains, gives the code. When it
-// does, the model takes that reading.
-bool Soak::second_reading_gives(const tmb_tb::OrderRecord& record, uint8_t code) {
-  int s = record.plan.session;
-  if (!t_.model.is_open(s) || !t_.model.has_alternative(s)) return false;
-  const tmb_tcp_tb::ModelSession& second = t_.model.alternative(s);
-  const tmb_tb::SessionModel&     o      = t_.order_model->sessions[size_t(s)];
-  int64_t length   = o.templates[size_t(record.plan.tpl)].length;
-  int64_t reserved = int64_t(t_.order_model->reserved(s));
-  if (const tmb_tb::OrderModel* self = t_.order_model->live(record.plan.tag))
-    reserved -= self->descriptor.length;
-  int64_t flight = int64_t(uint32_t(o.next_seq - second.snd_una));
-  int64_t window = std::max<int64_t>(int64_t(std::min(second.peer_window, second.cwnd)) - flight, 0) - reserved;
-  int64_t ring   = std::max<int64_t>(tmb_tb::RING_BYTES - flight, 0) - reserved;
-  bool    short_window = length > window;
-  bool    gives = code == tmb_tb::ADM_WINDOW ? short_window
-                  : code == tmb_tb::ADM_ACCEPTED ? !short_window && length <= ring
-                                                 : false;
-  if (!gives) return false;
-  env_.note("session %d: second reading taken (%s), cwnd %u ssthresh %u, was %u %u", s,
-            t_.model.alternative_reason(s).c_str(), second.cwnd, second.ssthresh, t_.model.session(s).cwnd,
-            t_.model.session(s).ssthresh);
-  t_.model.take_alternative(s);
-  t_.sync_order_model(s);
-  counts_["second readings taken"]++;
-  return true;
 }
 
 void Soak::status_hook() {
@@ -1230,10 +1208,6 @@ void Soak::admission(uint8_t tag, uint8_t code) {
                  retransmissions_[record.plan.session].back() + RTO_SLACK >= record.request_cycle) {
         taken  = true;
         reason = "retransmit pin";
-      } else if ((code == tmb_tb::ADM_WINDOW || expected == tmb_tb::ADM_WINDOW) &&
-                 second_reading_gives(record, code)) {
-        taken  = true;
-        reason = "second reading of a retransmission";
       } else if (code == tmb_tb::ADM_WINDOW || expected == tmb_tb::ADM_WINDOW) {
         describe_session(record.plan.session, record.request_cycle);
         deferred_.push_back({record.plan.session, record.request_cycle,
@@ -1289,11 +1263,6 @@ void Soak::ended(uint8_t tag, uint8_t code) {
       short_credit              = credit_codes(probe, now).count(tmb_tb::ADM_WINDOW) != 0;
     }
     bool retransmitted = !retransmissions_[s].empty() && retransmissions_[s].back() + RTO_SLACK >= now;
-    if (!zero && !short_credit && !retransmitted && record) {
-      tmb_tb::OrderRecord probe = *record;
-      probe.request_cycle       = now;
-      short_credit              = second_reading_gives(probe, tmb_tb::ADM_WINDOW);
-    }
     if (zero || short_credit || retransmitted) {
       order->forced_end = code;
       forced_ends_++;
@@ -1547,8 +1516,8 @@ void Soak::final_checks() {
               (unsigned long long)t_.stat(TMB_STAT_RETX_TIMEOUT), (unsigned long long)t_.stat(TMB_STAT_RETX_FRAMES));
   std::printf("soak: retransmissions taken as requests by the RTO_MIN bound alone %llu\n",
               (unsigned long long)t_.model.retransmissions_by_rto_bound);
-  std::printf("soak: second readings of a retransmission kept %llu, taken %llu\n",
-              (unsigned long long)t_.model.alternatives_made, (unsigned long long)t_.model.alternatives_taken);
+  std::printf("soak: timeouts placed on the expiry grid by the order of expiry and ACKs %llu\n",
+              (unsigned long long)t_.model.expiries_placed);
   std::printf("soak: ingress drops placed %llu (by the payload rule %llu, send side kept %llu), NOT PLACED %llu, "
               "RX_INGRESS_DROP reads %llu\n",
               (unsigned long long)t_.ingress_drops_placed, (unsigned long long)t_.ingress_drops_by_payload,
@@ -1568,6 +1537,7 @@ void Soak::final_checks() {
 
 void Soak::run() {
   t_.start();
+  t_.model.tick_zero = t_.reset_end();
   configure();
   write_templates();
   open_sessions();
