@@ -75,7 +75,8 @@ package tmb_tcp_pkg;
     logic              persist_armed;
     logic              fin_acked;
     logic              ka_en;
-    logic [18:0]       spare;
+    logic [3:0]        ka_probes;        // unanswered keepalive probes
+    logic [14:0]       spare;
   } tmb_tcb_t;
 
   // ===========================================================================
@@ -143,6 +144,7 @@ package tmb_tcp_pkg;
     logic              ev_closed;
     logic              ev_reset_rcvd;
     logic              ev_timeout;
+    logic              ev_keepalive;
     logic              cam_set;
     logic              cam_clear;
     logic              rxctl_open;
@@ -196,6 +198,7 @@ package tmb_tcp_pkg;
     logic [TICK_W-1:0] rto_back;
     logic [TICK_W-1:0] persist_delay;
     logic              ka_due;
+    logic              ka_limit;
     logic [TICK_W-1:0] ka_left;
     logic              tw_due;
     logic              commit_match;
@@ -319,10 +322,11 @@ package tmb_tcp_pkg;
   // Lowest set bit of a session vector, with a found flag on top
   // ===========================================================================
 
-  // Two groups at least, so a reduced build keeps a group index
-  localparam int PICK_GROUP = (SESSIONS > 16) ? 8 : SESSIONS / 2;
+  // Groups of eight at full size, two groups below 16 sessions
+  localparam int PICK_GROUP = (SESSIONS >= 16) ? 8 : SESSIONS / 2;
   localparam int PICK_GROUPS = SESSIONS / PICK_GROUP;
   localparam int PICK_GROUP_W = $clog2(PICK_GROUP);
+  localparam int PICK_SEL_W = (PICK_GROUPS > 1) ? $clog2(PICK_GROUPS) : 1;
 
   // Groups of eight are encoded in parallel and the lowest group with a set
   // bit selects its index, so the encoder is two short chains and a mux
@@ -330,7 +334,7 @@ package tmb_tcp_pkg;
   function automatic logic [SESSION_W:0] first_set(logic [SESSIONS-1:0] vec);
     logic [           PICK_GROUPS-1:0]                   group_any;
     logic [           PICK_GROUPS-1:0][PICK_GROUP_W-1:0] group_index;
-    logic [SESSION_W-PICK_GROUP_W-1:0]                   group;
+    logic [PICK_SEL_W-1:0]                               group;
     for (int g = 0; g < PICK_GROUPS; g++) begin
       group_any[g]   = |vec[g*PICK_GROUP+:PICK_GROUP];
       group_index[g] = '0;
@@ -340,9 +344,9 @@ package tmb_tcp_pkg;
     end
     group = '0;
     for (int g = PICK_GROUPS - 1; g >= 0; g--) begin
-      if (group_any[g]) group = (SESSION_W - PICK_GROUP_W)'(unsigned'(g));
+      if (group_any[g]) group = PICK_SEL_W'(unsigned'(g));
     end
-    return {|group_any, group, group_index[group]};
+    return {|group_any, SESSION_W'({group, group_index[group]})};
   endfunction
 
 endpackage
