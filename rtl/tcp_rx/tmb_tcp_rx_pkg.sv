@@ -44,7 +44,7 @@ package tmb_tcp_rx_pkg;
         lines[e] = lines[e] & pair[q][(e>>(2*q))%4];
       end
       if (SESSION_ODD) begin
-        lines[e] = lines[e] & (session[SESSION_W-1] == 1'((e >> (SESSION_W - 1)) % 2));
+        lines[e] = lines[e] & (session[SESSION_W-1] == 1'(unsigned'((e >> (SESSION_W - 1)) % 2)));
       end
     end
     return lines;

@@ -346,7 +346,7 @@ module tmb_timer
   // expiry depends only on its tick and the entries ahead of it.
   logic head_release;
 
-  assign head_release = (q_head.tick != ts_q) || (tick_div_q >= 16'(HOLD));
+  assign head_release = (q_head.tick != ts_q) || (tick_div_q >= 16'(unsigned'(HOLD)));
   assign exp_valid    = !q_empty && head_release;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -385,7 +385,7 @@ module tmb_timer
 
   a_not_before_hold :
   assert property (@(posedge clk) disable iff (!rst_n) exp_valid && q_head.tick == ts_q |->
-      tick_div_q >= 16'(HOLD))
+      tick_div_q >= 16'(unsigned'(HOLD)))
   else $error("tmb_timer: expiry presented before the hold of its tick");
 
   a_hand_not_ahead :
