@@ -971,8 +971,8 @@ every session number at or above the session count are unmapped too.
      - 0x0000-0x01FF
      - Identification, configuration, interrupt and LFSR (section 6.3)
    * - Statistics
-     - 0x0200-0x031F
-     - 36 counters of 64 bits, low word then high word (section 6.4)
+     - 0x0200-0x0327
+     - 37 counters of 64 bits, low word then high word (section 6.4)
    * - Session
      - 0x1000-0x1FFF
      - 64 blocks of 64 bytes at 0x1000 + 64*s (section 6.5)
