@@ -14,7 +14,7 @@ ROOT      := $(abspath $(CURDIR)/..)
 
 UNITS     := tmb_tag tmb_tx_sched tmb_ctl_proto tmb_mac tmb_tcp_rx tmb_host \
              tmb_timer tmb_rx_parse tmb_retx_buf tmb_spec_tx tmb_tcp_state
-PNR_UNITS ?= tmb_tag tmb_tx_sched tmb_ctl_proto tmb_mac
+PNR_UNITS ?= tmb_tag tmb_tx_sched tmb_mac tmb_timer
 
 FLOW       = TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/config.mk \
              UNIT=$(UNIT) NUM_CORES=$(CORES)

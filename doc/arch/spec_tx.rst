@@ -467,7 +467,7 @@ builder are listed below.
 
 The functions are byte placement and constants only. The header select
 keeps the logic depth of the open-coded select it replaced, and its slack is
-given in ``doc/timing.rst`` section 7.10. Beat 0 is loaded in
+given in ``doc/timing.rst`` section 7.3. Beat 0 is loaded in
 the load cycle itself, so it is taken from a second record that holds only
 the two addresses from the session copy and glb_cfg.
 
@@ -804,7 +804,7 @@ drops the valid bit of the second entry. All cases pass.
 ========
 
 The unit is timed submodule by submodule, through the wrappers of
-``syn/wrap`` (``doc/timing.rst`` sections 7.5 and 7.10), because a run of the
+``syn/wrap`` (``doc/timing.rst`` section 7.3), because a run of the
 whole unit does not finish on the build machines. A path between two
 submodules is given the budget of a path between two units (40% of the
 period on each side) unless it is registered on one side or listed with a
@@ -929,6 +929,6 @@ the pick, so the port reaches the load data through one 8:1 select per
 context, the age compare and the buffer tree of the one-hot pick. In the
 context wrapper this in-to-out path has about 958 ps of logic and fails by
 -1,520.4 ps on 66893fb (``make synth-unit UNIT=tmb_spec_ctx_wrap``, ``doc/timing.rst``
-section 7.5). Taking the pause from a register would let an order be offered
+section 7.3). Taking the pause from a register would let an order be offered
 in the cycle after its priority is paused, which changes a cycle of the
 order's start, so it was not done.

@@ -484,12 +484,11 @@ of the top-level list not run with them.
      - 374,213 to 406,788
      - Not recorded
    * - ``make perf`` soak, seeds 101 to 124, with every change above
-     - 22 of 24 pass. Seeds 102 and 110 fail (known issues, section 1)
+     - 22 of 24 pass. Seeds 102 and 110 fail
      - 1,124,020 to 1,273,964 for the passes
      - 566 s for the 24 seeds, three at a time
    * - Seeds 125 to 148 (``SOAK_FIRST=125``), as above
-     - 20 of 24 pass. Seeds 135, 137, 138 and 146 fail (known issues,
-       section 1)
+     - 20 of 24 pass. Seeds 135, 137, 138 and 146 fail
      - 1,123,845 to 1,243,507 for the passes
      - 393 s for the 24 seeds, three at a time
    * - ``+rxp_stall=1``, seeds 201 and 202, 600,000 cycles
