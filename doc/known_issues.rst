@@ -31,36 +31,35 @@ weakness of the design is listed below, with its reason or effect.
        (600,000 cycles). The failure has not been analysed, and no seed of
        ``make test`` or ``make perf`` uses ``+rxp_stall=1``.
    * - Missed target
-     - Order contexts of tmb_spec_tx miss setup by 2,941.3 ps
-     - The request and decision ports select about 270 bits of session
-       copies from 64 entries in admission cycle 0, and the buffer chain of
-       that select fails in every class, as do the paths from ``pause_prio``
-       and the context registers through the pick to the builder load
-       (``make synth-unit UNIT=tmb_spec_ctx_wrap``). The direct path from
-       ``ord_fld`` to spec_abort alone has about 1,160 ps of logic, more than
-       the 974 ps that the port budget leaves.
-   * - Missed target
-     - Frame builder of tmb_spec_tx misses setup by 813.6 ps
-     - Only its two paths without a register fail, ``abort_ctx`` to
-       ``can_load`` and ``spec_ready`` to the grant, and both continue into
-       the contexts (``make synth-unit UNIT=tmb_spec_build_wrap``).
-   * - Missed target
-     - Session table copies of tmb_retx_buf miss setup by 1,347.5 ps
-     - ``req.session`` selects among 64 records of 302 bits through a chain
-       of 29 buffers (``make synth-unit UNIT=tmb_retx_tables_wrap``). Reading
-       all but the 65 bits of the clip a cycle later would remove about four
-       fifths of those loads, and was neither made nor timed.
-   * - Missed target
-     - Issue stage of tmb_tcp_state misses setup by 172.6 ps in its wrapper
-     - Only paths from the wrapper input ``mirror_wr`` fail (``make
-       synth-unit UNIT=tmb_tcp_issue_wrap``). In the unit that signal leaves
-       write-back flops, which leaves about +689 ps by reasoning, not timed
-       as one path.
+     - Order contexts of tmb_spec_tx miss setup by 1,520.4 ps
+     - Measured on the first register-file commit of the unit (``make synth-
+       unit UNIT=tmb_spec_ctx_wrap``, 66893fb). The worst paths run from
+       ``pause_prio`` through the pick to the builder load, an input-to-output
+       path of the wrapper with about 958 ps of logic. Taking the pause from a
+       register would move an order's start by one cycle. The decoded request
+       session, the cycle-1 credit select and the one-hot reservation session
+       were added after this run and have not been timed.
+   * - Not measured
+     - Frame builder of tmb_spec_tx not timed on the current RTL
+     - Its two paths without a register (``abort_ctx`` to ``can_load``,
+       ``spec_ready`` to the grant, -813.6 ps on 74eaef3) were removed,
+       because the builder now exports registered state and the contexts form
+       the load and grant. The builder and template store wrappers were not
+       run again.
+   * - Not measured
+     - Issue stage of tmb_tcp_state not timed on the current RTL
+     - With the mirror in register files the issue wrapper met with +5.3 ps
+       (``make synth-unit UNIT=tmb_tcp_issue_wrap``, a3b985c). The hold
+       through the reset sweep and the bypass register loaded on every write
+       came later and were not timed. The control-segment wrapper meets with
+       +16.4 ps.
    * - Not measured
      - No whole-unit timing of tmb_spec_tx, tmb_retx_buf and tmb_tcp_state
-     - The three units do not place on the build machines, so they are
-       timed through wrappers, and a path that crosses from one wrapper into
-       another is timed only to the flops that stand in for the other side.
+     - The three units are timed through the wrappers of ``syn/wrap``, each
+       holding its register-file copies, so a path that crosses from one
+       wrapper into another is timed only to the flops that stand in for the
+       other side. A whole-unit run of tmb_spec_tx on the register-file RTL
+       was started and had not finished when this list was written.
    * - Not measured
      - Paths between units not timed on the current RTL
      - The last top-level run was on an RTL before the table write-back
@@ -79,14 +78,17 @@ weakness of the design is listed below, with its reason or effect.
        units past about 60,000 cells do not place and route on the build
        machines.
    * - Missed target
-     - No reduced-size build is laid out
-     - The session count is set by the define ``TMB_SESSIONS`` (64), but no
-       build at another size has been elaborated, tested or laid out, so the
-       large units have no routed layout at any size.
+     - No unit is laid out at the reduced size
+     - The build at 8 sessions (``TMB_SESSIONS``) passes ``make lint``, ``make
+       elab`` and its top-level test in ``make test``, and ``make synth-unit``
+       and ``make pnr`` take ``SESSIONS=8``, but no reduced layout was run.
    * - Not measured
-     - ``make gate`` not run on the current RTL
-     - It passed its 140 checks on the netlists of 85236bc. The Icarus
-       compile of the full-size netlist needs 14.2 GB.
+     - ``make gate`` has not passed a top-level test on a netlist
+     - The reduced netlist (529,344 cells, before the tables moved into
+       register files) passed the 143 reset checks from X in Icarus. Its
+       Verilator build for ``reduced_orders_retx`` was stopped after 45
+       minutes, still in Verilator's own passes, and ``make gate`` has not
+       been run from an empty folder.
    * - Not proved
      - Progress of the reorder slots of tmb_tcp_rx
      - ``make formal`` proves that no slot is lost or handed out twice, but
@@ -109,13 +111,6 @@ weakness of the design is listed below, with its reason or effect.
      - eqy cannot check them because its register matching ignores reset
        values. A SymbiYosys miter of M011 passed BMC to depth 12 and was
        undecided by PDR after 20 minutes.
-   * - Not built
-     - No Destination Unreachable for an incomplete source route
-     - An echo request whose single source route is incomplete is not
-       answered (interface section 11.4.6), where Requirements for Internet
-       Hosts -- Communication Layers (RFC 1122) section 3.3.5 asks for
-       Destination Unreachable code 5. The block sends no ICMP error
-       messages.
    * - Weakness
      - Second Record Route or Timestamp option not returned
      - Only the first option of each type is updated and returned, and a
@@ -139,27 +134,26 @@ weakness of the design is listed below, with its reason or effect.
        (review entry TS-19). The fast retransmit tests measure an idle
        receive path.
    * - Weakness
-     - Keepalive probes have no limit
-     - The interface specification sets no limit on unanswered probes, so
-       the engine probes an idle peer for ever without a reset. It does not
-       say whether the SYN-ACK starts the first idle period
-       (tcp_keepalive_probes times it from the SYN).
+     - Keepalive probe count saturates at 15
+     - The count of unanswered probes is 4 bits, which is also the largest
+       KEEPALIVE.PROBES, so the limit is at most 15 probes. PROBES 0 probes
+       for ever (interface section 10.5.4).
    * - Weakness
-     - No cycle bound from a peer segment to the credit, ACK and TSecr of an
-       order frame
-     - The specification gives none, so the soak accepts any value that
-       its model held within 256 cycles. An order frame was seen with the
-       TSval of a segment whose FCS had not yet arrived and the ACK from
-       before that segment (a bad-FCS segment does not move TSecr,
-       tcp_ts_recent_bad_fcs).
+     - TSecr of a requested ACK lags one segment
+     - The ACK that a segment requests is built before the segment's write-
+       back, so it echoes ``ts_recent`` from before the segment (interface
+       section 12.6), where TCP Extensions for High Performance (RFC 7323)
+       section 4.3 echoes the TSval of the segment it acknowledges. The peer's
+       RTT samples from these ACKs are too long by the time since the previous
+       segment. Setting the ACK at the write-back would add 6 cycles to every
+       ACK.
    * - Weakness
-     - Expiry next to a third duplicate ACK
-     - When an RTO expiry and a third duplicate ACK of one session meet
-       within a few hundred cycles, or an expiry's request waits until a new
-       ACK has moved snd_una, one retransmission leaves and the wire does
-       not show which event asked for it. The specification states neither
-       the order in which the two are taken nor a bound from an expiry to
-       its retransmission on XGMII TX.
+     - Timer actions wait until cycle 80 of their tick
+     - Every expiry is held until cycle 80 of its tick so that its cycle
+       follows from the tick alone (interface section 10.5.5), which delays
+       each timer action by up to 80 cycles against a timer that fires as the
+       wheel finds it. A timeout retransmission starts in cycle 100 of its
+       tick on an idle link.
    * - Weakness
      - Recovery after a timeout is one SMSS per backed-off RTO
      - An expiry retransmits one SMSS from ``snd_una`` and a new ACK outside
@@ -193,9 +187,10 @@ weakness of the design is listed below, with its reason or effect.
        would lose control beats without an error.
    * - Weakness
      - FIN after the last order relies on spacing
-     - ``spec_busy`` is registered before the FIN pick, which is safe
-       because the FIN's write-back comes at least 7 cycles after the CLOSE
-       write-back that ends admission. No assertion checks this.
+     - ``spec_busy`` is registered before the FIN pick, which is safe because
+       the FIN's write-back comes at least 7 cycles after the CLOSE write-back
+       that ends admission. ``a_fin_after_orders`` checks it in every
+       simulation, and no proof covers it.
    * - Weakness
      - Withdrawal of an order offer meeting the pick is not proved
      - The scheduler takes an order offer as fixed unless an abort arrives,
@@ -224,11 +219,6 @@ weakness of the design is listed below, with its reason or effect.
        tmb_spec_tx while tmb_tx_sched assumes 60% outside, so the wiring is
        covered only if the scheduler's lane mux takes less than 40%.
    * - Weakness
-     - Small margins of tmb_host
-     - It met timing at WC with +38.7 ps (``glb_cfg`` to its outputs) and
-       +71.6 ps (``sess_ev`` into the event queue) on 0a87c92, after
-       placement and ``repair_design`` only, not routed.
-   * - Weakness
      - Head register of tmb_fifo lost in synthesis
      - Yosys merges it into the storage array as the read register of a
        memory and maps it onto the read address, so every tmb_fifo output is
@@ -241,7 +231,8 @@ weakness of the design is listed below, with its reason or effect.
        tested.
    * - Weakness
      - Timer expiries due at once are delivered one per cycle
-     - 320 timers due in one cycle take at least 320 cycles to deliver.
+     - 320 timers due in one tick take at least 320 cycles after the hold
+       point of their tick to deliver.
    * - Weakness
      - Priority of ARP and ICMP replies not set by the urgency table
      - A reply keeps the VLAN tags of its request, PCP and DEI included, and
@@ -303,12 +294,32 @@ weakness of the design is listed below, with its reason or effect.
        hand for tmb_mac and found clean, and tmb_tag was checked for antenna
        only (its hold slack at WC is +3.9 ps).
    * - Weakness
-     - ``PNR_UNITS`` names the wrong units
-     - The list in ``syn/Makefile`` still names tmb_ctl_proto, whose layout
-       does not finish here, and leaves out tmb_timer.
-   * - Weakness
      - Untimed ports of the routed tmb_mac
      - ``tx_valid`` is read only by assertions, 79 bits of ``tx_beat`` and
        ``tx_start`` are not read, and 103 output bits of ``macctl_beat``,
        ``macctl_desc`` and ``stat_out`` have no timed path. They were not
        examined.
+   * - Weakness
+     - Reset sweep of the session tables
+     - The per-session register files are written with their reset records in
+       the first SESSIONS cycles after reset (64), so the order request
+       channel and APB accept from cycle 65 (interface section 8), where the
+       earlier design accepted in the first cycle.
+   * - Not tested
+     - Unit benches of tmb_spec_tx, tmb_retx_buf and tmb_host at 8 sessions
+     - These benches run at 64 sessions only (tb_retx_buf uses sessions 42 and
+       63 and reaches into four macro rows per bank). At 8 sessions the units
+       are linted, elaborated and run only in the top-level test
+       ``reduced_orders_retx``.
+   * - Not measured
+     - tmb_tcp_rx not timed on the current RTL
+     - Its session decode was generalized for any session count, which should
+       give the same logic at 64 sessions, but an equivalence check timed out
+       and the unit was not timed again (+255.6 ps on 0a43556).
+   * - Weakness
+     - Register-file reads hold only for one cycle
+     - A read of ``tmb_sess_ram`` is defined in the cycle after its read
+       enable. Its bypass register takes every write, so the data of an older
+       read can change. Every reader takes the data in that cycle, which the
+       assertion of each table checks for the cycle itself, but no assertion
+       checks that a reader does not use it later.

@@ -20,16 +20,21 @@ any outcome inside a window. The windows are listed below.
    * - Admission code, ACK and TSecr of an order frame against the model's
        credit and receive state
      - 256 cycles
-     - No cycle from a peer segment on XGMII RX to the admission credit or
-       to the ACK and TSecr of an order frame is specified
+     - Interface section 12.6 gives the first cycle of each effect of a peer
+       segment (F + 16 + d, F + 24 + d and F + 25 + d), and the soak takes
+       none earlier. Behind frames queued in the receive path the effects
+       come later by amounts that the specification does not bound, so
+       values held up to 256 cycles earlier are also taken
    * - Admission RING, or a WINDOW answer not otherwise explained, after a
        retransmission of the session
      - 3,000 cycles
      - A timeout is seen only when its frame leaves
-   * - Duplicate ACK counted after the clear of an expiry
+   * - Duplicate ACK counted after the clear of an expiry whose
+       retransmission waited behind other frames
      - 128 cycles before the retransmission's /S/
-     - No bound from an expiry to its retransmission on XGMII TX is
-       specified (118 cycles seen)
+     - Interface section 10.5.5 gives the cycle of an expiry and of its
+       retransmission on an idle link only, so a retransmission off that
+       grid is placed by this window (118 cycles seen)
    * - RX_INGRESS_DROP pulse after a segment
      - 64 cycles after its last FCS byte
      - No cycle from a segment's /T/ to its drop pulse is specified
@@ -50,11 +55,13 @@ The limits of the model that remain are listed below with their effect.
        or longer (for example behind a long pause of its priority) is taken
        as a timeout.
    * - Expiry next to a third duplicate ACK
-     - The model takes the request and keeps the expiry as a second
-       reading, which it adopts when a later admission answer or WINDOW end
-       shows it (seeds 132 and 140 of the long soak needed it). A case that
-       no later answer shows can leave the model in the wrong congestion
-       state until both readings agree again.
+     - The model follows one reading, ordering an expiry and an ACK of one
+       session by their cycles of entry into the TCB pipeline (interface
+       section 10.5.5). It places an expiry exactly only when its
+       retransmission starts on the grid of cycle 100 of a tick. A
+       retransmission of a request that lands on that grid by chance (one
+       cycle in TICK.CYCLES) with its ACK entered less than 19 cycles before
+       it is taken as the expiry's.
    * - Ingress drops not placed
      - A drop among several segments that ended within the 64-cycle window
        is placed only when the drops equal the segments with payload.
