@@ -10,7 +10,7 @@ and who read only the requirements and the plan. Each reviewer worked
 concrete cases through the plan step by step (operations that meet on the
 same state, full queues, errors and resets in mid-operation) and recomputed
 its budgets, and only faults shown by a failing case were recorded. Later
-changes to the architecture were reviewed in the same way (sections 3 to 5).
+changes to the architecture were reviewed in the same way (sections 3 to 6).
 
 Every finding is given as its failing case, its severity, the fix or the
 reason for none, and the test or run that covers it. Names without a prefix
@@ -717,3 +717,107 @@ abort in 1 beat, fast retransmits in 30, 30 and 31 cycles, a busy link of
 The formal proofs and the timing runs were not rerun, and the timing
 figures and wrappers, the constraint change, the mutant table and the known
 issues edits of these changes were not reviewed.
+
+6 Review of the per-session tables in register files
+====================================================
+
+Every per-session table over 4,096 bits that is read by a session index was
+moved onto 1R1W register files (``tmb_sess_ram`` over fakeregfile_64x64),
+one copy per read port, with the read registered as before and a write that
+meets a read of its session returned from a register at the output. The
+register files are not reset, so every table writes its reset record into
+each entry in the first SESSIONS cycles after reset, and tmb_host holds the
+order request channel and APB until then. The moved tables are the session
+configuration and admission mirror copies of tmb_spec_tx, the configuration,
+connection and snd_una copies of tmb_retx_buf, the mirror and configuration
+copies of tmb_tcp_state, and the session configuration of tmb_host. One
+reviewer with no part in the plan read the requirements, the common plan and
+the plan of each unit, and worked the cases below through them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - RF-1
+     - An order request arrives late in its cycle. Its session still
+       selected rcv_nxt and the two credits from 64 flop entries in cycle 0,
+       a registered select of about 50 bits behind the port, which is the
+       shape that failed by 523 ps in tmb_tcp_rx and by 1,854 ps in the
+       contexts of tmb_spec_tx.
+     - High
+     - The request port drives only a decode register. rcv_nxt and the
+       credits are selected in cycle 1 by the registered one-hot session,
+       the credits from a one-cycle-old copy, so every admission answer is
+       the one the cycle-0 select gave. No port cycle moves.
+     - tb_spec_tx, test_tx_latency (4 cycles), the tx and tcp lists
+   * - RF-2
+     - A CLOSE or RESET command, or an order request, is taken in the first
+       cycle after reset, inside the sweep. The unit reads a register file
+       whose output still holds a record from before the reset, so a RESET
+       can send an RST for a session that was never opened.
+     - Medium
+     - tmb_spec_tx takes a request only when its tables are ready.
+       tmb_tcp_state keeps its readies on reset (interface section 10.7),
+       but no event issues and no segment or expiry leaves its input
+       register until its tables are ready.
+     - tb_spec_tx (request held from cycle 1), tb_tcp_state (commands from
+       cycle 1, reset in mid-sweep), reset_sweep_first_access
+   * - RF-3
+     - An APB configuration write in the first cycles after reset reaches
+       ``scfg_wr``, which has no ready, while the other units sweep, and is
+       lost in their copies while tmb_host keeps it.
+     - Medium
+     - tmb_host holds APB until its tables are ready, and every table
+       starts its sweep on the same cycle. The unit benches write their
+       tables only after the sweep. The hold landed together with the first
+       swept table.
+     - reset_sweep_first_access, the cfg list (reset_cfg_copies,
+       apb_sess_read_timing), tb_host_regs
+   * - RF-4
+     - At 8 sessions a retransmit bank and the template payload RAM are 128
+       rows of 256 bits and a descriptor copy 32 rows, which no macro
+       matches, so they fell back to flop arrays the flow refuses.
+     - Medium
+     - These RAMs keep at least 256 rows, and a shallower RAM over 4,096
+       bits takes one macro with its upper words unused.
+     - ``make lint``, ``make elab`` and reduced_orders_retx at 8 sessions
+   * - RF-5
+     - The builder, send and pipeline wrappers fed the table reads from
+       stand-in flops, about 170 ps earlier than a macro output behind the
+       bypass mux, so their slack read too good.
+     - Low
+     - The send, pipeline, issue, control and context wrappers hold the
+       register-file copies with their macros.
+     - ``make synth-unit`` of tmb_retx_send_wrap (+140.0 ps) and
+       tmb_tcp_pipe_wrap (+183.5 ps)
+   * - RF-6
+     - An order request or APB access in the first cycle after reset was to
+       be taken by the architecture and interface section 8, and is now held
+       for SESSIONS cycles.
+     - Low
+     - The change is stated in the architecture document section 2.6 and
+       interface sections 6.1 and 8, with the first cycle of each port.
+     - reset_sweep_first_access, test_tx_reset, tcp_reset_mid_traffic
+   * - RF-7
+     - The bench of ``tmb_sess_ram`` counted a write of the neighbouring
+       session as a read that follows a write of its own session.
+     - Low
+     - The bench counts a read whose session was written in the cycle
+       before, and requires one.
+     - tb_sess_ram
+
+The cases that found no fault were a write meeting a read of its session in
+the same and the next cycle (write-backs, mirror, APB and resolved-MAC
+writes), two read ports of one table at one session or at two, a reset in
+mid-sweep, traffic at the ports during the sweep (XGMII RX frames, field and
+decision transfers, raw host frames), an order request and an APB access in
+the first cycle after the sweep, back-to-back orders of one session, and an
+RTO with a new order of one session. The request to /S/ of 4 cycles, the
+abort within 1 beat, the fast retransmit within 32 cycles and the receive
+rate of 37.2 Mpps were recomputed and keep their cycles, because no table
+read or write moves cycle.
