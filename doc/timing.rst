@@ -398,14 +398,14 @@ section 7.3.
      - none
      - Not measured on the current RTL (figures of 0a43556)
    * - tmb_host
-     - 129,812
-     - +38.7
+     - 65,015
+     - +176.8
      - 0
-     - +170.2
-     - +71.6
-     - +38.7
+     - +703.4
+     - +211.2
+     - +176.8
      - none
-     - Not measured on the current RTL (figures of 0a87c92)
+     - a60c738, session configuration in register files, before the bypass register of ``tmb_sess_ram`` took every write
 
 The RTL of tmb_tag has changed since 938581f only in its type parameters
 and in one one's-complement function taken from ``tmb_pkg``, which
@@ -423,8 +423,9 @@ the square of the input port count (11,000 to 25,600 bits), and that of
 tmb_tcp_state in macro placement. The three units are timed submodule by
 submodule with ``make synth-unit UNIT=<wrapper>``, through the wrappers of
 ``syn/wrap``. A wrapper holds in
-flops what its submodule reads from the registers of its neighbours and
-keeps the RAM macros outside, so a path that crosses from one wrapper into
+flops what its submodule reads from the registers of its neighbours, and
+holds the register-file copies of the session tables that its submodule
+reads with their macros, so a path that crosses from one wrapper into
 another is timed only up to those flops. The wrappers are listed below.
 
 .. list-table::
@@ -494,25 +495,25 @@ The results of the wrappers are listed below.
      - +109.9
      - +60.6
      - -813.6
-     - Not measured on the current RTL (figures of 74eaef3)
+     - 74eaef3. Its two failing paths were removed since, and it was not run again
    * - tmb_spec_ctx_wrap
-     - 190,141
-     - -2,941.3
-     - -5,135,490.0
-     - -466.0
-     - -1,854.4
-     - -1,569.3
-     - -2,941.3
-     - Not measured on the current RTL (figures of 74eaef3)
+     - 134,991
+     - -1,520.4
+     - -1,072,648.1
+     - -231.3
+     - -803.3
+     - -499.9
+     - -1,520.4
+     - 66893fb, the first register-file commit of the unit
    * - tmb_retx_send_wrap
-     - 70,018
-     - +124.6
+     - 88,773
+     - +140.0
      - 0
-     - +479.1
-     - +124.6
-     - +629.8
+     - +424.3
+     - not recorded
+     - +462.5
      - none
-     - Not measured on the current RTL (figures of 654ec68)
+     - Register-file copies inside the wrapper, before the bypass register of ``tmb_sess_ram`` took every write
    * - tmb_retx_capture_wrap
      - 23,848
      - +551.2
@@ -523,43 +524,43 @@ The results of the wrappers are listed below.
      - none
      - Not measured on the current RTL (figures of 1f79c45)
    * - tmb_retx_tables_wrap
-     - 143,715
-     - -1,347.5
-     - -197,657.0
-     - +616.6
-     - -1,347.5
-     - +658.2
+     - 20,590
+     - +131.1
+     - 0
+     - not recorded
+     - not recorded
+     - not recorded
      - none
-     - Not measured on the current RTL (figures of 8296ab1)
+     - Register-file copies, before the bypass register of ``tmb_sess_ram`` took every write
    * - tmb_tcp_pipe_wrap
-     - 67,739
-     - +172.4
+     - 45,033
+     - +183.5
      - 0
-     - +440.9
-     - +172.4
-     - +299.5
+     - not recorded
+     - not recorded
+     - not recorded
      - none
-     - Not measured on the current RTL (figures of f63ae4a)
+     - c8d1811, with the issue copy in register files
    * - tmb_tcp_ctrl_wrap
-     - 57,335
-     - +79.3
+     - 60,774
+     - +16.4
      - 0
-     - +442.8
-     - +79.3
-     - +423.2
+     - +513.6
+     - +16.4
+     - not recorded
      - none
-     - Not measured on the current RTL (figures of fecc5bc)
+     - Control copies in register files
    * - tmb_tcp_issue_wrap
-     - 108,566
-     - -172.6
-     - -13,075.7
-     - +103.1
-     - -172.6
-     - +99.2
+     - 23,966
+     - +5.3
+     - 0
+     - not recorded
+     - not recorded
+     - +5.3
      - none
-     - Not measured on the current RTL (figures of cb1a1f6)
+     - a3b985c, before the hold through the reset sweep and the bypass change
 
-The worst path of each failing wrapper is listed below.
+The worst path of the failing wrapper is listed below.
 
 .. list-table::
    :header-rows: 1
@@ -567,27 +568,14 @@ The worst path of each failing wrapper is listed below.
 
    * - Wrapper
      - Worst path
-   * - tmb_spec_build_wrap
-     - ``abort_ctx`` to ``can_load`` (-813.6 ps) and ``spec_ready`` to
-       ``grant_valid`` (-776.5 ps), the two paths through the builder
-       without a register, which continue into the pick and the context
-       registers. Every other class meets.
    * - tmb_spec_ctx_wrap
-     - ``ord_dec`` through the session select ``q_session`` to ``adm_addr``
-       (-2,941.3 ps) and to the registered read of rcv_nxt (-1,854.4 ps).
-       The registered reads of the session copies select about 270 bits
-       from 64 entries, and the buffer chain of their address sets every
-       failing class.
-   * - tmb_retx_tables_wrap
-     - ``req.session`` through a chain of 29 buffers (about 2,000 ps) into
-       the configuration read register (-1,347.5 ps). The port of the
-       pinned session, addressed from a flop, meets (+616.6 ps).
-   * - tmb_tcp_issue_wrap
-     - Only paths from the wrapper input ``mirror_wr``, charged the full
-       input delay of 1,536 ps, into the read bypass. In the unit
-       ``mirror_wr`` leaves the write-back flops and arrives by 674.5 ps,
-       which leaves about +689 ps on these paths by reasoning. That path
-       was not timed as one.
+     - ``pause_prio`` through the one-hot pick to the builder load
+       (-1,520.4 ps), an input-to-output path of the wrapper with about
+       958 ps of logic, about 330 ps of it the buffer tree of the pick. The
+       worst register path runs from ``res_add_session`` into
+       ``reserved_q``, which a later commit drives from the one-hot
+       admission session. The decoded request session of the later commits
+       has not been timed.
 
 7.4 Paths between units
 -----------------------
