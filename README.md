@@ -46,13 +46,22 @@ yet met in every unit (`doc/known_issues.rst`).
   CAM, an 8-slot shared reorder buffer and in-order payload delivery.
 - TCP with active open (MSS, window scale, timestamps), both closes, RST,
   congestion control with fast retransmit and recovery, RTO, delayed and
-  duplicate ACKs, persist and keepalive probes, and TIME_WAIT.
+  duplicate ACKs, persist probes, keepalive probes with a limit after which
+  the session is reset, and TIME_WAIT. An RTO expiry and a segment of one
+  session are taken in a stated order, and the cycles from a peer segment to
+  its effects are specified.
 - ISNs, ephemeral ports and timestamp offsets from a 64-bit LFSR with taps
   [64, 45, 31, 14].
 - A 256 KiB retransmit buffer in eight banks with per-session rings.
 - ARP replies and per-session next-hop resolution (16-entry cache), ICMP
-  echo replies with IP options, APB registers, 64-bit statistics counters
-  and an interrupt.
+  echo replies with IP options (a request that is not answered is counted),
+  APB registers, 64-bit statistics counters and an interrupt.
+- Per-session tables over 4,096 bits held in 1R1W register files, written
+  with their reset records in the first 64 cycles after reset, during which
+  the order request channel and APB wait.
+- One define (`TMB_SESSIONS`, 64 by default) sets the session count, and a
+  reduced build at 8 sessions is linted, elaborated and tested with the
+  full-size one.
 
 The limits of these features are listed in `doc/known_issues.rst`.
 
@@ -65,7 +74,9 @@ make lint test elab formal coverage mutants
 ```
 
 They need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, g++,
-zlib and tshark. `make model` runs the Murphi models with rumur, and
+zlib and tshark. `make lint`, `make elab` and `make test` also check the
+reduced build at 8 sessions (`dv/tests/reduced.list`), and `SESSIONS=8` on
+`make synth`, `make synth-unit` or `make pnr` runs the flow at that size. `make model` runs the Murphi models with rumur, and
 `make perf` runs the full-length receive-rate measurement and the long soak.
 `make synth`, `make synth-unit UNIT=u`, `make pnr UNIT=u` and `make gate`
 run synthesis, unit timing, layout and the gate-level test with the
