@@ -248,7 +248,7 @@ module tmb_spec_ctx_top
       assume (int'(ord_req_tdata.session) < SESSION_COUNT);
       assume (int'(commit_wb.session) < SESSION_COUNT);
       assume (adm_mir.epoch == '0);
-      assume ($onehot0(late_hit));
+      assume ((late_hit & (late_hit - 1'b1)) == '0);
       for (int s = 0; s < SESSION_COUNT; s++) assume (mirror_used[s].epoch == '0);
     end
   end

@@ -15,8 +15,8 @@ tick2: depth 17
 abc bmc3
 
 [script]
-tick6: read_slang -D FORMAL -D SYNTHESIS -G SLOTS=2 -G MIN_TICK=6 -G SESS_USED=2 -G MAX_DELAY=4 -G KINDS_USED=2 --top tmb_timer_props tmb_pkg.sv tmb_fifo.sv tmb_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_128x64.sv tmb_timer.sv tmb_timer_props.sv
-tick2: read_slang -D FORMAL -D SYNTHESIS -G SLOTS=2 -G MIN_TICK=2 -G SESS_USED=2 -G MAX_DELAY=4 -G KINDS_USED=2 --top tmb_timer_props tmb_pkg.sv tmb_fifo.sv tmb_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_128x64.sv tmb_timer.sv tmb_timer_props.sv
+tick6: read_slang -D FORMAL -D SYNTHESIS -G SLOTS=2 -G MIN_TICK=6 -G HOLD=3 -G SESS_USED=2 -G MAX_DELAY=4 -G KINDS_USED=2 --top tmb_timer_props tmb_pkg.sv tmb_fifo.sv tmb_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_128x64.sv tmb_timer.sv tmb_timer_props.sv
+tick2: read_slang -D FORMAL -D SYNTHESIS -G SLOTS=2 -G MIN_TICK=2 -G HOLD=1 -G SESS_USED=2 -G MAX_DELAY=4 -G KINDS_USED=2 --top tmb_timer_props tmb_pkg.sv tmb_fifo.sv tmb_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_128x64.sv tmb_timer.sv tmb_timer_props.sv
 prep -top tmb_timer_props
 
 [files]

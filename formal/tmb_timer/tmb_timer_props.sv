@@ -7,6 +7,7 @@ module tmb_timer_props
 #(
     parameter int SLOTS      = 64,
     parameter int MIN_TICK   = 128,
+    parameter int HOLD       = 80,
     parameter int SESS_USED  = SESSIONS,
     parameter int MAX_DELAY  = 2 ** (TICK_W - 1) - 1,
     parameter int KINDS_USED = TIMER_KINDS,
@@ -40,6 +41,7 @@ module tmb_timer_props
   tmb_timer #(
       .SLOTS        (SLOTS),
       .MIN_TICK     (MIN_TICK),
+      .HOLD         (HOLD),
       .SESSION_COUNT(SESS_USED)
   ) u_dut (
       .clk      (clk),
