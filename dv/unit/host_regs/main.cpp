@@ -67,12 +67,13 @@ constexpr int TPL_WRITE = 47;
 constexpr int TPL_SPACE_PAYLOAD = 0;
 constexpr int TPL_SPACE_DESCRIPTOR = 1;
 
-// tmb_sess_ev_t: session[6], established, closed, reset_rcvd, timeout
-constexpr int EV_TIMEOUT = 0;
-constexpr int EV_RESET_RCVD = 1;
-constexpr int EV_CLOSED = 2;
-constexpr int EV_ESTABLISHED = 3;
-constexpr int EV_SESSION = 4;
+// tmb_sess_ev_t: session[6], established, closed, reset_rcvd, timeout, keepalive
+constexpr int EV_KEEPALIVE = 0;
+constexpr int EV_TIMEOUT = 1;
+constexpr int EV_RESET_RCVD = 2;
+constexpr int EV_CLOSED = 3;
+constexpr int EV_ESTABLISHED = 4;
+constexpr int EV_SESSION = 5;
 
 // tmb_mirror_t, 226 bits per session
 constexpr int MIRROR_W = 226;
@@ -120,7 +121,7 @@ const Field GLB_FIELDS[] = {
     {"xon_mark", 13},     {"mss", 16},             {"wscale", 4},       {"rcv_window", 16},
     {"tick_cycles", 16},  {"rto_init", 24},        {"rto_min", 24},     {"rto_max", 24},
     {"backoff_limit", 4}, {"delack_ticks", 24},    {"delack_segs", 4},  {"keepalive_ticks", 24},
-    {"persist_ticks", 24}, {"time_wait_ticks", 24}, {"stale_cycles", 16},
+    {"keepalive_probes", 4}, {"persist_ticks", 24}, {"time_wait_ticks", 24}, {"stale_cycles", 16},
     {"subnet_mask", 32},  {"gateway", 32},         {"arp_interval", 16}, {"arp_retries", 4},
     {"arp_lifetime", 24}, {"arp_refresh", 24}};
 
@@ -822,6 +823,7 @@ static std::vector<GlbMap> global_mapping() {
       {TMB_REG_DELACK, 0, 24, "delack_ticks", 0},
       {TMB_REG_DELACK, TMB_DELACK_SEGS_SHIFT, 4, "delack_segs", 0},
       {TMB_REG_KEEPALIVE, 0, 24, "keepalive_ticks", 0},
+      {TMB_REG_KEEPALIVE, TMB_KEEPALIVE_PROBES_SHIFT, 4, "keepalive_probes", 0},
       {TMB_REG_PERSIST, 0, 24, "persist_ticks", 0},
       {TMB_REG_TIME_WAIT, 0, 24, "time_wait_ticks", 0},
       {TMB_REG_STALE, 0, 16, "stale_cycles", 0},
