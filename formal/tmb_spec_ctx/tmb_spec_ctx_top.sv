@@ -415,12 +415,34 @@ module tmb_spec_ctx_top
     else chg_left_q <= u_ctx.u_adm.chg_wait & ~chg_renew;
   end
 
+  // The live contexts are in a strict total order of age, so the pick of the
+  // oldest eligible context names at most one
+  logic order_ok;
+
+  always_comb begin
+    order_ok = 1'b1;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      for (int d = 0; d < CONTEXTS; d++) begin
+        if (c != d && state[c] != FREE && state[d] != FREE) begin
+          if (u_ctx.older_q[c][d] == u_ctx.older_q[d][c]) order_ok = 1'b0;
+          for (int e = 0; e < CONTEXTS; e++) begin
+            if (e != c && e != d && state[e] != FREE && u_ctx.older_q[c][d] &&
+                u_ctx.older_q[d][e] && !u_ctx.older_q[c][e]) begin
+              order_ok = 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
   logic first_q = 1'b1;
 
   always_ff @(posedge clk) first_q <= 1'b0;
 
   always_comb begin
     if (rst_n && !first_q) begin
+      assert (order_ok);
       assert (ctx_ok == '1);
       assert (pair_ok == '1);
       assert (end_ok);
