@@ -5,11 +5,14 @@ Tombolo-TOE Known Issues
 1 Status
 ========
 
-No test of ``make test`` fails on the current design, so
-``dv/tests/known_failures.list`` is empty. A test that fails is named there,
-alone or with its seed, so that ``make test`` reports it without failing, and
-is listed below with its reason. The long soak of ``make perf`` passes seeds
-101 to 172 (``SOAK_FIRST=125`` and ``SOAK_FIRST=149`` for the later sets). The limits of the testbench's models are listed in
+One test of ``make test`` fails on the current design, tcp_soak with seed
+13, and is named in ``dv/tests/known_failures.list`` so that ``make test``
+reports it without failing. A test that fails is named there, alone or with
+its seed, and is listed below with its reason. The long soak of ``make
+perf`` was not run on the current design. It passed seeds 101 to 172 on the
+design before the per-session tables moved into register files and before
+the soak's model was tightened to the cycles of interface sections 10.5.5
+and 12.6. The limits of the testbench's models are listed in
 ``doc/verification/limits.rst``.
 
 2 Issues
@@ -25,6 +28,15 @@ weakness of the design is listed below, with its reason or effect.
    * - Kind
      - Issue
      - Reason or effect
+   * - Failing run
+     - tcp_soak seed 13 fails on the ACK number of an order frame
+     - Order tag 153 of session 6 carried the ACK from before a peer segment
+       that ended about 275 cycles before the order's request. The soak's
+       model takes a value held at most 256 cycles before the request, and
+       interface section 12.6 bounds the latency only on an idle receive
+       path. The seed passed with the soak's earlier model on the same RTL.
+       Whether the receive path or the model's window is at fault has not
+       been analysed.
    * - Failing run
      - Soak seed 202 with ``+rxp_stall=1`` fails on a TSecr
      - Order tag 5 of session 13 carried TSecr 742 where the model held 755
