@@ -71,7 +71,11 @@ weakness of the design is listed below, with its reason or effect.
        holding its register-file copies, so a path that crosses from one
        wrapper into another is timed only to the flops that stand in for the
        other side. A whole-unit run of tmb_spec_tx on the register-file RTL
-       was started and had not finished when this list was written.
+       (3094d1a, ``make synth-unit UNIT=tmb_spec_tx``) passed the power grid
+       step with the one config, without the PDN-0179 failure of the flop
+       tables, and reached 188,867 instances after ``repair_design``, but its
+       timing report had not finished when the run was stopped for lack of
+       time.
    * - Not measured
      - Paths between units not timed on the current RTL
      - The last top-level run was on an RTL before the table write-back

@@ -415,9 +415,12 @@ current RTL.
 7.3 Submodule timing
 --------------------
 
-tmb_spec_tx, tmb_retx_buf and tmb_tcp_state do not place whole on the build
-machines. The last whole run of tmb_spec_tx stopped in the power grid step
-with PDN-0179 at 257,085 instances. Earlier runs of tmb_spec_tx and
+tmb_spec_tx, tmb_retx_buf and tmb_tcp_state have no whole-unit figure. With
+its flop tables, tmb_spec_tx stopped in the power grid step with PDN-0179 at
+257,085 instances. With its session copies in register files (3094d1a) it
+passed the power grid step with the same config and reached 188,867
+instances after ``repair_design`` (10 macros, 41,711 um2), and the run was
+stopped in its timing update for lack of time. Earlier runs of tmb_spec_tx and
 tmb_retx_buf were stopped in the first timing update, whose time grows with
 the square of the input port count (11,000 to 25,600 bits), and that of
 tmb_tcp_state in macro placement. The three units are timed submodule by
