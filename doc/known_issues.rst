@@ -87,12 +87,11 @@ weakness of the design is listed below, with its reason or effect.
        run of tmb_top). The unit and top-level timing were not started, for
        lack of time.
    * - Missed target
-     - ``make pnr`` passed by tmb_tag, tmb_tx_sched and tmb_mac only
-     - The layout of tmb_timer was stopped in the detailed router after
-       global routing without overflow, and that of tmb_ctl_proto did not
-       finish. The six units past 40,000 cells are not laid out, because
-       units past about 60,000 cells do not place and route on the build
-       machines.
+     - ``make pnr`` passed by tmb_tag, tmb_tx_sched, tmb_mac and tmb_timer only
+     - tmb_timer passed on the RTL before the hold point of its expiries, and
+       was not laid out again. The layout of tmb_ctl_proto did not finish,
+       and the six units past 40,000 cells are not laid out, because units
+       past about 60,000 cells do not place and route on the build machines.
    * - Missed target
      - No unit is laid out at the reduced size
      - The build at 8 sessions (``TMB_SESSIONS``) passes ``make lint``, ``make

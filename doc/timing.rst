@@ -653,13 +653,13 @@ read with the parasitics that OpenRCX extracted.
      - +26.1 / +11.9
      - Current
    * - tmb_timer
-     -
-     -
-     -
-     -
-     -
-     -
-     - Not measured on the current RTL
+     - 80,647
+     - 31,037
+     - 0
+     - 0
+     - +220.3 / +601.6
+     - +65.0 / +18.3
+     - 0c7f40d, before the hold point of its expiries
    * - tmb_ctl_proto
      -
      -
@@ -679,10 +679,12 @@ are timed and 725 have no timed path (``rst_n``, 663 bits of ``glb_cfg``,
 ``tx_start``, ``tx_valid`` and 103 output bits of ``macctl_beat``,
 ``macctl_desc`` and ``stat_out``).
 
-The last layout of tmb_timer (commit 0d15a2c) was stopped in the detailed
-router for lack of time, after global routing without overflow, and the
-last layout of tmb_ctl_proto did not finish. The six other units are past
-40,000 cells and are not laid out at full size.
+The layout of tmb_timer took 3 hours 50 minutes on the shared build
+machine. Of its 823 port bits, 94 are timed with both delays and 729 have
+no timed path. Its RTL has since gained the hold point of interface section
+10.5.5, and it was not laid out again. The last layout of tmb_ctl_proto did
+not finish, and the six other units are past 40,000 cells and are not laid
+out at full size.
 
 7.6 Gate-level test
 -------------------
