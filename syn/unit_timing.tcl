@@ -18,10 +18,6 @@ estimate_parasitics -placement
 set corner WC
 set out    [open $::env(TIMING_REPORT) w]
 
-# Timing model for the top-level run
-write_timing_model -scene $corner -library_name $::env(DESIGN_NAME) -cell_name $::env(DESIGN_NAME) \
-  [file rootname $::env(TIMING_REPORT)].lib
-
 source [file join [file dirname [info script]] timing_summary.tcl]
 
 puts $out "unit $::env(DESIGN_NAME)"
@@ -30,3 +26,12 @@ puts $out "corner $corner"
 puts $out "cells [sta::network_leaf_instance_count]"
 write_timing_summary $out $corner [file rootname $::env(TIMING_REPORT)].paths
 close $out
+
+# Timing model for the top-level run
+# The model is characterized one input port at a time, so on the units with
+# tens of thousands of input bits it takes far longer than the summary, and
+# it is written last. The summary's path cuts are removed first.
+unset_path_exceptions -from [all_inputs -no_clocks]
+unset_path_exceptions -to [all_outputs]
+write_timing_model -scene $corner -library_name $::env(DESIGN_NAME) -cell_name $::env(DESIGN_NAME) \
+  [file rootname $::env(TIMING_REPORT)].lib
