@@ -58,6 +58,11 @@ export PLACE_DENSITY     ?= 0.55
 # leave the pin without a spacing violation against its neighbours.
 export CTS_ARGS           = -sink_clustering_enable -repair_clock_nets -apply_ndr none
 
+# Timing repair after the clock tree runs from cts_repair.tcl, which raises
+# the resizer's buffer allowance for the hold buffers of unit inputs.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL       = $(TMB_ROOT)/syn/cts_repair.tcl
+
 # Pins
 # The small units carry wide inputs (session tables, beats and descriptors),
 # so pins are placed one track apart to fit on the die edge.
