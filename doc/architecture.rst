@@ -187,10 +187,10 @@ A per-session table over 4,096 bits is held in register files behind
 tmb_sess_ram, whose contents are not reset. After every reset each such
 table writes its reset record into its entries in the first SESSIONS
 cycles, and all of them finish in the same cycle. tmb_host takes no APB
-transfer until its own tables are ready, and tmb_top holds ``ord_req_tready``
-low with it, so no write-back, command or order reaches a table during the
-sweep. The other ports take transfers from the first cycle after reset
-(interface section 8).
+transfer until its own tables are ready, and tmb_spec_tx takes no order
+request until its own are, so no write-back, command or order reaches a table
+during the sweep. The other ports take transfers from the first cycle after
+reset (interface section 8).
 
 tmb_spec_tx sends each committed frame on ``commit`` and receives
 ``commit_wb`` in the cycle the mirror reflects it. ``spec_busy[s]``

@@ -726,8 +726,8 @@ moved onto 1R1W register files (``tmb_sess_ram`` over fakeregfile_64x64),
 one copy per read port, with the read registered as before and a write that
 meets a read of its session returned from a register at the output. The
 register files are not reset, so every table writes its reset record into
-each entry in the first SESSIONS cycles after reset, and tmb_host holds the
-order request channel and APB until then. The moved tables are the session
+each entry in the first SESSIONS cycles after reset, and the order request
+channel and APB are held until then. The moved tables are the session
 configuration and admission mirror copies of tmb_spec_tx, the configuration,
 connection and snd_una copies of tmb_retx_buf, the mirror and configuration
 copies of tmb_tcp_state, and the session configuration of tmb_host. One

@@ -303,11 +303,15 @@ The register files are not reset. tmb_sess_ram writes the reset record into
 entries 0 to SESSIONS-1 in the first SESSIONS cycles after reset and raises
 ``ready`` in cycle SESSIONS+1 (cycle 65, or 9 in the reduced build). The
 unit exports it as ``tables_ready``. tmb_host_apb starts no transfer while it
-is low, and tmb_top holds ``ord_req_tready`` and the request's ``tvalid``
-into tmb_spec_tx low with it. ``tables_ready`` is a flop, so the gate adds no
-path through the unit. No session can be opened during the sweep, so the
-resolver has no MAC to write, and no other port of tmb_host changes. A reset
-during the sweep starts it again from entry 0.
+is low. tmb_top does not gate the order request channel with it, because
+tmb_spec_tx holds ``ord_req_tready`` low until its own session copies are
+swept, and those tables have the same depth, clock and reset as this one.
+They become ready in the same cycle after every reset, a reset in mid-sweep
+included. The assertion ``a_order_after_host_sweep`` in tmb_top checks that
+``ord_req_tready`` is never high while ``tables_ready`` is low. No session
+can be opened during the sweep, so the resolver has no MAC to write, and no
+other port of tmb_host changes. A reset during the sweep starts it again from
+entry 0.
 
 The two read ports are kept because a resolved MAC can be taken in the first
 access cycle of a session read or during a command's wait, while the APB

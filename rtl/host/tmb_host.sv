@@ -355,7 +355,6 @@ module tmb_host
   assert property (@(posedge clk) !rst_n |-> !pready && !htx_tready && !hrx_tvalid && !host_valid)
   else $error("tmb_host: port active in reset");
 
-  // The order request channel is gated with tables_ready outside the unit
   a_ready_after_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) !tables_ready |-> !pready)
   else $error("tmb_host: APB transfer completed during the reset sweep");

@@ -229,13 +229,8 @@ module tmb_top
   // Host interface and registers
   // ===========================================================================
 
-  // Order requests wait for the reset sweep of the host tables
+  // Read by the assertions only
   logic                           host_tables_ready;
-  logic                           spec_req_tvalid;
-  logic                           spec_req_tready;
-
-  assign spec_req_tvalid = ord_req_tvalid && host_tables_ready;
-  assign ord_req_tready  = spec_req_tready && host_tables_ready;
 
   tmb_host #(
       .CFG(CFG)
@@ -311,8 +306,8 @@ module tmb_top
   ) u_spec_tx (
       .clk             (clk),
       .rst_n           (rst_sync_n),
-      .ord_req_tvalid  (spec_req_tvalid),
-      .ord_req_tready  (spec_req_tready),
+      .ord_req_tvalid  (ord_req_tvalid),
+      .ord_req_tready  (ord_req_tready),
       .ord_req_tdata   (ord_req_tdata),
       .ord_fld_tvalid  (ord_fld_tvalid),
       .ord_fld_tready  (ord_fld_tready),
@@ -646,5 +641,17 @@ module tmb_top
       .entry_in_use(arp_entry_in_use),
       .stat_out    (stat_ctl)
   );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // The order request waits in tmb_spec_tx for its own tables, whose sweep
+  // ends in the same cycle as that of the host table
+  a_order_after_host_sweep :
+  assert property (@(posedge clk) disable iff (!rst_sync_n) !host_tables_ready |-> !ord_req_tready)
+  else $error("tmb_top: order request ready during the host table sweep");
+`endif
 
 endmodule
