@@ -22,7 +22,7 @@ VFLAGS_COMMON := -Wall -Wno-fatal --assert -Irtl rtl/lint/waivers.vlt
 VFLAGS_BUILD := --x-assign unique --x-initial unique -O2 -CFLAGS "-O2 -std=c++17" \
                 --build-jobs $(JOBS)
 
-.PHONY: all help lint lint-verilator lint-slang test test-unit test-top test-reduced perf elab model \
+.PHONY: all help lint lint-verilator lint-slang test test-unit test-unit-reduced test-top test-reduced perf elab model \
         synth synth-unit pnr gate coverage formal mutants clean
 
 all: lint test elab
@@ -60,10 +60,29 @@ elab:
 # Simulation
 # =============================================================================
 
-test: test-unit test-top test-reduced
+test: test-unit test-unit-reduced test-top test-reduced
 
 test-unit:
 	UNIT_JOBS=$(JOBS) UNIT_BUILD_JOBS=2 scripts/run_unit_tests.sh $(BUILD)/unit
+
+# The host register bench again at the reduced size. The harness takes its
+# session count from TMB_BUILD_SESSIONS, set with the RTL define.
+HOST_REGS_DIR     := dv/unit/host_regs
+HOST_REGS_REDUCED := $(BUILD)/unit_s$(REDUCED_SESSIONS)/host_regs
+
+test-unit-reduced:
+	mkdir -p $(HOST_REGS_REDUCED)
+	$(VERILATOR) --cc --exe --build --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
+	  -Wno-UNUSEDPARAM --x-assign unique --x-initial unique -Irtl rtl/lint/waivers.vlt \
+	  +define+TMB_SESSIONS=$(REDUCED_SESSIONS) -f $(HOST_REGS_DIR)/files.f --top-module $$(cat $(HOST_REGS_DIR)/top) \
+	  -CFLAGS "-O1 -I$(CURDIR)/sw/include -I$(CURDIR)/$(HOST_REGS_DIR) -DTMB_BUILD_SESSIONS=$(REDUCED_SESSIONS)" \
+	  --build-jobs 2 --Mdir $(HOST_REGS_REDUCED)/obj -o $(abspath $(HOST_REGS_REDUCED))/sim \
+	  $(CURDIR)/$(HOST_REGS_DIR)/main.cpp > $(HOST_REGS_REDUCED)/build.log 2>&1 \
+	  || { tail -n 15 $(HOST_REGS_REDUCED)/build.log; exit 1; }
+	rm -f $(HOST_REGS_REDUCED)/obj/*.gch
+	$(HOST_REGS_REDUCED)/sim +verilator+rand+reset+2 > $(HOST_REGS_REDUCED)/run.log 2>&1; \
+	  status=$$?; tail -n 1 $(HOST_REGS_REDUCED)/run.log; \
+	  test $$status -eq 0 && grep -q '^PASS' $(HOST_REGS_REDUCED)/run.log
 
 TB_SRCS := $(wildcard dv/tb/*.cpp)
 TB_HDRS := $(wildcard dv/tb/*.h) sw/include/tmb_regs.h
@@ -186,8 +205,9 @@ clean:
 help:
 	@echo "CI targets"
 	@echo "  lint          Verilator -Wall and slang at 64 and 8 sessions"
-	@echo "  test          unit tests, top-level tests, and the reduced build (8 sessions)"
-	@echo "                with dv/tests/reduced.list (test-unit, test-top, test-reduced)"
+	@echo "  test          unit tests, the host register bench at 8 sessions, top-level tests,"
+	@echo "                and the reduced build (8 sessions) with dv/tests/reduced.list"
+	@echo "                (test-unit, test-unit-reduced, test-top, test-reduced)"
 	@echo "  elab          Yosys elaboration checks at 64 and 8 sessions"
 	@echo "  coverage      line, branch and cover-point coverage"
 	@echo "  formal        SymbiYosys proofs"

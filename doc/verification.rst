@@ -56,8 +56,10 @@ The limits of the testbench's models are listed in ``doc/verification/limits.rst
 ==================
 
 The unit testbenches are listed below. ``make test-unit`` builds and runs all
-of them. Each runs once with the default seed, and once more for every seed
-listed in its ``seeds`` file (``+verilator+seed+N``), where it has one.
+of them at 64 sessions. Each runs once with the default seed, and once more
+for every seed listed in its ``seeds`` file (``+verilator+seed+N``), where it
+has one. ``make test-unit-reduced`` builds and runs ``dv/unit/host_regs``
+again at 8 sessions.
 
 .. list-table::
    :header-rows: 1
@@ -117,9 +119,10 @@ The targets that run the checks are listed below. CI runs ``lint``, ``test``,
      - Verilator ``-Wall`` and slang ``-Wextra`` on the whole design at 64
        and at 8 sessions, with the waivers in ``rtl/lint``
    * - ``make test``
-     - Every unit testbench, every top-level test in ``dv/tests/*.list``
-       except ``reduced.list``, then the reduced build and the tests of
-       ``dv/tests/reduced.list`` on it
+     - Every unit testbench, the host register testbench at 8 sessions,
+       every top-level test in ``dv/tests/*.list`` except ``reduced.list``,
+       then the reduced build and the tests of ``dv/tests/reduced.list`` on
+       it
    * - ``make elab``
      - Yosys elaboration at 64 and at 8 sessions: no latch, combinational
        loop, undriven or multiply driven net

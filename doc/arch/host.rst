@@ -449,10 +449,10 @@ The unit testbench dv/unit/host_regs is a C++ Verilator harness around
 tmb_host alone, run by ``scripts/run_unit_tests.sh build/unit host_regs``.
 It takes every expected address, reset value and writable mask from the
 register header and the struct layouts from the package, and never reads
-state inside the design. In every cycle up to cycle 65 after each reset it
-checks that ``tables_ready`` rises exactly in cycle 65 and that no pready,
-write-back, command, lookup or template request comes before it. Its steps
-are listed below.
+state inside the design. In every cycle up to cycle SESSIONS + 1 after each
+reset it checks that ``tables_ready`` rises exactly in that cycle and that no
+pready, write-back, command, lookup or template request comes before it. Its
+steps are listed below, with the cycle numbers of the full build.
 
 .. list-table::
    :header-rows: 1
@@ -527,6 +527,16 @@ are listed below.
        cycle 67 and leaves on ``scfg_wr`` merged with the reset record, every
        session reads its reset values, and a write and a read set up in cycle
        65 take one and two wait states
+
+``make test-unit-reduced`` builds the same testbench at 8 sessions. The RTL
+takes ``TMB_SESSIONS=8`` and the harness ``TMB_BUILD_SESSIONS=8``, from which
+it sizes its tables, the session fields of the struct layouts and the length
+of the sweep, so every cycle number above is 56 cycles earlier. Each step
+uses sessions below 8 in place of the higher ones. The unmapped step also
+checks that the session, descriptor and payload blocks of sessions 8, 9 and
+63 end with PSLVERR and send no write-back, command or template request. The
+arp step fails two sessions on one entry instead of three, because six of the
+eight sessions are open or opening at that point.
 
 The value of the receive write pointer after a committed frame cannot be
 seen at the ports. Only a beat without ``first`` reads it, and every frame on

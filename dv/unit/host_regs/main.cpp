@@ -9,11 +9,40 @@
 #include <functional>
 #include <random>
 #include <string>
+#include <type_traits>
 #include <vector>
 
 #include "Vtmb_host.h"
 #include "tmb_regs.h"
 #include "verilated.h"
+
+// =============================================================================
+// Session count of the build
+// =============================================================================
+
+// The reduced build defines TMB_BUILD_SESSIONS together with the TMB_SESSIONS
+// define of the RTL. Without it the bench runs at the header's count.
+#ifdef TMB_BUILD_SESSIONS
+constexpr int kSessions = TMB_BUILD_SESSIONS;
+#else
+constexpr int kSessions = int(TMB_SESSIONS);
+#endif
+
+constexpr int width_of(int n) { return n <= 1 ? 0 : 1 + width_of((n + 1) / 2); }
+
+constexpr int kSessionW = width_of(kSessions);
+constexpr int kSessionMask = kSessions - 1;
+constexpr int kLastSession = kSessions - 1;
+constexpr bool kReduced = kSessions < int(TMB_SESSIONS);
+
+// One table entry is written per cycle after reset
+constexpr uint64_t kSweepCycles = uint64_t(kSessions);
+
+static_assert((kSessions & kSessionMask) == 0 && kSessions >= 8 && kSessions <= int(TMB_SESSIONS),
+              "session count must be a power of two from 8 to the header's count");
+
+// Session a step uses in the full and in the reduced build
+constexpr int pick(int full, int reduced) { return kReduced ? reduced : full; }
 
 // =============================================================================
 // Struct layouts of the ports, from the package declarations
@@ -28,16 +57,16 @@ constexpr int HTX_USER_VID = 15;
 constexpr int HTX_USER_TAG_MODE = 27;
 
 // tmb_txd_t: urgency[3], tag_mode[2], vid[12], svid[12], no_pause, spec,
-// ctx[2], session[6], len[11]
+// ctx[2], session[SESSION_W], len[11]
 constexpr int TXD_LEN = 0;
 constexpr int TXD_SESSION = 11;
-constexpr int TXD_CTX = 17;
-constexpr int TXD_SPEC = 19;
-constexpr int TXD_NO_PAUSE = 20;
-constexpr int TXD_SVID = 21;
-constexpr int TXD_VID = 33;
-constexpr int TXD_TAG_MODE = 45;
-constexpr int TXD_URGENCY = 47;
+constexpr int TXD_CTX = TXD_SESSION + kSessionW;
+constexpr int TXD_SPEC = TXD_CTX + 2;
+constexpr int TXD_NO_PAUSE = TXD_SPEC + 1;
+constexpr int TXD_SVID = TXD_NO_PAUSE + 1;
+constexpr int TXD_VID = TXD_SVID + 12;
+constexpr int TXD_TAG_MODE = TXD_VID + 12;
+constexpr int TXD_URGENCY = TXD_TAG_MODE + 2;
 
 // tmb_txb_t: data[64], keep[8], first, last, spec, ctx[2], patch_en[4],
 // patch[16]
@@ -57,17 +86,19 @@ constexpr int RXB_FIRST = 2;
 constexpr int RXB_KEEP = 3;
 constexpr int RXB_DATA = 11;
 
-// tmb_tpl_req_t: write, space[2], session[6], tpl[2], word[5], wdata[32]
+// tmb_tpl_req_t: write, space[2], session[SESSION_W], tpl[2], word[5],
+// wdata[32]
 constexpr int TPL_WDATA = 0;
 constexpr int TPL_WORD = 32;
 constexpr int TPL_TPL = 37;
 constexpr int TPL_SESSION = 39;
-constexpr int TPL_SPACE = 45;
-constexpr int TPL_WRITE = 47;
+constexpr int TPL_SPACE = TPL_SESSION + kSessionW;
+constexpr int TPL_WRITE = TPL_SPACE + 2;
 constexpr int TPL_SPACE_PAYLOAD = 0;
 constexpr int TPL_SPACE_DESCRIPTOR = 1;
 
-// tmb_sess_ev_t: session[6], established, closed, reset_rcvd, timeout, keepalive
+// tmb_sess_ev_t: session[SESSION_W], established, closed, reset_rcvd,
+// timeout, keepalive
 constexpr int EV_KEEPALIVE = 0;
 constexpr int EV_TIMEOUT = 1;
 constexpr int EV_RESET_RCVD = 2;
@@ -94,8 +125,8 @@ constexpr int RXM_W = 33;
 constexpr int RXM_FIN = 0;
 constexpr int RXM_RCV_NXT = 1;
 
-// tmb_sess_cfg_t, 128 bits per session; tmb_sess_cfg_wr_t adds session[6]
-// above it
+// tmb_sess_cfg_t, 128 bits per session; tmb_sess_cfg_wr_t adds
+// session[SESSION_W] above it
 constexpr int SCFG_W = 128;
 constexpr int SCFG_WR_SESSION = 128;
 constexpr int SC_URGENCY = 0;
@@ -108,6 +139,12 @@ constexpr int SC_TAG_MODE = 30;
 constexpr int SC_PEER_PORT = 32;
 constexpr int SC_PEER_IP = 48;
 constexpr int SC_PEER_MAC = 80;
+
+// tmb_arp_lookup_t: session[SESSION_W], ip[32], tags[26]; tmb_arp_result_t:
+// session[SESSION_W], result[2], entry[4]
+constexpr int LOOKUP_SESSION = 58;
+constexpr int LOOKUP_IP = 26;
+constexpr int RESULT_SESSION = 6;
 
 // tmb_glb_cfg_t in declaration order (most significant first)
 struct Field {
@@ -171,6 +208,16 @@ static uint64_t qget(uint64_t v, int lsb, int width) {
 static uint64_t qput(uint64_t v, int lsb, int width, uint64_t x) {
   uint64_t m = (width == 64 ? ~0ull : ((1ull << width) - 1)) << lsb;
   return (v & ~m) | ((x << lsb) & m);
+}
+
+// A port of up to 64 bits is a plain integer in the model and a wider one an
+// array of words, so the session state vector is either, by build
+template <class W>
+void pset(W& w, int lsb, int width, uint64_t v) {
+  if constexpr (std::is_integral_v<W>)
+    w = W(qput(uint64_t(w), lsb, width, v));
+  else
+    wset(w, lsb, width, v);
 }
 
 // =============================================================================
@@ -267,9 +314,9 @@ class Tb {
   // Owners of the mirrored tables (tmb_tcp_state and tmb_tcp_rx) with their
   // registered read ports, and a copy of the session configuration kept from
   // the write-back as every consumer keeps it
-  std::array<std::array<uint32_t, 8>, 64> mir_tab{};
-  std::array<uint64_t, 64> rxm_tab{};
-  std::array<std::array<uint32_t, 4>, 64> scfg_copy{};
+  std::array<std::array<uint32_t, 8>, kSessions> mir_tab{};
+  std::array<uint64_t, kSessions> rxm_tab{};
+  std::array<std::array<uint32_t, 4>, kSessions> scfg_copy{};
   int scfg_writes = 0;
 
   // Actions run at the start of a given cycle
@@ -367,10 +414,10 @@ class Tb {
     top->eval();
 
     // Reset sweep: no APB completion, write-back or command until the table
-    // is ready, which is exactly cycle TMB_RESET_SWEEP_CYCLES + 1
-    if (released && cyc - release_cyc <= TMB_RESET_SWEEP_CYCLES) {
+    // is ready, which is exactly cycle kSweepCycles + 1
+    if (released && cyc - release_cyc <= kSweepCycles) {
       uint64_t after = cyc - release_cyc + 1;
-      bool want = after > TMB_RESET_SWEEP_CYCLES;
+      bool want = after > kSweepCycles;
       check(bool(top->tables_ready) == want,
             "tables_ready " + std::to_string(int(top->tables_ready)) + " in cycle " + std::to_string(after) +
                 " after reset");
@@ -384,18 +431,20 @@ class Tb {
     if (top->arp_lookup_valid && top->arp_lookup_ready) {
       lookups++;
       lookup_last = top->arp_lookup;
-      arp_results.push_back({cyc + 2, uint32_t(((lookup_last >> 58) & 63) << 6) | arp_result_next});
+      uint32_t session = uint32_t(qget(lookup_last, layout::LOOKUP_SESSION, kSessionW));
+      arp_results.push_back({cyc + 2, (session << layout::RESULT_SESSION) | arp_result_next});
     }
-    if (top->scfg_wr_valid) scfg_log.push_back({cyc, int(wget(top->scfg_wr, layout::SCFG_WR_SESSION, 6))});
+    if (top->scfg_wr_valid)
+      scfg_log.push_back({cyc, int(wget(top->scfg_wr, layout::SCFG_WR_SESSION, kSessionW))});
     if (top->cmd_valid && top->cmd_ready) cmd_log.push_back({cyc, uint8_t(top->cmd)});
 
     sample();
 
     // Read ports and the configuration copy load on the edge
-    std::array<uint32_t, 8> mir_next = mir_tab[top->mir_rd_session & 63];
-    uint64_t rxm_next = rxm_tab[top->rxm_rd_session & 63];
+    std::array<uint32_t, 8> mir_next = mir_tab[top->mir_rd_session & kSessionMask];
+    uint64_t rxm_next = rxm_tab[top->rxm_rd_session & kSessionMask];
     bool scfg_load = top->scfg_wr_valid;
-    int scfg_session = int(wget(top->scfg_wr, layout::SCFG_WR_SESSION, 6));
+    int scfg_session = int(wget(top->scfg_wr, layout::SCFG_WR_SESSION, kSessionW));
     std::array<uint32_t, 4> scfg_rec{};
     for (int w = 0; w < 4; w++) scfg_rec[w] = top->scfg_wr[w];
 
@@ -544,7 +593,7 @@ class Tb {
       uint64_t r = top->tpl_req;
       tpl_last.write = qget(r, layout::TPL_WRITE, 1);
       tpl_last.space = int(qget(r, layout::TPL_SPACE, 2));
-      tpl_last.session = int(qget(r, layout::TPL_SESSION, 6));
+      tpl_last.session = int(qget(r, layout::TPL_SESSION, kSessionW));
       tpl_last.tpl = int(qget(r, layout::TPL_TPL, 2));
       tpl_last.word = int(qget(r, layout::TPL_WORD, 5));
       tpl_last.wdata = uint32_t(qget(r, layout::TPL_WDATA, 32));
@@ -726,12 +775,12 @@ class Tb {
     top->eval();
     release_cyc = cyc;
     released = true;
-    if (sweep) cycles(TMB_RESET_SWEEP_CYCLES);
+    if (sweep) cycles(int(kSweepCycles));
   }
 
   void set_mirror(int s, int lsb, int width, uint64_t v) {
     wset(mir_tab[s], lsb, width, v);
-    wset(top->sess_state, s * 4, 4, wget(mir_tab[s], layout::M_STATE, 4));
+    pset(top->sess_state, s * 4, 4, wget(mir_tab[s], layout::M_STATE, 4));
   }
   void set_rx_mirror(int s, int lsb, int width, uint64_t v) { rxm_tab[s] = qput(rxm_tab[s], lsb, width, v); }
   uint64_t sess_cfg(int s, int lsb, int width) { return wget(scfg_copy[s], lsb, width); }
@@ -858,7 +907,7 @@ static std::vector<GlbMap> global_mapping() {
 static void test_first_access_after_sweep(Tb& tb) {
   // An access whose setup cycle is the first cycle after the reset sweep
   Tb::ApbResult r = tb.apb(false, TMB_REG_ID);
-  tb.check(r.setup == tb.release_cyc + TMB_RESET_SWEEP_CYCLES, "ID read not set up in the first cycle after the sweep");
+  tb.check(r.setup == tb.release_cyc + kSweepCycles, "ID read not set up in the first cycle after the sweep");
   tb.check(!r.error && r.rdata == TMB_ID_VALUE, "ID read in the first cycle after the sweep");
   tb.check(r.waits == 1, "global register read without exactly one wait state");
 }
@@ -941,11 +990,26 @@ static void test_unmapped(Tb& tb) {
   const uint32_t addrs[] = {0x004C, 0x005C, 0x0098, 0x009C, 0x00A8, 0x00FC, 0x01FC,
                             TMB_STAT_LO(TMB_STAT_N), TMB_STAT_HI(TMB_STAT_N), 0x03FC, 0x0400,
                             0x0FFC, 0x2000, 0x3FFC, TMB_SESS_BASE(0) + 0x30,
-                            TMB_SESS_BASE(63) + 0x3C, 0x0001, 0x0006, 0x1003, 0x0202};
+                            TMB_SESS_BASE(kLastSession) + 0x3C, 0x0001, 0x0006, 0x1003, 0x0202};
   for (uint32_t a : addrs) {
     uint32_t got = tb.rd(a, true);
     tb.check(got == 0, "unmapped read returns 0");
     tb.wr(a, 0xFFFFFFFFu, true);
+  }
+
+  // A build with fewer sessions than the address map has no blocks for the
+  // session numbers above its count
+  if (kReduced) {
+    for (int s : {kSessions, kSessions + 1, int(TMB_SESSIONS) - 1}) {
+      for (uint32_t a : {TMB_SESS_BASE(s) + TMB_SREG_PEER_IP, TMB_SESS_BASE(s) + TMB_SREG_STATE,
+                         TMB_SESS_BASE(s) + TMB_SREG_CMD, TMB_TPL_DESC_BASE(s, 0), TMB_TPL_DESC_BASE(s, 3) + 4,
+                         TMB_TPL_DATA_BASE(s, 0), TMB_TPL_DATA_BASE(s, 2) + 124}) {
+        uint32_t got = tb.rd(a, true);
+        tb.check(got == 0, "read of a session block the build does not have returns 0");
+        tb.wr(a, 0xFFFFFFFFu, true);
+      }
+    }
+    tb.check(tb.scfg_writes == 0 && tb.cmd_count == 0, "write to a session the build does not have");
   }
   tb.check(tb.tpl_requests == 0, "unmapped access forwarded as a template access");
   // Misaligned template addresses are refused without forwarding
@@ -1042,7 +1106,7 @@ static void test_sessions(Tb& tb) {
       {"RCV_NXT", TMB_SREG_RCV_NXT, TMB_SESS_RCV_NXT_RESET, TMB_SESS_RCV_NXT_WMASK, true},
       {"CREDIT", TMB_SREG_CREDIT, TMB_SESS_CREDIT_RESET, TMB_SESS_CREDIT_WMASK, true},
   };
-  const int sessions[] = {0, 1, 21, 42, 63};
+  const int sessions[] = {0, 1, pick(21, 3), pick(42, 6), kLastSession};
 
   for (int s : sessions) {
     for (const auto& r : sregs) tb.expect_rd(TMB_SESS_BASE(s) + r.off, r.reset, r.name);
@@ -1097,11 +1161,12 @@ static void test_sessions(Tb& tb) {
   tb.check(tb.sess_cfg(2, layout::SC_PEER_IP, 32) == 0, "write leaked into another session");
 
   // Reserved tag mode acts as untagged
-  tb.wr(TMB_SESS_BASE(5) + TMB_SREG_VLAN, 3u << TMB_SESS_VLAN_TAG_MODE_SHIFT);
+  const int reserved = 5;
+  tb.wr(TMB_SESS_BASE(reserved) + TMB_SREG_VLAN, 3u << TMB_SESS_VLAN_TAG_MODE_SHIFT);
   tb.cycle();
-  tb.check(tb.sess_cfg(5, layout::SC_TAG_MODE, 2) == TMB_TAG_NONE, "tag mode 3 acts as untagged");
-  tb.expect_rd(TMB_SESS_BASE(5) + TMB_SREG_VLAN, 3u << TMB_SESS_VLAN_TAG_MODE_SHIFT, "VLAN read back");
-  tb.wr(TMB_SESS_BASE(5) + TMB_SREG_VLAN, 0);
+  tb.check(tb.sess_cfg(reserved, layout::SC_TAG_MODE, 2) == TMB_TAG_NONE, "tag mode 3 acts as untagged");
+  tb.expect_rd(TMB_SESS_BASE(reserved) + TMB_SREG_VLAN, 3u << TMB_SESS_VLAN_TAG_MODE_SHIFT, "VLAN read back");
+  tb.wr(TMB_SESS_BASE(reserved) + TMB_SREG_VLAN, 0);
 
   // Mirrors on the read-only registers
   for (int s : sessions) {
@@ -1176,7 +1241,7 @@ static void test_sessions(Tb& tb) {
 }
 
 static void test_commands(Tb& tb) {
-  const int s = 9;
+  const int s = pick(9, 4);
   uint32_t cmd_addr = TMB_SESS_BASE(s) + TMB_SREG_CMD;
 
   // OPEN on an idle session waits for cmd_ready
@@ -1246,7 +1311,7 @@ static EdgeTrace traced_transfer(Tb& tb, bool write, uint32_t addr, uint32_t dat
     tb.top->eval();
     bool ready = tb.top->pready;
     t.ready.push_back(ready);
-    t.scfg_session.push_back(tb.top->scfg_wr_valid ? int(wget(tb.top->scfg_wr, layout::SCFG_WR_SESSION, 6))
+    t.scfg_session.push_back(tb.top->scfg_wr_valid ? int(wget(tb.top->scfg_wr, layout::SCFG_WR_SESSION, kSessionW))
                                                    : -1);
     t.field.push_back(tb.glb(field, 0, width));
     tb.cycle();
@@ -1264,6 +1329,9 @@ static EdgeTrace traced_transfer(Tb& tb, bool write, uint32_t addr, uint32_t dat
 static void test_write_edge(Tb& tb) {
   tb.cmd_delay = 0;
 
+  // Six consecutive sessions from base
+  const int base = pick(30, 1);
+
   // Wait states of each kind of access
   struct Kind {
     const char* name;
@@ -1278,13 +1346,13 @@ static void test_write_edge(Tb& tb) {
       {"global write", true, TMB_REG_RCV_WINDOW, 0xFFFF, 1, false},
       {"counter read", false, TMB_STAT_LO(3), 0, 1, false},
       {"counter high read", false, TMB_STAT_HI(3), 0, 1, false},
-      {"session configuration read", false, TMB_SESS_BASE(30) + TMB_SREG_VLAN, 0, 2, false},
-      {"session mirror read", false, TMB_SESS_BASE(30) + TMB_SREG_SND_UNA, 0, 2, false},
-      {"session configuration write", true, TMB_SESS_BASE(30) + TMB_SREG_MODE, TMB_SESS_MODE_RESET, 1, false},
-      {"refused session write", true, TMB_SESS_BASE(30) + TMB_SREG_STATE, 0, 1, true},
-      {"CMD read", false, TMB_SESS_BASE(30) + TMB_SREG_CMD, 0, 2, false},
+      {"session configuration read", false, TMB_SESS_BASE(base) + TMB_SREG_VLAN, 0, 2, false},
+      {"session mirror read", false, TMB_SESS_BASE(base) + TMB_SREG_SND_UNA, 0, 2, false},
+      {"session configuration write", true, TMB_SESS_BASE(base) + TMB_SREG_MODE, TMB_SESS_MODE_RESET, 1, false},
+      {"refused session write", true, TMB_SESS_BASE(base) + TMB_SREG_STATE, 0, 1, true},
+      {"CMD read", false, TMB_SESS_BASE(base) + TMB_SREG_CMD, 0, 2, false},
       {"unmapped read", false, 0x0400, 0, 1, true},
-      {"unmapped session read", false, TMB_SESS_BASE(30) + 0x30, 0, 1, true},
+      {"unmapped session read", false, TMB_SESS_BASE(base) + 0x30, 0, 1, true},
       {"misaligned write", true, TMB_REG_MSS + 2, 0, 1, true},
   };
   for (const Kind& k : kinds) {
@@ -1296,11 +1364,11 @@ static void test_write_edge(Tb& tb) {
   }
 
   // A legal CMD write with tmb_tcp_state ready at once
-  tb.set_mirror(30, layout::M_STATE, 4, TMB_TCP_ESTABLISHED);
+  tb.set_mirror(base, layout::M_STATE, 4, TMB_TCP_ESTABLISHED);
   tb.cycles(2);
-  Tb::ApbResult r = tb.apb(true, TMB_SESS_BASE(30) + TMB_SREG_CMD, TMB_CMD_CLOSE);
+  Tb::ApbResult r = tb.apb(true, TMB_SESS_BASE(base) + TMB_SREG_CMD, TMB_CMD_CLOSE);
   tb.check(!r.error && r.waits == 2, "CMD write with cmd_ready at once not done after two wait states");
-  tb.set_mirror(30, layout::M_STATE, 4, TMB_TCP_CLOSED);
+  tb.set_mirror(base, layout::M_STATE, 4, TMB_TCP_CLOSED);
   tb.cycles(2);
 
   // A session configuration write leaves on scfg_wr in its last access
@@ -1308,7 +1376,7 @@ static void test_write_edge(Tb& tb) {
   const uint32_t cfg_words[] = {TMB_SREG_PEER_MAC_LO, TMB_SREG_PEER_MAC_HI, TMB_SREG_PEER_IP,
                                 TMB_SREG_PORTS, TMB_SREG_VLAN, TMB_SREG_MODE};
   for (int i = 0; i < 6; i++) {
-    int s = 30 + i;
+    int s = base + i;
     uint32_t data = (cfg_words[i] == TMB_SREG_MODE) ? TMB_SESS_MODE_TS_EN_MASK : 0x00010203u * uint32_t(i + 1);
     EdgeTrace t = traced_transfer(tb, true, TMB_SESS_BASE(s) + cfg_words[i], data, "mss", 16);
     size_t n = t.ready.size();
@@ -1322,8 +1390,8 @@ static void test_write_edge(Tb& tb) {
                                                          : (cfg_words[i] == TMB_SREG_PORTS) ? 0xFFFFu : ~0u),
                  "configuration word read right after its write");
   }
-  tb.check(tb.sess_cfg(31, layout::SC_PEER_MAC + 32, 16) == 0x0406u, "copy of PEER_MAC_HI");
-  tb.check(tb.sess_cfg(35, layout::SC_SPEC_EN, 1) == 0 && tb.sess_cfg(35, layout::SC_TS_EN, 1) == 1,
+  tb.check(tb.sess_cfg(base + 1, layout::SC_PEER_MAC + 32, 16) == 0x0406u, "copy of PEER_MAC_HI");
+  tb.check(tb.sess_cfg(base + 5, layout::SC_SPEC_EN, 1) == 0 && tb.sess_cfg(base + 5, layout::SC_TS_EN, 1) == 1,
            "copy of MODE");
 
   // A global write changes glb_cfg at the edge that ends the transfer
@@ -1337,9 +1405,9 @@ static void test_write_edge(Tb& tb) {
     tb.check(t.field_after == v, "glb_cfg.mss not changed at the edge that ends the write");
   }
   tb.expect_rd(TMB_REG_MSS, TMB_MSS_RESET, "MSS restored");
-  for (int i = 0; i < 6; i++) tb.wr(TMB_SESS_BASE(30 + i) + cfg_words[i], 0);
-  tb.wr(TMB_SESS_BASE(35) + TMB_SREG_MODE, TMB_SESS_MODE_RESET);
-  tb.wr(TMB_SESS_BASE(30) + TMB_SREG_MODE, TMB_SESS_MODE_RESET);
+  for (int i = 0; i < 6; i++) tb.wr(TMB_SESS_BASE(base + i) + cfg_words[i], 0);
+  tb.wr(TMB_SESS_BASE(base + 5) + TMB_SREG_MODE, TMB_SESS_MODE_RESET);
+  tb.wr(TMB_SESS_BASE(base) + TMB_SREG_MODE, TMB_SESS_MODE_RESET);
 }
 
 // =============================================================================
@@ -1375,7 +1443,7 @@ static void test_arp(Tb& tb) {
   tb.cmd_delay = 0;
 
   // Session 10 on the local subnet, C-tag VID 7
-  const int s10 = 10;
+  const int s10 = pick(10, 1);
   uint32_t b = TMB_SESS_BASE(s10);
   tb.wr(b + TMB_SREG_PEER_IP, 0x0A000009u);
   tb.wr(b + TMB_SREG_VLAN, (1u << TMB_SESS_VLAN_TAG_MODE_SHIFT) | 7u);
@@ -1387,8 +1455,8 @@ static void test_arp(Tb& tb) {
   tb.check(!r.error && r.waits <= 3, "ARP-mode OPEN completes on the lookup");
   tb.cycles(6);
   tb.check(tb.lookups == looks + 1, "one lookup per ARP-mode OPEN");
-  tb.check(((tb.lookup_last >> 58) & 63) == uint64_t(s10), "lookup.session");
-  tb.check(((tb.lookup_last >> 26) & 0xFFFFFFFFull) == 0x0A000009ull, "lookup.ip is the peer");
+  tb.check(qget(tb.lookup_last, layout::LOOKUP_SESSION, kSessionW) == uint64_t(s10), "lookup.session");
+  tb.check(qget(tb.lookup_last, layout::LOOKUP_IP, 32) == 0x0A000009ull, "lookup.ip is the peer");
   tb.check(((tb.lookup_last >> 24) & 3) == 1 && ((tb.lookup_last >> 12) & 0xFFF) == 7,
            "lookup.tags");
   tb.check(tb.cmd_count == cmds, "OPEN passed before the resolution");
@@ -1410,7 +1478,7 @@ static void test_arp(Tb& tb) {
   tb.cycles(2);
 
   // Session 11 off the subnet goes to the gateway, a hit opens at once
-  const int s11 = 11;
+  const int s11 = pick(11, 2);
   b = TMB_SESS_BASE(s11);
   tb.wr(b + TMB_SREG_PEER_IP, 0xC0A80105u);
   tb.wr(b + TMB_SREG_MODE, TMB_SESS_MODE_RESET | TMB_SESS_MODE_ARP_EN_MASK);
@@ -1419,7 +1487,7 @@ static void test_arp(Tb& tb) {
   c0 = tb.cyc;
   tb.wr(b + TMB_SREG_CMD, TMB_CMD_OPEN);
   tb.cycles(16);
-  tb.check(((tb.lookup_last >> 26) & 0xFFFFFFFFull) == gateway, "lookup.ip is the gateway");
+  tb.check(qget(tb.lookup_last, layout::LOOKUP_IP, 32) == gateway, "lookup.ip is the gateway");
   w = first_scfg(tb, s11, c0);
   o = first_cmd(tb, uint8_t((s11 << 2) | TMB_CMD_OPEN), c0);
   tb.check(w >= 0 && o >= 0 && w < o, "MAC write before the OPEN on a hit");
@@ -1428,7 +1496,7 @@ static void test_arp(Tb& tb) {
   tb.cycles(2);
 
   // Session 12: no entry free, the open fails with ARP_FAILED
-  const int s12 = 12;
+  const int s12 = pick(12, 3);
   b = TMB_SESS_BASE(s12);
   tb.wr(b + TMB_SREG_MODE, TMB_SESS_MODE_RESET | TMB_SESS_MODE_ARP_EN_MASK);
   tb.arp_result_next = (ARP_RES_FULL << 4);
@@ -1443,7 +1511,7 @@ static void test_arp(Tb& tb) {
   tb.wr(TMB_REG_IRQ_STATUS, 0x3F);
 
   // Session 13: CLOSE while waiting cancels the open
-  const int s13 = 13;
+  const int s13 = pick(13, 4);
   b = TMB_SESS_BASE(s13);
   tb.wr(b + TMB_SREG_PEER_IP, 0x0A000010u);
   tb.wr(b + TMB_SREG_MODE, TMB_SESS_MODE_RESET | TMB_SESS_MODE_ARP_EN_MASK);
@@ -1480,7 +1548,7 @@ static void test_arp(Tb& tb) {
   tb.check(tb.sess_cfg(s10, layout::SC_PEER_MAC, 48) == 0x0A0C0000A2A2ull, "released session kept its MAC");
 
   // Pending entry fails: waiting session gets ARP_FAILED
-  const int s14 = 14;
+  const int s14 = pick(14, 5);
   b = TMB_SESS_BASE(s14);
   tb.wr(b + TMB_SREG_MODE, TMB_SESS_MODE_RESET | TMB_SESS_MODE_ARP_EN_MASK);
   tb.arp_result_next = (ARP_RES_WAIT << 4) | 9;
@@ -1491,15 +1559,21 @@ static void test_arp(Tb& tb) {
   tb.expect_rd(TMB_REG_SESS_EVENT, uint32_t(s14) | TMB_SESS_EVENT_ARP_FAILED_MASK, "failed entry event");
 
   // Static sessions keep today's path
-  const int s15 = 15;
+  const int s15 = pick(15, 6);
   b = TMB_SESS_BASE(s15);
   looks = tb.lookups;
   tb.wr(b + TMB_SREG_CMD, TMB_CMD_OPEN);
   tb.check(tb.cmd_last == ((s15 << 2) | TMB_CMD_OPEN) && tb.lookups == looks, "static OPEN path");
 
-  // Several sessions on one entry: writes, OPENs and failures lowest first
+  // Several sessions on one entry: writes, OPENs and failures lowest first.
+  // The reduced build has two sessions left for the failures, because six
+  // are open or opening by then.
+  const std::vector<int> group = kReduced ? std::vector<int>{4, 0, 3} : std::vector<int>{22, 20, 21};
+  const std::vector<int> group_sorted = kReduced ? std::vector<int>{0, 3, 4} : std::vector<int>{20, 21, 22};
+  const std::vector<int> failing = kReduced ? std::vector<int>{7, 5} : std::vector<int>{57, 33, 40};
+  const std::vector<int> failing_sorted = kReduced ? std::vector<int>{5, 7} : std::vector<int>{33, 40, 57};
   tb.cmd_delay = 0;
-  for (int s : {22, 20, 21}) {
+  for (int s : group) {
     tb.wr(TMB_SESS_BASE(s) + TMB_SREG_MODE, TMB_SESS_MODE_RESET | TMB_SESS_MODE_ARP_EN_MASK);
     tb.arp_result_next = (ARP_RES_WAIT << 4) | 7;
     tb.wr(TMB_SESS_BASE(s) + TMB_SREG_CMD, TMB_CMD_OPEN);
@@ -1513,16 +1587,16 @@ static void test_arp(Tb& tb) {
   std::vector<int> opened;
   for (size_t i = log_from; i < tb.cmd_log.size(); i++)
     if ((tb.cmd_log[i].second & 3) == TMB_CMD_OPEN) opened.push_back(tb.cmd_log[i].second >> 2);
-  tb.check(opened == std::vector<int>({20, 21, 22}), "OPENs of one entry not lowest first");
-  tb.check(first_scfg(tb, 21, c0) == first_scfg(tb, 20, c0) + 1 &&
-               first_scfg(tb, 22, c0) == first_scfg(tb, 21, c0) + 1,
+  tb.check(opened == group_sorted, "OPENs of one entry not lowest first");
+  tb.check(first_scfg(tb, group_sorted[1], c0) == first_scfg(tb, group_sorted[0], c0) + 1 &&
+               first_scfg(tb, group_sorted[2], c0) == first_scfg(tb, group_sorted[1], c0) + 1,
            "MAC writes of one entry not one per cycle");
-  for (int s : {20, 21, 22}) {
+  for (int s : group_sorted) {
     int64_t ws = first_scfg(tb, s, c0), os = first_cmd(tb, uint8_t((s << 2) | TMB_CMD_OPEN), c0);
     tb.check(ws >= 0 && os > ws, "MAC write before each OPEN");
     tb.check(tb.sess_cfg(s, layout::SC_PEER_MAC, 48) == 0x0A0C0000E7E7ull, "MAC of each session");
   }
-  for (int s : {57, 33, 40}) {
+  for (int s : failing) {
     tb.wr(TMB_SESS_BASE(s) + TMB_SREG_MODE, TMB_SESS_MODE_RESET | TMB_SESS_MODE_ARP_EN_MASK);
     tb.arp_result_next = (ARP_RES_WAIT << 4) | 8;
     tb.wr(TMB_SESS_BASE(s) + TMB_SREG_CMD, TMB_CMD_OPEN);
@@ -1530,10 +1604,10 @@ static void test_arp(Tb& tb) {
   }
   tb.arp_events.push_back((ARP_EV_FAILED << 4) | 8);
   tb.cycles(12);
-  for (int s : {33, 40, 57})
+  for (int s : failing_sorted)
     tb.expect_rd(TMB_REG_SESS_EVENT, uint32_t(s) | TMB_SESS_EVENT_ARP_FAILED_MASK, "failures lowest first");
   tb.expect_rd(TMB_REG_SESS_EVENT, TMB_SESS_EVENT_EMPTY_MASK, "one event per failed session");
-  for (int s : {33, 40, 57}) tb.wr(TMB_SESS_BASE(s) + TMB_SREG_MODE, TMB_SESS_MODE_RESET);
+  for (int s : failing_sorted) tb.wr(TMB_SESS_BASE(s) + TMB_SREG_MODE, TMB_SESS_MODE_RESET);
 
   // A changed MAC meeting an APB write of PEER_MAC: both writes are applied,
   // one per cycle, and the register reads the last one
@@ -1558,12 +1632,14 @@ static void test_arp(Tb& tb) {
     tb.check(lo == uint32_t(mac) || lo == 0x11110000u + uint32_t(off), "PEER_MAC_LO neither write");
   }
 
-  for (int s : {10, 11, 13, 14, 15, 20, 21, 22}) {
+  std::vector<int> opened_sessions = {s10, s11, s13, s14, s15};
+  opened_sessions.insert(opened_sessions.end(), group_sorted.begin(), group_sorted.end());
+  for (int s : opened_sessions) {
     tb.set_mirror(s, layout::M_STATE, 4, TMB_TCP_CLOSED);
     tb.wr(TMB_SESS_BASE(s) + TMB_SREG_MODE, TMB_SESS_MODE_RESET);
   }
   tb.cycles(2);
-  tb.wr(TMB_SESS_BASE(15) + TMB_SREG_CMD, TMB_CMD_RESET);
+  tb.wr(TMB_SESS_BASE(s15) + TMB_SREG_CMD, TMB_CMD_RESET);
   tb.wr(TMB_REG_IRQ_STATUS, 0x3F);
 }
 
@@ -1572,7 +1648,7 @@ static void test_templates(Tb& tb) {
   std::uniform_int_distribution<int> ud(1, 9);
   for (int k = 0; k < 200; k++) {
     bool payload = k & 1;
-    int s = u32(tb.rng) % 64, t = u32(tb.rng) % 4;
+    int s = int(u32(tb.rng) % uint32_t(kSessions)), t = u32(tb.rng) % 4;
     int words = payload ? 32 : 16;
     int w = u32(tb.rng) % words;
     bool write = (k >> 1) & 1;
@@ -1598,12 +1674,12 @@ static void test_templates(Tb& tb) {
   tb.tpl_error = false;
   tb.tpl_delay = 3;
   // Header macros for the descriptor words
-  tb.apb(false, TMB_TPL_DESC_BASE(63, 3) + TMB_TREG_IN_USE);
-  tb.check(tb.tpl_last.session == 63 && tb.tpl_last.tpl == 3 && tb.tpl_last.word == 11,
+  tb.apb(false, TMB_TPL_DESC_BASE(kLastSession, 3) + TMB_TREG_IN_USE);
+  tb.check(tb.tpl_last.session == kLastSession && tb.tpl_last.tpl == 3 && tb.tpl_last.word == 11,
            "IN_USE word index");
   tb.apb(false, TMB_TPL_DESC_BASE(7, 2) + TMB_TREG_FIELD(7));
   tb.check(tb.tpl_last.word == 9, "FIELD(7) word index");
-  tb.apb(false, TMB_TPL_DATA_BASE(63, 3) + 124);
+  tb.apb(false, TMB_TPL_DATA_BASE(kLastSession, 3) + 124);
   tb.check(tb.tpl_last.space == layout::TPL_SPACE_PAYLOAD && tb.tpl_last.word == 31,
            "last payload word index");
 }
@@ -1622,9 +1698,10 @@ static void test_interrupts(Tb& tb) {
   tb.expect_rd(TMB_REG_SESS_EVENT, TMB_SESS_EVENT_EMPTY_MASK, "empty event queue");
   tb.check(!tb.top->irq, "irq after reset");
 
+  const int second = pick(60, 6), third = pick(17, 7);
   tb.ev_queue.push_back(ev(3, true, false, false, false));
-  tb.ev_queue.push_back(ev(60, false, true, true, false));
-  tb.ev_queue.push_back(ev(17, false, true, false, true));
+  tb.ev_queue.push_back(ev(second, false, true, true, false));
+  tb.ev_queue.push_back(ev(third, false, true, false, true));
   tb.cycles(4);
   tb.check(!tb.top->irq, "irq with nothing enabled");
   tb.expect_rd(TMB_REG_IRQ_STATUS,
@@ -1640,8 +1717,8 @@ static void test_interrupts(Tb& tb) {
                "W1C cleared one bit");
 
   tb.expect_rd(TMB_REG_SESS_EVENT, 3u | field(true, false, false, false), "event 1");
-  tb.expect_rd(TMB_REG_SESS_EVENT, 60u | field(false, true, true, false), "event 2");
-  tb.expect_rd(TMB_REG_SESS_EVENT, 17u | field(false, true, false, true), "event 3");
+  tb.expect_rd(TMB_REG_SESS_EVENT, uint32_t(second) | field(false, true, true, false), "event 2");
+  tb.expect_rd(TMB_REG_SESS_EVENT, uint32_t(third) | field(false, true, false, true), "event 3");
   tb.expect_rd(TMB_REG_SESS_EVENT, TMB_SESS_EVENT_EMPTY_MASK, "queue empty again");
 
   // An event in any cycle of a clearing write keeps its bit, and an event
@@ -1687,7 +1764,8 @@ static void test_interrupts(Tb& tb) {
   tb.top->penable = 0;
   tb.top->pwrite = 0;
   tb.top->paddr = TMB_REG_SESS_EVENT;
-  tb.ev_queue.push_back(ev(44, false, true, false, false));
+  const int kept = pick(44, 4), before_setup = pick(45, 5);
+  tb.ev_queue.push_back(ev(kept, false, true, false, false));
   tb.cycle();
   tb.top->penable = 1;
   for (int k = 0; k < 4; k++) {
@@ -1702,19 +1780,22 @@ static void test_interrupts(Tb& tb) {
   tb.cycle();
   tb.top->psel = 0;
   tb.top->penable = 0;
-  tb.expect_rd(TMB_REG_SESS_EVENT, 44u | field(false, true, false, false), "event of the setup cycle kept");
-  tb.ev_queue.push_back(ev(45, false, true, false, false));
+  tb.expect_rd(TMB_REG_SESS_EVENT, uint32_t(kept) | field(false, true, false, false), "event of the setup cycle kept");
+  tb.ev_queue.push_back(ev(before_setup, false, true, false, false));
   tb.cycle();
-  tb.expect_rd(TMB_REG_SESS_EVENT, 45u | field(false, true, false, false), "event before the setup cycle");
+  tb.expect_rd(TMB_REG_SESS_EVENT, uint32_t(before_setup) | field(false, true, false, false),
+               "event before the setup cycle");
   tb.expect_rd(TMB_REG_SESS_EVENT, TMB_SESS_EVENT_EMPTY_MASK, "queue empty after the setup case");
   tb.wr(TMB_REG_IRQ_STATUS, 0x1F);
 
   // Overflow after the queue depth
-  for (unsigned i = 0; i < TMB_SESS_EVENT_DEPTH + 3; i++) tb.ev_queue.push_back(ev(i % 64, false, false, false, true));
+  for (unsigned i = 0; i < TMB_SESS_EVENT_DEPTH + 3; i++)
+    tb.ev_queue.push_back(ev(int(i % unsigned(kSessions)), false, false, false, true));
   tb.cycles(TMB_SESS_EVENT_DEPTH + 8);
   tb.expect_rd(TMB_REG_IRQ_STATUS, TMB_IRQ_TIMEOUT_MASK | TMB_IRQ_EVENT_OVERFLOW_MASK, "overflow flagged");
   for (unsigned i = 0; i < TMB_SESS_EVENT_DEPTH; i++)
-    tb.expect_rd(TMB_REG_SESS_EVENT, (i % 64) | field(false, false, false, true), "queued event order");
+    tb.expect_rd(TMB_REG_SESS_EVENT, (i % unsigned(kSessions)) | field(false, false, false, true),
+                 "queued event order");
   tb.expect_rd(TMB_REG_SESS_EVENT, TMB_SESS_EVENT_EMPTY_MASK, "events beyond the depth are lost");
   tb.wr(TMB_REG_IRQ_STATUS, 0x1F);
   tb.wr(TMB_REG_IRQ_ENABLE, 0);
@@ -1902,8 +1983,10 @@ static void test_host_rx(Tb& tb) {
 static void test_reset_mid_traffic(Tb& tb) {
   // Configuration, traffic and a template access in flight
   tb.wr(TMB_REG_MSS, 0x00031000u);
-  tb.wr(TMB_SESS_BASE(4) + TMB_SREG_PEER_IP, 0x0B0B0B0Bu);
-  tb.ev_queue.push_back((4u << layout::EV_SESSION) | (1u << layout::EV_ESTABLISHED));
+  // The ARP step leaves session 4 with a pending open in the reduced build
+  const int s = pick(4, 5);
+  tb.wr(TMB_SESS_BASE(s) + TMB_SREG_PEER_IP, 0x0B0B0B0Bu);
+  tb.ev_queue.push_back((uint32_t(s) << layout::EV_SESSION) | (1u << layout::EV_ESTABLISHED));
   for (int k = 0; k < 10; k++) {
     Frame f = random_frame(tb, 300);
     f.user = random_htx_user(tb);
@@ -1944,16 +2027,16 @@ static void test_reset_mid_traffic(Tb& tb) {
                          }});
   Tb::ApbResult held = tb.apb(false, TMB_REG_MSS);
   tb.check(held.setup == tb.release_cyc, "APB setup not in the first cycle after reset");
-  tb.check(held.done == tb.release_cyc + TMB_RESET_SWEEP_CYCLES + 2,
+  tb.check(held.done == tb.release_cyc + kSweepCycles + 2,
            "APB read set up in the first cycle after reset not done in cycle " +
-               std::to_string(TMB_RESET_SWEEP_CYCLES + 3) + " after reset");
+               std::to_string(kSweepCycles + 3) + " after reset");
   tb.check(!held.error && held.rdata == TMB_MSS_RESET, "APB read set up in the first cycle after reset");
   tb.htx_valid_prob = 0.8;
   tb.rx_valid_prob = 0.9;
   tb.hrx_ready_prob = 0.8;
   tb.tpl_delay = 3;
 
-  tb.expect_rd(TMB_SESS_BASE(4) + TMB_SREG_PEER_IP, 0, "session register after reset");
+  tb.expect_rd(TMB_SESS_BASE(s) + TMB_SREG_PEER_IP, 0, "session register after reset");
   tb.expect_rd(TMB_REG_IRQ_STATUS, 0, "IRQ_STATUS after reset");
   tb.expect_rd(TMB_REG_SESS_EVENT, TMB_SESS_EVENT_EMPTY_MASK, "event queue after reset");
   for (unsigned i = 0; i < TMB_STAT_N; i += 7) tb.expect_rd(TMB_STAT_LO(i), 0, "counter after reset");
@@ -1995,7 +2078,7 @@ static uint32_t sweep_vlan(int s) {
 
 // Every session block read back at its reset values
 static void expect_session_reset(Tb& tb, const char* when) {
-  for (int s = 0; s < int(TMB_SESSIONS); s++) {
+  for (int s = 0; s < kSessions; s++) {
     std::string what = std::string(when) + ", session " + std::to_string(s);
     tb.expect_rd(TMB_SESS_BASE(s) + TMB_SREG_PEER_IP, 0, (what + " PEER_IP").c_str());
     tb.expect_rd(TMB_SESS_BASE(s) + TMB_SREG_VLAN, TMB_SESS_VLAN_RESET, (what + " VLAN").c_str());
@@ -2007,53 +2090,55 @@ static void test_reset_sweep(Tb& tb) {
   tb.cmd_delay = 0;
 
   // Every session written away from its reset values
-  for (int s = 0; s < int(TMB_SESSIONS); s++) {
+  for (int s = 0; s < kSessions; s++) {
     tb.wr(TMB_SESS_BASE(s) + TMB_SREG_PEER_IP, sweep_ip(s));
     tb.wr(TMB_SESS_BASE(s) + TMB_SREG_VLAN, sweep_vlan(s));
     tb.wr(TMB_SESS_BASE(s) + TMB_SREG_MODE, TMB_SESS_MODE_ARP_EN_MASK | TMB_SESS_MODE_TS_EN_MASK);
   }
-  tb.expect_rd(TMB_SESS_BASE(63) + TMB_SREG_VLAN, sweep_vlan(63), "VLAN before the reset");
+  tb.expect_rd(TMB_SESS_BASE(kLastSession) + TMB_SREG_VLAN, sweep_vlan(kLastSession), "VLAN before the reset");
 
   // Reset again in the middle of the sweep. The sweep starts over, so the
   // tables stay not ready for a whole sweep after the second release.
   tb.reset(3, false);
-  tb.cycles(TMB_RESET_SWEEP_CYCLES / 2);
+  tb.cycles(int(kSweepCycles / 2));
   tb.reset(2, false);
 
   // A session write set up in the first cycle after reset is held, then
   // completes as a write set up in the first cycle after the sweep, with
   // scfg_wr in its last access cycle only
+  const int held_session = pick(9, 5);
   std::vector<std::pair<uint64_t, int>> scfg_before = tb.scfg_log;
-  Tb::ApbResult held = tb.apb(true, TMB_SESS_BASE(9) + TMB_SREG_PEER_MAC_LO, 0x0A0B0C0Du);
+  Tb::ApbResult held = tb.apb(true, TMB_SESS_BASE(held_session) + TMB_SREG_PEER_MAC_LO, 0x0A0B0C0Du);
   tb.check(held.setup == tb.release_cyc, "held write not set up in the first cycle after reset");
-  tb.check(!held.error && held.done == tb.release_cyc + TMB_RESET_SWEEP_CYCLES + 2,
+  tb.check(!held.error && held.done == tb.release_cyc + kSweepCycles + 2,
            "write set up in the first cycle after reset done in cycle " +
                std::to_string(held.done - tb.release_cyc + 1) + " after reset");
   size_t fresh = tb.scfg_log.size() - scfg_before.size();
-  tb.check(fresh == 1 && tb.scfg_log.back().first == held.done && tb.scfg_log.back().second == 9,
+  tb.check(fresh == 1 && tb.scfg_log.back().first == held.done && tb.scfg_log.back().second == held_session,
            "held write not sent on scfg_wr in its last access cycle");
-  tb.check(tb.sess_cfg(9, layout::SC_PEER_MAC, 32) == 0x0A0B0C0Du && tb.sess_cfg(9, layout::SC_PEER_IP, 32) == 0,
+  tb.check(tb.sess_cfg(held_session, layout::SC_PEER_MAC, 32) == 0x0A0B0C0Du &&
+               tb.sess_cfg(held_session, layout::SC_PEER_IP, 32) == 0,
            "held write merged with a record other than the reset record");
-  tb.expect_rd(TMB_SESS_BASE(9) + TMB_SREG_PEER_MAC_LO, 0x0A0B0C0Du, "PEER_MAC_LO after the held write");
-  tb.wr(TMB_SESS_BASE(9) + TMB_SREG_PEER_MAC_LO, 0);
+  tb.expect_rd(TMB_SESS_BASE(held_session) + TMB_SREG_PEER_MAC_LO, 0x0A0B0C0Du, "PEER_MAC_LO after the held write");
+  tb.wr(TMB_SESS_BASE(held_session) + TMB_SREG_PEER_MAC_LO, 0);
   expect_session_reset(tb, "after a reset in mid-sweep");
 
   // A write set up in the first cycle after the sweep
   tb.reset(3);
-  Tb::ApbResult w = tb.apb(true, TMB_SESS_BASE(63) + TMB_SREG_VLAN, sweep_vlan(63));
-  tb.check(w.setup == tb.release_cyc + TMB_RESET_SWEEP_CYCLES && !w.error && w.waits == 1,
+  Tb::ApbResult w = tb.apb(true, TMB_SESS_BASE(kLastSession) + TMB_SREG_VLAN, sweep_vlan(kLastSession));
+  tb.check(w.setup == tb.release_cyc + kSweepCycles && !w.error && w.waits == 1,
            "session write in the first cycle after the sweep");
-  tb.check(!tb.scfg_log.empty() && tb.scfg_log.back().first == w.done && tb.scfg_log.back().second == 63,
+  tb.check(!tb.scfg_log.empty() && tb.scfg_log.back().first == w.done && tb.scfg_log.back().second == kLastSession,
            "write in the first cycle after the sweep not on scfg_wr in its last access cycle");
-  tb.expect_rd(TMB_SESS_BASE(63) + TMB_SREG_VLAN, sweep_vlan(63), "VLAN after the first write");
-  tb.wr(TMB_SESS_BASE(63) + TMB_SREG_VLAN, TMB_SESS_VLAN_RESET);
+  tb.expect_rd(TMB_SESS_BASE(kLastSession) + TMB_SREG_VLAN, sweep_vlan(kLastSession), "VLAN after the first write");
+  tb.wr(TMB_SESS_BASE(kLastSession) + TMB_SREG_VLAN, TMB_SESS_VLAN_RESET);
 
   // A read set up in the first cycle after the sweep returns the reset
   // record, not the value written before the reset
-  tb.wr(TMB_SESS_BASE(62) + TMB_SREG_PEER_IP, sweep_ip(62));
+  tb.wr(TMB_SESS_BASE(kLastSession - 1) + TMB_SREG_PEER_IP, sweep_ip(kLastSession - 1));
   tb.reset(3);
-  Tb::ApbResult r = tb.apb(false, TMB_SESS_BASE(62) + TMB_SREG_PEER_IP);
-  tb.check(r.setup == tb.release_cyc + TMB_RESET_SWEEP_CYCLES && !r.error && r.waits == 2 && r.rdata == 0,
+  Tb::ApbResult r = tb.apb(false, TMB_SESS_BASE(kLastSession - 1) + TMB_SREG_PEER_IP);
+  tb.check(r.setup == tb.release_cyc + kSweepCycles && !r.error && r.waits == 2 && r.rdata == 0,
            "session read in the first cycle after the sweep");
 }
 
@@ -2080,7 +2165,7 @@ int main(int argc, char** argv) {
   top->cmd_ready = 0;
   top->sess_ev_valid = 0;
   top->stat_ev = 0;
-  for (int s = 0; s < 64; s++) {
+  for (int s = 0; s < kSessions; s++) {
     tb.set_mirror(s, 0, 64, 0);
     tb.set_mirror(s, 64, 64, 0);
     tb.set_mirror(s, 128, 64, 0);
@@ -2124,8 +2209,8 @@ int main(int argc, char** argv) {
   delete top;
 
   if (tb.errors == 0) {
-    std::printf("PASS host_regs: %zu steps, %d checks, %llu cycles\n", sizeof(steps) / sizeof(steps[0]),
-                tb.checks, (unsigned long long)tb.cyc);
+    std::printf("PASS host_regs: %d sessions, %zu steps, %d checks, %llu cycles\n", kSessions,
+                sizeof(steps) / sizeof(steps[0]), tb.checks, (unsigned long long)tb.cyc);
     return 0;
   }
   std::printf("FAILED host_regs: %d of %zu steps, %d errors in %d checks\n", failed_steps,
