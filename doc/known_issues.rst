@@ -322,10 +322,22 @@ weakness of the design is listed below, with its reason or effect.
        earlier design accepted in the first cycle.
    * - Not tested
      - Unit benches of tmb_spec_tx and tmb_retx_buf at 8 sessions
-     - These benches run at 64 sessions only (tb_retx_buf uses sessions 42 and
-       63 and reaches into four macro rows per bank). At 8 sessions the units
-       are linted, elaborated and run only in the top-level test
-       ``reduced_orders_retx``. The tmb_host bench runs at both sizes.
+     - ``make test`` runs these benches at 64 sessions only (tb_retx_buf uses
+       sessions 42 and 63 and reaches into four macro rows per bank). At 8
+       sessions the units are linted, elaborated and run only in the
+       top-level test ``reduced_orders_retx``. tb_spec_tx builds and passes
+       at 8 sessions without a change when it is built by hand with
+       ``TMB_SESSIONS=8``, but no target runs it. At both sizes it drives
+       sessions 0 to 3 only. The tmb_host bench runs at both sizes.
+   * - Not tested
+     - Top-level reset tests at 8 sessions
+     - The harness takes the length of the reset sweep from the register
+       header (64 cycles), and reset_sweep_first_access also packs a 6-bit
+       session into its order request. That test and test_tx_reset therefore
+       fail at 8 sessions, and ``dv/tests/reduced.list`` holds neither. With
+       the sweep length and the session width taken from the build's session
+       count, both passed at 8 sessions in a build by hand, as did
+       reset_cfg_copies, tcp_reset_mid_traffic and arp_reset_pending.
    * - Not measured
      - tmb_tcp_rx not timed on the current RTL
      - Its session decode was generalized for any session count, which should
