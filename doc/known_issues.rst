@@ -5,14 +5,13 @@ Tombolo-TOE Known Issues
 1 Status
 ========
 
-One test of ``make test`` fails on the current design, tcp_soak with seed
-13, and is named in ``dv/tests/known_failures.list`` so that ``make test``
-reports it without failing. A test that fails is named there, alone or with
-its seed, and is listed below with its reason. The long soak of ``make
-perf`` was not run on the current design. It passed seeds 101 to 172 on the
-design before the per-session tables moved into register files and before
-the soak's model was tightened to the cycles of interface sections 10.5.5
-and 12.6. The limits of the testbench's models are listed in
+No test of ``make test`` fails on the current design, so
+``dv/tests/known_failures.list`` names none. A test that fails is named
+there, alone or with its seed, and is listed below with its reason. The long
+soak of ``make perf`` was not run on the current design. It passed seeds 101
+to 172 on the design before the per-session tables moved into register files
+and before the soak's model was tightened to the cycles of interface
+sections 10.5.5 and 12.6. The limits of the testbench's models are listed in
 ``doc/verification/limits.rst``.
 
 2 Issues
@@ -28,20 +27,24 @@ weakness of the design is listed below, with its reason or effect.
    * - Kind
      - Issue
      - Reason or effect
-   * - Failing run
-     - tcp_soak seed 13 fails on the ACK number of an order frame
-     - Order tag 153 of session 6 carried the ACK from before a peer segment
-       that ended about 275 cycles before the order's request. The soak's
-       model takes a value held at most 256 cycles before the request, and
-       interface section 12.6 bounds the latency only on an idle receive
-       path. The seed passed with the soak's earlier model on the same RTL.
-       Whether the receive path or the model's window is at fault has not
-       been analysed.
-   * - Failing run
-     - Soak seed 202 with ``+rxp_stall=1`` fails on a TSecr
-     - Order tag 5 of session 13 carried TSecr 742 where the model held 755
-       (600,000 cycles). The failure has not been analysed, and no seed of
-       ``make test`` or ``make perf`` uses ``+rxp_stall=1``.
+   * - Not analysed
+     - Soak seed 202 with ``+rxp_stall=1`` failed on a TSecr on an earlier
+       design
+     - Order tag 5 of session 13 carried TSecr 742 where the model held 755,
+       on the design and model of the first soak runs with ``rxp`` stalls.
+       The seed passes on the current design and model (600,000 cycles, 261
+       ingress drops placed and 13 not placed), so the cause was not found.
+       It can have been the model's placing of ingress drops, which changed
+       since. No seed of ``make test`` or ``make perf`` uses
+       ``+rxp_stall=1``.
+   * - Not specified
+     - No latest cycle for the effects of a peer segment under load
+     - Interface section 12.6 gives the cycles on an idle receive path and
+       the extra cycles per descriptor ahead, per connected segment and for
+       an event of the session in progress, but not the wait of a
+       descriptor while the payload mover of section 12.5.4 is full, so no
+       worst case follows. The soak and the receive tests take values up to
+       256 cycles behind the idle cycles (``doc/verification/limits.rst``).
    * - Missed target
      - Order contexts of tmb_spec_tx miss setup by 1,520.4 ps
      - Measured on the first register-file commit of the unit (``make synth-

@@ -19,12 +19,21 @@ any outcome inside a window. The windows are listed below.
      - Reason
    * - Admission code, ACK and TSecr of an order frame against the model's
        credit and receive state
-     - 256 cycles
+     - 256 cycles (``RX_LOAD_LAG_CYCLES``)
      - Interface section 12.6 gives the first cycle of each effect of a peer
        segment (F + 16 + d, F + 24 + d and F + 25 + d), and the soak takes
-       none earlier. Behind frames queued in the receive path the effects
-       come later by amounts that the specification does not bound, so
-       values held up to 256 cycles earlier are also taken
+       none earlier. Outside its idle conditions the effects come later by
+       6 cycles per descriptor ahead, 5 per connected segment and the rest
+       of an event of the session in progress. With the 8-entry descriptor
+       queue (section 12.3.3), the 8 reorder slots and one event of 7 cycles
+       for the segment and each descriptor ahead, that is at most
+       8 x 6 + 8 x 5 + 9 x 7 = 151 cycles. The wait of a descriptor for room
+       in the payload mover (section 12.5.4) is not bounded, so no worst
+       case follows from the specification. The model takes values held up
+       to 256 cycles earlier, one constant for the soak,
+       tcp_busy_orders_acks, tcp_ts_recent_bad_fcs and
+       rx_fcs_pending_moves_nothing, which a bound in section 12.6 would
+       replace
    * - Admission RING, or a WINDOW answer not otherwise explained, after a
        retransmission of the session
      - 3,000 cycles

@@ -205,8 +205,11 @@ F + 24 + d its TSval as TSecr, and a request in F + 25 + d sees its credit.
 No effect comes earlier, and the model places every segment's values from
 those cycles. With frames queued ahead in the receive path the effects come
 later, by amounts that the soak does not count, so a value seen by an offer
-or request up to 256 cycles earlier is also taken. The soak takes the
-following, and every use is counted in the test's summary.
+or request up to 256 cycles earlier is also taken (``RX_LOAD_LAG_CYCLES`` in
+``dv/tb/tcp_env.h``, ``doc/verification/limits.rst``). The summary prints the
+largest lag behind those cycles that the ACK and the TSecr of an order frame
+showed. The soak takes the following, and every use is counted in the
+test's summary.
 
 .. list-table::
    :header-rows: 1
@@ -237,7 +240,9 @@ following, and every use is counted in the test's summary.
        acknowledgment number being seen from F + 16 + d and its TSval from
        F + 24 + d. The header takes the session's values in the offer cycle
        (interface section 6.5), which lies in that span, and an order can
-       wait there up to the stale bound
+       wait there up to the stale bound. A TSecr is judged only when the
+       header has timestamps and its four bytes are on the wire before the
+       /E/ of an aborted frame
    * - ACK of an order frame once a segment found every reorder slot of
        the model taken
      - Any value from the model's value 256 cycles before the ACK beat up
@@ -411,7 +416,12 @@ The plusargs of the soak are listed below.
    * - ``+trace=1``
      - Log every peer segment with the model's congestion state, the
        frames that reach the peer, the timeouts taken and the header
-       history of order frames
+       history of order frames, with each order's request, start, fields
+       and decisions
+   * - ``+rx_log=1``
+     - Log every frame that ends on XGMII RX (F, /S/, length, d, and for a
+       session segment its sequence against the model's rcv_nxt) and every
+       run delivered on ``rxp``
    * - ``+debug=1``
      - Log the pause intervals, the template layouts and the fields and
        decisions of an order frame that differs from the model

@@ -236,6 +236,23 @@ ICMP tests are listed in ``dv/tests/cfg.list``.
        offered in F + 24 + d or later. An ACK requested at once starts in
        F + 29 + d and carries ts_recent as it was before the segment that
        requested it (interface section 12.6)
+   * - tcp_rx_latency
+     - A timestamped idle session receives a 64- or 67-byte segment per
+       round with a TSval of its own, and one order is requested in F + k
+       for k from 6 to 40. Each k meets one step d, and
+       ``+length_parity=1`` (seed 2 in the list) swaps the lengths, so the
+       two runs cover every k with both steps. ``+tag_mode=N`` tags the
+       session. Pairs of segments and a window update follow
+     - ACK and TSecr of each order frame against F + 16 + d and F + 24 + d,
+       the /S/ of a requested ACK in F + 29 + d with the TSecr of the
+       segment before, and the first request accepted after the window
+       update in F + 25 + d (interface section 12.6)
+   * - tcp_rx_latency_change
+     - As tcp_rx_latency with a 128-byte template, each k with both steps
+       d, and a change of template in S + 12 (``+change_at=N``) that ends
+       every order frame with /E/. The list runs it on a session with a
+       C-tag (``+tag_mode=1``)
+     - ACK and TSecr before the /E/ against F + 16 + d and F + 24 + d
    * - tcp_ring_before_window
      - The link loses every engine data segment while 32 orders of 128
        bytes fill the ring (cwnd 4,380), then 40 requests come every 27

@@ -500,7 +500,9 @@ void OrderPort::check_frame(OrderRecord& record, const OrderModel& order, const 
         if (frame.error_lane[i]) return false;
       return true;
     };
-    bool tsecr_known = !ts || clean(size_t(tags + 62), size_t(tags + 66));
+    // A frame without timestamps, or one whose /E/ came before TSecr,
+    // shows no TSecr to judge
+    bool tsecr_known = ts && clean(size_t(tags + 62), size_t(tags + 66));
     bool ack_clean = clean(size_t(tags + 42), size_t(tags + 46));
     if (ack_clean && header_slack(order.session, order.start, ack, tsecr, tsecr_known)) {
       session.rcv_nxt = ack;

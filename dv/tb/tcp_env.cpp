@@ -74,6 +74,7 @@ TcpEnv::TcpEnv(tmb_tb::TbEnv& environment)
   rx.on_sent = [this](const tmb_tb::RxSent& sent) { on_rx_sent(sent); };
   hook_  = env.on_drive([this]() { cycle_work(); });
   trace_ = env.has_plusarg("trace");
+  rx_log_ = env.plusarg_int("rx_log", 0) != 0;
 }
 
 TcpEnv::~TcpEnv() { env.remove_hook(hook_); }
@@ -284,18 +285,33 @@ bool TcpEnv::header_allowed(int s, uint64_t start, uint32_t ack, uint32_t tsecr,
       const tmb_tb::OrderRecord& record = orders->record(i);
       if (record.plan.session != s || (record.start != start && record.first_start != start)) continue;
       from = std::min(from, record.request_cycle + 1);
+      if (trace_) {
+        std::string plan;
+        for (const tmb_tb::FieldPlan& field : record.plan.fields)
+          plan += tmb_tb::text(" field %d@%d%+lld", field.index, int(field.when.anchor), (long long)field.when.offset);
+        for (const tmb_tb::DecisionPlan& decision : record.plan.decisions)
+          plan += tmb_tb::text(" decision %d tpl %d@%d%+lld", int(decision.op), decision.tpl,
+                               int(decision.when.anchor), (long long)decision.when.offset);
+        env.note("  session %d order tag %u template %d: request %llu, first start %llu, start %llu, starts %d,%s",
+                 s, record.plan.tag, record.plan.tpl, (unsigned long long)record.request_cycle,
+                 (unsigned long long)record.first_start, (unsigned long long)record.start, record.starts,
+                 plan.c_str());
+      }
       break;
     }
   uint64_t first = from > header_slack_cycles ? from - header_slack_cycles : 0;
   const std::deque<HeaderValue>& list = found->second;
 
+  auto visible = [&](const HeaderValue& v, uint64_t latency) {
+    return v.extra < 0 ? v.cycle : v.cycle + latency + uint64_t(v.extra);
+  };
+
   // Lowest and highest value of a field seen by an offer in [first, last]
   auto span = [&](uint64_t latency, bool of_ack, uint32_t& low, uint32_t& high) {
-    auto visible = [&](const HeaderValue& v) { return v.extra < 0 ? v.cycle : v.cycle + latency + uint64_t(v.extra); };
     bool any = false;
     for (size_t i = 0; i < list.size(); i++) {
-      uint64_t until = i + 1 < list.size() ? visible(list[i + 1]) : ~uint64_t(0);
-      if (visible(list[i]) > last || until <= first) continue;
+      uint64_t until = i + 1 < list.size() ? visible(list[i + 1], latency) : ~uint64_t(0);
+      if (visible(list[i], latency) > last || until <= first) continue;
       uint32_t value = of_ack ? list[i].rcv_nxt : list[i].ts_recent;
       if (!any || seq_lt(value, low)) low = value;
       if (!any || seq_gt(value, high)) high = value;
@@ -327,7 +343,37 @@ bool TcpEnv::header_allowed(int s, uint64_t start, uint32_t ack, uint32_t tsecr,
   bool ts_in = !tsecr_known || (seq_ge(tsecr, ts_low) && seq_le(tsecr, ts_high));
   if (!ts_in && unplaced)
     ts_in = seq_ge(tsecr, model.session(s).ingress_ts_floor) && seq_le(tsecr, ts_high);
+
+  // Lag of a value on the wire: cycles from the first cycle in which an
+  // offer should have seen a newer value to the earliest offer of the order
+  auto lag = [&](uint64_t latency, bool of_ack, uint32_t value) -> uint64_t {
+    for (size_t i = 0; i < list.size(); i++) {
+      if ((of_ack ? list[i].rcv_nxt : list[i].ts_recent) != value) continue;
+      for (size_t j = i + 1; j < list.size(); j++) {
+        if ((of_ack ? list[j].rcv_nxt : list[j].ts_recent) == value) continue;
+        uint64_t shown = visible(list[j], latency);
+        return shown < from ? from - shown : 0;
+      }
+      return 0;
+    }
+    return 0;
+  };
+  if (ack_in) note_lag(header_lag[0], lag(ACK_NUMBER_LATENCY, true, ack), s);
+  if (ts_in && tsecr_known) note_lag(header_lag[1], lag(TSECR_LATENCY, false, tsecr), s);
+
+  if (!ack_in || !ts_in)
+    env.note("session %d order frame of S %llu: ACK %u %s (span %u to %u), TSecr %u %s (span %u to %u), "
+             "offers %llu to %llu",
+             s, (unsigned long long)start, ack, ack_in ? "taken" : "outside", ack_low, ack_high, tsecr,
+             ts_in ? "taken" : "outside", ts_low, ts_high, (unsigned long long)first, (unsigned long long)last);
   return ack_in && ts_in;
+}
+
+void TcpEnv::note_lag(HeaderLag& largest, uint64_t cycles, int s) const {
+  if (cycles <= largest.cycles) return;
+  largest.cycles  = cycles;
+  largest.session = s;
+  largest.at      = env.cycle();
 }
 
 void TcpEnv::write_template(int s, int tpl, const tmb_tb::TemplateModel& layout) {
@@ -623,9 +669,30 @@ void TcpEnv::on_tx_frame(const tmb_tb::TxFrame& frame) {
   to_peer.push(frame.end_cycle, body, !f.payload.empty());
 }
 
+// One line per frame that ended on XGMII RX, for tracing the receive path
+void TcpEnv::log_rx_frame(const tmb_tb::RxSent& sent) const {
+  size_t length = sent.bytes.size();
+  int    d      = length % 8 >= 1 && length % 8 <= 4 ? 0 : 1;
+  Bytes  body(sent.bytes.begin(), sent.bytes.end() - std::min<size_t>(length, 4));
+  tmb_tb::ParsedSegment parsed = tmb_tb::parse_segment(body);
+  int s = parsed.ok ? peer.find_session(parsed.segment.src_ip, parsed.segment.src_port) : -1;
+  if (!parsed.ok || s < 0) {
+    env.note("rx frame F %llu S %llu N %zu d %d%s other", (unsigned long long)sent.end_cycle,
+             (unsigned long long)sent.start_cycle, length, d, sent.bad ? " bad" : "");
+    return;
+  }
+  const Segment& f = parsed.segment;
+  uint32_t before = model.is_open(s) ? model.session(s).rcv_nxt : 0;
+  env.note("rx frame F %llu S %llu N %zu d %d%s session %d seq %u len %zu flags 0x%02x ack %u, model rcv_nxt %u (%s)",
+           (unsigned long long)sent.end_cycle, (unsigned long long)sent.start_cycle, length, d,
+           sent.bad ? " bad" : "", s, f.seq, f.payload.size(), f.flags, f.ack, before,
+           f.seq == before ? "in order" : seq_gt(f.seq, before) ? "above" : "below");
+}
+
 void TcpEnv::on_rx_sent(const tmb_tb::RxSent& sent) {
   if (on_rx_frame) on_rx_frame(sent);
   rx_done_id_ = std::max(rx_done_id_, sent.id);
+  if (rx_log_) log_rx_frame(sent);
   // The MAC cuts frames past 1,526 bytes and drops runts
   if (sent.bad || sent.bytes.size() < 64 || sent.bytes.size() > 1526) return;
   Bytes                 body(sent.bytes.begin(), sent.bytes.end() - 4);
@@ -855,8 +922,17 @@ void TcpEnv::on_rxp_beat(const AxisBeat& beat) {
   int   s    = int(beat.user);
   Bytes& out = delivered_[s];
   if (beat.keep == 0 || (beat.keep & (beat.keep + 1)) != 0) rxp_protocol_errors++;
+  if (rx_log_ && rxp_run_bytes_ == 0) rxp_run_start_ = env.cycle();
   for (int lane = 0; lane < 8; lane++)
     if (beat.keep & (1u << lane)) out.push_back(uint8_t(beat.data >> (8 * lane)));
+  if (rx_log_) {
+    rxp_run_bytes_ += size_t(__builtin_popcount(unsigned(beat.keep)));
+    if (beat.last) {
+      env.note("rxp run session %d from %llu, %zu bytes, delivered %zu", s,
+               (unsigned long long)rxp_run_start_, rxp_run_bytes_, out.size());
+      rxp_run_bytes_ = 0;
+    }
+  }
   model.delivered_up_to(s, out.size());
 }
 

@@ -78,6 +78,11 @@ struct RxEvent {
   bool          tx_busy = false;  // XGMII TX inside a frame at that cycle
 };
 
+// Largest lag behind the cycles of interface section 12.6 that the models
+// take for the ACK number, TSecr and credit of a peer segment when the
+// receive path is loaded. The specification gives no bound for that case.
+constexpr uint64_t RX_LOAD_LAG_CYCLES = 256;
+
 // =============================================================================
 // Environment
 // =============================================================================
@@ -194,6 +199,15 @@ class TcpEnv {
   // segment's values are seen from the cycles of interface section 12.6.
   uint64_t header_slack_cycles = 0;
 
+  // Largest lag of an ACK number [0] and a TSecr [1] taken on an order
+  // frame, behind the cycles of interface section 12.6
+  struct HeaderLag {
+    uint64_t cycles  = 0;
+    int      session = -1;
+    uint64_t at      = 0;
+  };
+  mutable HeaderLag header_lag[2];
+
   // Cycle from which admission sees the credit of the model update in
   // progress: the last FCS byte of a segment plus 25 + d (interface section
   // 12.6), or 0 for an update that is seen at once
@@ -239,6 +253,7 @@ class TcpEnv {
   void on_tx_frame(const tmb_tb::TxFrame& frame);
   void on_rxp_beat(const tmb_tb::AxisBeat& beat);
   void on_hrx_frame(const Bytes& frame, tmb_tb::u128 user);
+  void log_rx_frame(const tmb_tb::RxSent& sent) const;
   void check_captures();
   void commit_order_records();
   void cycle_work();
@@ -283,6 +298,7 @@ class TcpEnv {
   void     ingress_read_done(uint64_t start, uint64_t end, uint64_t value);
   void     take_out_segment(size_t index);
   bool header_allowed(int session, uint64_t start, uint32_t ack, uint32_t tsecr, bool tsecr_known) const;
+  void note_lag(HeaderLag& largest, uint64_t cycles, int session) const;
 
   // Sessions whose timeout was taken from an admission answer, by request cycle
   std::map<int, uint64_t>    timeout_taken_;
@@ -291,6 +307,9 @@ class TcpEnv {
   uint64_t                   rx_done_id_   = 0;  // last frame ended on XGMII RX
   int                        hook_ = 0;
   bool                       trace_ = false;
+  bool                       rx_log_ = false;
+  uint64_t                   rxp_run_start_ = 0;
+  size_t                     rxp_run_bytes_ = 0;
   bool                       rxp_in_frame_ = false;
   unsigned                   rxp_session_ = 0;
 };

@@ -47,7 +47,7 @@ struct RegisterRead {
 TB_TEST(rx_fcs_pending_moves_nothing) {
   TcpEnv t(env);
   t.enable_orders();
-  t.header_slack_cycles = 256;
+  t.header_slack_cycles = RX_LOAD_LAG_CYCLES;
   t.start();
   const int s = SESSION;
   t.write_template(s, 0, order_template(64, 0x6E));

@@ -49,7 +49,7 @@ constexpr uint64_t OPEN_RESOLVED    = 64;
 // TSecr, on an idle receive path. With segments queued ahead the effects
 // come later by amounts the model does not count, so a credit or header
 // value seen from up to this many cycles before the request is taken.
-constexpr uint64_t SETTLE_CYCLES  = 256;
+constexpr uint64_t SETTLE_CYCLES  = RX_LOAD_LAG_CYCLES;
 // A retransmission timeout is seen only when its frame leaves, so a WINDOW
 // answer that the model explains by a retransmission this close is taken.
 constexpr uint64_t RTO_SLACK      = 3000;
@@ -1523,6 +1523,11 @@ void Soak::final_checks() {
               (unsigned long long)t_.ingress_drops_placed, (unsigned long long)t_.ingress_drops_by_payload,
               (unsigned long long)t_.ingress_drops_send_kept, (unsigned long long)t_.ingress_drops_unplaced,
               (unsigned long long)t_.ingress_reads);
+  for (int field = 0; field < 2; field++)
+    std::printf("soak: largest %s lag of an order frame %llu cycles (session %d, cycle %llu), bound %llu\n",
+                field ? "TSecr" : "ACK", (unsigned long long)t_.header_lag[field].cycles,
+                t_.header_lag[field].session, (unsigned long long)t_.header_lag[field].at,
+                (unsigned long long)t_.header_slack_cycles);
   std::printf("soak: compensation frames matching the zero reading only %llu\n",
               (unsigned long long)t_.orders->comp_zero_frames);
   std::printf("soak: link to peer lost %llu held %llu doubled %llu, to engine lost %llu held %llu "

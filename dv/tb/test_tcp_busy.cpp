@@ -18,7 +18,7 @@ namespace tmb_tcp_tb {
 TB_TEST(tcp_busy_orders_acks) {
   TcpEnv t(env);
   t.enable_orders();
-  t.header_slack_cycles = 256;
+  t.header_slack_cycles = RX_LOAD_LAG_CYCLES;
   t.follow_timeouts     = true;
   t.start();
   const int sessions = 8;

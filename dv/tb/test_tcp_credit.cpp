@@ -15,7 +15,7 @@ namespace tmb_tcp_tb {
 TB_TEST(tcp_ts_recent_bad_fcs) {
   TcpEnv t(env);
   t.enable_orders();
-  t.header_slack_cycles = 256;
+  t.header_slack_cycles = RX_LOAD_LAG_CYCLES;
   t.start();
   const int s = 9;
   t.write_template(s, 0, order_template(64, 0x5A));

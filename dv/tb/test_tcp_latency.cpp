@@ -93,6 +93,9 @@ TB_TEST(tcp_rx_latency) {
   SessionSetup setup  = order_setup(env, s);
   setup.offer_ts      = true;
   setup.peer.offer_ts = true;
+  setup.tag_mode      = unsigned(env.plusarg_int("tag_mode", TMB_TAG_NONE));
+  setup.vid           = 0xDAA;
+  setup.svid          = 0x123;
   t.open(s, setup);
   // The test judges ACK, TSecr and admission itself
   t.orders->header_slack    = [](int, uint64_t, uint32_t, uint32_t, bool) { return true; };
@@ -113,6 +116,9 @@ TB_TEST(tcp_rx_latency) {
     if (parsed.ok && parsed.segment.src_port == peer.config.port && parsed.segment.options.ts_valid)
       last_ts = parsed.segment.options.tsval;
   };
+  // Each k meets one step d, so +length_parity=1 runs the other half of the
+  // grid (k even with d = 0, k odd with d = 1)
+  int parity    = int(env.plusarg_int("length_parity", 0) & 1);
   int d_seen[2] = {0, 0};
   for (int k = 6; k <= 40; k++) {
     t.run_until_quiet(20000, "quiet before the segment");
@@ -121,7 +127,7 @@ TB_TEST(tcp_rx_latency) {
     uint32_t ts_old  = last_ts;
     peer.config.ts_start += 1000;
     // 64 or 67 bytes of payload, so frames of both steps d are sent
-    size_t   length = (k % 2) ? 67 : 64;
+    size_t   length = ((k + parity) % 2) ? 67 : 64;
     Bytes    payload(length, uint8_t(k));
     uint32_t seq   = peer.snd_nxt;
     Bytes    frame = t.peer.frame(s, seq, FLAG_ACK | FLAG_PSH, payload);
@@ -222,6 +228,110 @@ TB_TEST(tcp_rx_latency) {
   env.check(first == CREDIT_BASE + d, "credit seen by a request at F + " + std::to_string(first) +
                                           ", expected " + std::to_string(CREDIT_BASE + d));
   t.run_until_quiet(100000, "orders acknowledged");
+  t.final_checks(true);
+}
+
+// As tcp_rx_latency, but every order is followed by a change of template in
+// S + C (+change_at=C, 12 by default), which ends its frame with /E/, and the
+// session is tagged with +tag_mode=1 or 2. Each k runs with both steps d, and
+// the ACK and TSecr before the /E/ must follow the figures of interface
+// section 12.6. C must leave both fields ahead of the /E/, because C = 9
+// puts it at frame byte 56, before TSecr.
+TB_TEST(tcp_rx_latency_change) {
+  TcpEnv t(env);
+  t.enable_orders();
+  t.start();
+  const int s = 5;
+  t.write_template(s, 0, order_template(128, 0x21));
+  t.write_template(s, 1, order_template(64, 0x35));
+  SessionSetup setup  = order_setup(env, s);
+  setup.offer_ts      = true;
+  setup.peer.offer_ts = true;
+  setup.tag_mode      = unsigned(env.plusarg_int("tag_mode", TMB_TAG_NONE));
+  setup.vid           = 0xDAA;
+  setup.svid          = 0x123;
+  t.open(s, setup);
+  size_t tags = setup.tag_mode == TMB_TAG_STAG ? 8 : setup.tag_mode == TMB_TAG_CTAG ? 4 : 0;
+  t.orders->header_slack    = [](int, uint64_t, uint32_t, uint32_t, bool) { return true; };
+  t.orders->admission_slack = [](const tmb_tb::OrderRecord&, uint8_t) { return true; };
+  t.check_acks              = false;
+  env.step(2000);
+
+  int64_t      change_at = env.plusarg_int("change_at", 12);
+  PeerSession& peer      = t.peer.session(s);
+  uint8_t      tag       = 1;
+  int          bad       = 0;
+  int          checked   = 0;
+  uint32_t     last_ts   = 0;
+  auto         chained   = t.on_rx_frame;
+  t.on_rx_frame          = [&](const tmb_tb::RxSent& sent) {
+    if (chained) chained(sent);
+    if (sent.bad || sent.bytes.size() < 64) return;
+    Bytes                 body(sent.bytes.begin(), sent.bytes.end() - 4);
+    tmb_tb::ParsedSegment parsed = tmb_tb::parse_segment(body);
+    if (parsed.ok && parsed.segment.src_port == peer.config.port && parsed.segment.options.ts_valid)
+      last_ts = parsed.segment.options.tsval;
+  };
+  for (int k = 6; k <= 40; k++) {
+    for (int step = 0; step < 2; step++) {
+      t.run_until_quiet(20000, "quiet before the segment");
+      env.step(300);
+      uint32_t ack_old = peer.snd_nxt;
+      uint32_t ts_old  = last_ts;
+      peer.config.ts_start += 1000;
+      size_t   length = ((k + step) % 2) ? 67 : 64;
+      Bytes    payload(length, uint8_t(k));
+      uint32_t seq   = peer.snd_nxt;
+      Bytes    frame = t.peer.frame(s, seq, FLAG_ACK | FLAG_PSH, payload);
+      Segment  made  = tmb_tb::parse_segment(frame).segment;
+      t.peer.record_sent(s, payload, env.cycle());
+      RxSeen   seen = send_frame(t, frame);
+      uint64_t d    = length_step(seen.bytes);
+
+      tmb_tb::OrderPlan plan;
+      plan.tag           = tag++;
+      plan.session       = s;
+      plan.tpl           = 0;
+      plan.request_cycle = seen.end + uint64_t(k);
+      plan.decisions.push_back({tmb_tb::DEC_CHANGE, 1, {tmb_tb::Anchor::START, change_at}});
+      size_t index = t.orders->submit(plan);
+      t.orders->drain(4000);
+
+      // Header bytes of the untagged frame, where no /E/ has replaced them
+      const tmb_tb::OrderRecord& record = t.orders->record(index);
+      const tmb_tb::TxFrame&     wire   = record.wire;
+      auto clean = [&](size_t from, size_t to) {
+        if (wire.bytes.size() < to) return false;
+        for (size_t i = from; i < to && i < wire.error_lane.size(); i++)
+          if (wire.error_lane[i]) return false;
+        return true;
+      };
+      if (!record.wire_seen || !clean(tags + 42, tags + 46) || !clean(tags + 62, tags + 66)) {
+        size_t error_at = 0;
+        while (error_at < wire.error_lane.size() && !wire.error_lane[error_at]) error_at++;
+        env.error(tmb_tb::text("k %d d %llu: no order header before /E/ (frame %s, %zu bytes, /E/ at byte %zu)", k,
+                               (unsigned long long)d, record.wire_seen ? "seen" : "not seen", wire.bytes.size(),
+                               error_at));
+        continue;
+      }
+      uint32_t ack   = tmb_tb::get32(wire.bytes, tags + 42);
+      uint32_t tsecr = tmb_tb::get32(wire.bytes, tags + 62);
+      uint64_t offer = uint64_t(k) + 1;
+      bool     ack_new   = offer >= ACK_FIELD_BASE + d;
+      bool     tsecr_new = offer >= TSECR_BASE + d;
+      uint32_t ack_want  = ack_new ? seq + uint32_t(length) : ack_old;
+      env.note("k %d d %llu: ACK %s, TSecr %s", k, (unsigned long long)d,
+               ack == seq + length ? "new" : (ack == ack_old ? "old" : "other"),
+               tsecr == made.options.tsval ? "new" : (tsecr == ts_old ? "old" : "other"));
+      checked++;
+      if (ack != ack_want) bad++;
+      if ((tsecr_new || ts_old != 0) && tsecr != (tsecr_new ? made.options.tsval : ts_old)) bad++;
+    }
+  }
+  t.on_rx_frame = chained;
+  env.check(checked > 0, "no order header checked");
+  env.check(bad == 0, std::to_string(bad) + " order headers against the latency figures");
+  t.run_until_quiet(100000, "segments acknowledged");
   t.final_checks(true);
 }
 
