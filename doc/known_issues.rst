@@ -6,13 +6,15 @@ Tombolo-TOE Known Issues
 ========
 
 No test of ``make test`` fails on the current design, so
-``dv/tests/known_failures.list`` names none. A test that fails is named
-there, alone or with its seed, and is listed below with its reason. The long
-soak of ``make perf`` was not run on the current design. It passed seeds 101
-to 172 on the design before the per-session tables moved into register files
-and before the soak's model was tightened to the cycles of interface
-sections 10.5.5 and 12.6. The limits of the testbench's models are listed in
-``doc/verification/limits.rst``.
+``dv/tests/known_failures.list`` names none. The two soak failures listed
+before, tcp_soak seed 13 and soak seed 202 with ``+rxp_stall=1``, were faults
+of the soak's model and are fixed (``doc/verification/soak.rst``, section
+1.5). A test that fails is named there, alone or with its seed, and is listed
+below with its reason. The long soak of ``make perf`` was not run on the
+current design. It passed seeds 101 to 172 on the design before the
+per-session tables moved into register files and before the soak's model was
+tightened to the cycles of interface sections 10.5.5 and 12.6. The limits of
+the testbench's models are listed in ``doc/verification/limits.rst``.
 
 2 Issues
 ========
@@ -27,24 +29,14 @@ weakness of the design is listed below, with its reason or effect.
    * - Kind
      - Issue
      - Reason or effect
-   * - Not analysed
-     - Soak seed 202 with ``+rxp_stall=1`` failed on a TSecr on an earlier
-       design
-     - Order tag 5 of session 13 carried TSecr 742 where the model held 755,
-       on the design and model of the first soak runs with ``rxp`` stalls.
-       The seed passes on the current design and model (600,000 cycles, 261
-       ingress drops placed and 13 not placed), so the cause was not found.
-       It can have been the model's placing of ingress drops, which changed
-       since. No seed of ``make test`` or ``make perf`` uses
-       ``+rxp_stall=1``.
    * - Not specified
      - No latest cycle for the effects of a peer segment under load
      - Interface section 12.6 gives the cycles on an idle receive path and
        the extra cycles per descriptor ahead, per connected segment and for
-       an event of the session in progress, but not the wait of a
-       descriptor while the payload mover of section 12.5.4 is full, so no
-       worst case follows. The soak and the receive tests take values up to
-       256 cycles behind the idle cycles (``doc/verification/limits.rst``).
+       an event of the session in progress, but no total. The soak and the
+       receive tests take the sum with full queues, 191 cycles behind the
+       idle cycles (``doc/verification/limits.rst``), which a stated total
+       would replace.
    * - Missed target
      - Order contexts of tmb_spec_tx miss setup by 1,520.4 ps
      - Measured on the first register-file commit of the unit (``make synth-

@@ -19,21 +19,21 @@ any outcome inside a window. The windows are listed below.
      - Reason
    * - Admission code, ACK and TSecr of an order frame against the model's
        credit and receive state
-     - 256 cycles (``RX_LOAD_LAG_CYCLES``)
+     - 191 cycles (``RX_LOAD_LAG_CYCLES``)
      - Interface section 12.6 gives the first cycle of each effect of a peer
        segment (F + 16 + d, F + 24 + d and F + 25 + d), and the soak takes
        none earlier. Outside its idle conditions the effects come later by
        6 cycles per descriptor ahead, 5 per connected segment and the rest
-       of an event of the session in progress. With the 8-entry descriptor
-       queue (section 12.3.3), the 8 reorder slots and one event of 7 cycles
-       for the segment and each descriptor ahead, that is at most
-       8 x 6 + 8 x 5 + 9 x 7 = 151 cycles. The wait of a descriptor for room
-       in the payload mover (section 12.5.4) is not bounded, so no worst
-       case follows from the specification. The model takes values held up
-       to 256 cycles earlier, one constant for the soak,
-       tcp_busy_orders_acks, tcp_ts_recent_bad_fcs and
-       rx_fcs_pending_moves_nothing, which a bound in section 12.6 would
-       replace
+       of an event of the session in progress, and the section states no
+       total. The model takes the sum with full queues: 8 descriptors ahead
+       (the queue of section 12.3.3), 16 connects (the 8 slots, and one more
+       for each descriptor ahead that stores a segment) and a 7-cycle event
+       for the segment and each one ahead, 8 x 6 + 16 x 5 + 9 x 7 = 191
+       cycles. A payload segment that finds 32 payload descriptors waiting
+       is dropped (section 12.3.3), so no descriptor waits for the payload
+       mover. The same constant serves the soak, tcp_busy_orders_acks,
+       tcp_ts_recent_bad_fcs and rx_fcs_pending_moves_nothing, and a total
+       stated in section 12.6 would replace it
    * - Admission RING, or a WINDOW answer not otherwise explained, after a
        retransmission of the session
      - 3,000 cycles
@@ -74,9 +74,10 @@ The limits of the model that remain are listed below with their effect.
    * - Ingress drops not placed
      - A drop among several segments that ended within the 64-cycle window
        is placed only when the drops equal the segments with payload.
-       Otherwise it is counted in the summary, and the ACK check of those
-       sessions takes any value from the rcv_nxt before them (6 of 152 drops
-       in a run of seed 201). Drops occur only with ``+rxp_stall=1``.
+       Otherwise it is counted in the summary, and the ACK and TSecr checks
+       of those sessions take any value from the rcv_nxt and ts_recent before
+       them up to the highest peer data and TSval on XGMII RX (13 of 326
+       drops in a run of seed 201). Drops occur only with ``+rxp_stall=1``.
    * - ACK timing
      - The soak does not check when each owed ACK leaves, because pause
        frames hold ACKs for long times. The receive tests check it.

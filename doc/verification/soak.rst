@@ -204,11 +204,13 @@ offered in F + 16 + d carries its acknowledgment number, one offered in
 F + 24 + d its TSval as TSecr, and a request in F + 25 + d sees its credit.
 No effect comes earlier, and the model places every segment's values from
 those cycles. With frames queued ahead in the receive path the effects come
-later, by amounts that the soak does not count, so a value seen by an offer
-or request up to 256 cycles earlier is also taken (``RX_LOAD_LAG_CYCLES`` in
-``dv/tb/tcp_env.h``, ``doc/verification/limits.rst``). The summary prints the
-largest lag behind those cycles that the ACK and the TSecr of an order frame
-showed. The soak takes the following, and every use is counted in the
+later, by amounts that the soak does not count per segment, so a value seen
+by an offer or request up to 191 cycles earlier is also taken. That is the
+most that the additions of section 12.6 come to with full queues
+(``RX_LOAD_LAG_CYCLES`` in ``dv/tb/tcp_env.h``, and
+``doc/verification/limits.rst``). The summary prints the largest lag behind
+those cycles that the ACK and the TSecr of an order frame showed within that
+span. The soak takes the following, and every use is counted in the
 test's summary.
 
 .. list-table::
@@ -217,7 +219,7 @@ test's summary.
    * - Case
      - Taken
    * - Admission WINDOW, RING or ACCEPTED
-     - Any code that a credit seen by a request in the 256 cycles up to the
+     - Any code that a credit seen by a request in the 191 cycles up to the
        request gives, a segment's credit being seen from F + 25 + d
    * - Admission RING with a retransmission of the session in the last
        3,000 cycles
@@ -235,7 +237,7 @@ test's summary.
      - A grant from cycle N+2 to N+16 of a request in cycle 0 (interface
        section 3.6)
    * - ACK and TSecr of an order frame
-     - Any value that an offer from 256 cycles before the cycle after the
+     - Any value that an offer from 191 cycles before the cycle after the
        request up to the cycle before the grant S sees, a segment's
        acknowledgment number being seen from F + 16 + d and its TSval from
        F + 24 + d. The header takes the session's values in the offer cycle
@@ -245,7 +247,7 @@ test's summary.
        /E/ of an aborted frame
    * - ACK of an order frame once a segment found every reorder slot of
        the model taken
-     - Any value from the model's value 256 cycles before the ACK beat up
+     - Any value from the model's value 191 cycles before the ACK beat up
        to the end of the highest peer data that has reached XGMII RX,
        because the engine frees a slot only when its bytes are delivered
    * - Compensation mode checksum word
@@ -283,14 +285,16 @@ decided in arrival order, as follows.
   model again, because a segment without payload needs no ingress space and
   is dropped only behind a full descriptor queue. The session goes back to
   its state before the segment and its later segments are applied again,
-  with the header values of order frames rebuilt from them. When a frame of
+  except those taken out by the same read, with the header values of order
+  frames rebuilt from them. When a frame of
   that session was taken on XGMII TX in between, only the receive side goes
   back. A segment without payload dropped behind a full descriptor queue in
   such a group would be placed wrongly and show as a later mismatch.
 * Otherwise the drops are not placed. The model keeps the segments, logs
   the case with its sessions, and from then on takes any ACK and TSecr of
   those sessions from the values before the segments up to the highest peer
-  data that reached XGMII RX. The numbers of drops placed and not placed are
+  data and the highest TSval that reached XGMII RX. The engine can then
+  also take a resent segment that the model judges a duplicate. The numbers of drops placed and not placed are
   printed at the end of the run.
 * More drops than waiting segments fail the run, because only a segment
   with a session hit counts RX_INGRESS_DROP.
@@ -542,6 +546,35 @@ of the top-level list not run with them.
      - 2 of 2 pass, with 211 and 286 timeouts, none placed on the grid
      - 1,157,020 and 1,155,919
      - About 18 minutes, two at a time on a loaded machine
+   * - tcp_soak 1, 2, 3, 11, 12, 13 (``make test``), with a TSecr judged
+       only where it is on the wire (section 1.4)
+     - Pass. Seed 13 failed before on order tag 153 of session 6, requested
+       in cycle 234,387 and aborted by a change of template in S + 9, which
+       put /E/ at byte 56 of the tagged frame, before TSecr. The model had
+       judged its own newest ts_recent as the TSecr, which the order's
+       offers could not see, and reported the ACK as the first byte that
+       differed. The ACK on the wire was the one from before the segment
+       whose last FCS byte came in cycle 234,373 (d = 0), as interface
+       section 12.6 requires for an offer in F + 15. No order frame of the
+       six seeds lagged the cycles of section 12.6, with the lag limit at
+       256 cycles and again at 191
+     - 376,005 to 391,592
+     - Not recorded, two at a time with the tests of the TCP test plan
+   * - ``+rxp_stall=1``, seeds 201, 202 and 203, 600,000 cycles, with the
+       rollback and TSecr rules of section 1.4 for ingress drops
+     - 3 of 3 pass. Seed 202 failed on the design and model of its first run
+       (3e0005a): three segments of session 13 taken out by one read were
+       applied again by each other's rollback, so the model kept the TSval
+       755 of a segment that the engine had dropped, while the engine
+       showed 742. With the rollback fix that run gets past the TSecr and
+       stops on the drain limit of that model. Seed 203 failed on the
+       current design with the rollback fix alone (TSecr 1,871 of order tag
+       0 of session 49 above the model's 1,861), because after an unplaced
+       drop the engine took the TSval of a resent segment that the model
+       judged a duplicate. The largest lag seen was 97 cycles for an ACK
+       and 89 for a TSecr (seed 203, session 49, next to an unplaced drop)
+     - 734,952, 745,577 and 1,181,059
+     - About 3 to 5 minutes each, two at a time on a loaded machine
 
 2 Busy target
 =============

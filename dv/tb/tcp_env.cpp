@@ -341,11 +341,15 @@ bool TcpEnv::header_allowed(int s, uint64_t start, uint32_t ack, uint32_t tsecr,
   if (!ack_in && unplaced && reached != rx_data_end_.end())
     ack_in = seq_ge(ack, model.session(s).ingress_floor) && seq_le(ack, reached->second);
   bool ts_in = !tsecr_known || (seq_ge(tsecr, ts_low) && seq_le(tsecr, ts_high));
+  // After such a drop the engine can also take a resent segment that the
+  // model judged a duplicate, so any TSval that reached XGMII RX is taken
+  auto newest = rx_tsval_end_.find(s);
+  uint32_t ts_reached = newest != rx_tsval_end_.end() && seq_gt(newest->second, ts_high) ? newest->second : ts_high;
   if (!ts_in && unplaced)
-    ts_in = seq_ge(tsecr, model.session(s).ingress_ts_floor) && seq_le(tsecr, ts_high);
+    ts_in = seq_ge(tsecr, model.session(s).ingress_ts_floor) && seq_le(tsecr, ts_reached);
 
-  // Lag of a value on the wire: cycles from the first cycle in which an
-  // offer should have seen a newer value to the earliest offer of the order
+  // Lag of a value taken by the span: cycles from the first cycle in which
+  // an offer should have seen a newer value to the earliest offer of the order
   auto lag = [&](uint64_t latency, bool of_ack, uint32_t value) -> uint64_t {
     for (size_t i = 0; i < list.size(); i++) {
       if ((of_ack ? list[i].rcv_nxt : list[i].ts_recent) != value) continue;
@@ -358,8 +362,9 @@ bool TcpEnv::header_allowed(int s, uint64_t start, uint32_t ack, uint32_t tsecr,
     }
     return 0;
   };
-  if (ack_in) note_lag(header_lag[0], lag(ACK_NUMBER_LATENCY, true, ack), s);
-  if (ts_in && tsecr_known) note_lag(header_lag[1], lag(TSECR_LATENCY, false, tsecr), s);
+  if (seq_ge(ack, ack_low) && seq_le(ack, ack_high)) note_lag(header_lag[0], lag(ACK_NUMBER_LATENCY, true, ack), s);
+  if (tsecr_known && seq_ge(tsecr, ts_low) && seq_le(tsecr, ts_high))
+    note_lag(header_lag[1], lag(TSECR_LATENCY, false, tsecr), s);
 
   if (!ack_in || !ts_in)
     env.note("session %d order frame of S %llu: ACK %u %s (span %u to %u), TSecr %u %s (span %u to %u), "
@@ -728,6 +733,9 @@ void TcpEnv::on_rx_sent(const tmb_tb::RxSent& sent) {
   uint32_t data_end = f.seq + uint32_t(f.payload.size());
   auto     reached  = rx_data_end_.find(s);
   if (reached == rx_data_end_.end() || seq_gt(data_end, reached->second)) rx_data_end_[s] = data_end;
+  auto newest = rx_tsval_end_.find(s);
+  if (f.options.ts_valid && (newest == rx_tsval_end_.end() || seq_gt(f.options.tsval, newest->second)))
+    rx_tsval_end_[s] = f.options.tsval;
   size_t rest  = sent.bytes.size() % 8;
   int    extra = rest >= 1 && rest <= 4 ? 0 : 1;
   if (track_ingress_drops && !rx_pending_.empty() && rx_pending_.back().cycle == sent.end_cycle)
@@ -847,8 +855,13 @@ void TcpEnv::ingress_read_done(uint64_t start, uint64_t end, uint64_t value) {
              (unsigned long long)drops, maybe, (unsigned long long)end, with_payload, sessions.c_str());
   }
 
-  // Latest first, so each rollback finds the later segments of its session
-  for (size_t i = dropped.size(); i-- > 0;) take_out_segment(dropped[i]);
+  // Latest first, so each rollback finds the later segments of its session.
+  // A segment taken out must not be applied again by the rollback of an
+  // earlier one, or its TSval and stored bytes come back.
+  for (size_t i = dropped.size(); i-- > 0;) {
+    take_out_segment(dropped[i]);
+    rx_pending_[dropped[i]].modeled = false;
+  }
   ingress_drops_placed += dropped.size();
   ingress_placed_ += drops;
 

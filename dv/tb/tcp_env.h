@@ -80,8 +80,13 @@ struct RxEvent {
 
 // Largest lag behind the cycles of interface section 12.6 that the models
 // take for the ACK number, TSecr and credit of a peer segment when the
-// receive path is loaded. The specification gives no bound for that case.
-constexpr uint64_t RX_LOAD_LAG_CYCLES = 256;
+// receive path is loaded. Section 12.6 adds 6 cycles per descriptor ahead,
+// 5 per connected segment and the rest of an event of the session in
+// progress, but states no total. The sum is taken with 8 descriptors ahead
+// (the queue of section 12.3.3), 16 connects (8 slots, and one more for each
+// descriptor ahead that stores) and a 7-cycle event for the segment and each
+// one ahead.
+constexpr uint64_t RX_LOAD_LAG_CYCLES = 8 * 6 + 16 * 5 + 9 * 7;
 
 // =============================================================================
 // Environment
@@ -273,6 +278,8 @@ class TcpEnv {
   void note_header(int session, uint64_t end_cycle, int extra);
   // End of the highest peer data on XGMII RX, for each session
   std::map<int, uint32_t> rx_data_end_;
+  // Highest TSval on XGMII RX, for each session
+  std::map<int, uint32_t> rx_tsval_end_;
   void record_header_values();
 
   // Session segments waiting for the drop verdict, in arrival order
