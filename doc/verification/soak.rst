@@ -433,7 +433,9 @@ The plusargs of the soak are listed below.
 The seeds in ``dv/tests/soak.list`` run in ``make test``. Seeds 1 to 3 use
 every setting above. Seeds 11 to 13 run with ``+known_issues=1``, which steps
 around known failures, of which none needs it at present, so that the rest
-of the block stays under the soak while one is open. ``make perf`` runs
+of the block stays under the soak while one is open. Seed 202 runs with
+``+rxp_stall=1``, so that the ingress-drop rules of section 1.4 run in
+``make test`` (147 drops, 5 of them not placed). ``make perf`` runs
 ``scripts/run_soak.sh`` over more seeds and longer runs.
 
 After the first error the soak reads CREDIT of every session and logs each
@@ -575,6 +577,11 @@ of the top-level list not run with them.
        and 89 for a TSecr (seed 203, session 49, next to an unplaced drop)
      - 734,952, 745,577 and 1,181,059
      - About 3 to 5 minutes each, two at a time on a loaded machine
+   * - tcp_soak 202 with ``+rxp_stall=1`` and the stimulus of ``make test``
+       (250,000 cycles)
+     - Pass, with 142 ingress drops placed and 5 not placed
+     - 392,168
+     - Under 4 minutes on a loaded machine
 
 2 Busy target
 =============
