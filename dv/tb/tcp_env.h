@@ -78,6 +78,16 @@ struct RxEvent {
   bool          tx_busy = false;  // XGMII TX inside a frame at that cycle
 };
 
+// Largest lag behind the cycles of interface section 12.6 that the models
+// take for the ACK number, TSecr and credit of a peer segment when the
+// receive path is loaded. Section 12.6 adds 6 cycles per descriptor ahead,
+// 5 per connected segment and the rest of an event of the session in
+// progress, but states no total. The sum is taken with 8 descriptors ahead
+// (the queue of section 12.3.3), 16 connects (8 slots, and one more for each
+// descriptor ahead that stores) and a 7-cycle event for the segment and each
+// one ahead.
+constexpr uint64_t RX_LOAD_LAG_CYCLES = 8 * 6 + 16 * 5 + 9 * 7;
+
 // =============================================================================
 // Environment
 // =============================================================================
@@ -194,6 +204,15 @@ class TcpEnv {
   // segment's values are seen from the cycles of interface section 12.6.
   uint64_t header_slack_cycles = 0;
 
+  // Largest lag of an ACK number [0] and a TSecr [1] taken on an order
+  // frame, behind the cycles of interface section 12.6
+  struct HeaderLag {
+    uint64_t cycles  = 0;
+    int      session = -1;
+    uint64_t at      = 0;
+  };
+  mutable HeaderLag header_lag[2];
+
   // Cycle from which admission sees the credit of the model update in
   // progress: the last FCS byte of a segment plus 25 + d (interface section
   // 12.6), or 0 for an update that is seen at once
@@ -239,6 +258,7 @@ class TcpEnv {
   void on_tx_frame(const tmb_tb::TxFrame& frame);
   void on_rxp_beat(const tmb_tb::AxisBeat& beat);
   void on_hrx_frame(const Bytes& frame, tmb_tb::u128 user);
+  void log_rx_frame(const tmb_tb::RxSent& sent) const;
   void check_captures();
   void commit_order_records();
   void cycle_work();
@@ -258,6 +278,8 @@ class TcpEnv {
   void note_header(int session, uint64_t end_cycle, int extra);
   // End of the highest peer data on XGMII RX, for each session
   std::map<int, uint32_t> rx_data_end_;
+  // Highest TSval on XGMII RX, for each session
+  std::map<int, uint32_t> rx_tsval_end_;
   void record_header_values();
 
   // Session segments waiting for the drop verdict, in arrival order
@@ -283,6 +305,7 @@ class TcpEnv {
   void     ingress_read_done(uint64_t start, uint64_t end, uint64_t value);
   void     take_out_segment(size_t index);
   bool header_allowed(int session, uint64_t start, uint32_t ack, uint32_t tsecr, bool tsecr_known) const;
+  void note_lag(HeaderLag& largest, uint64_t cycles, int session) const;
 
   // Sessions whose timeout was taken from an admission answer, by request cycle
   std::map<int, uint64_t>    timeout_taken_;
@@ -291,6 +314,9 @@ class TcpEnv {
   uint64_t                   rx_done_id_   = 0;  // last frame ended on XGMII RX
   int                        hook_ = 0;
   bool                       trace_ = false;
+  bool                       rx_log_ = false;
+  uint64_t                   rxp_run_start_ = 0;
+  size_t                     rxp_run_bytes_ = 0;
   bool                       rxp_in_frame_ = false;
   unsigned                   rxp_session_ = 0;
 };
