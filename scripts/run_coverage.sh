@@ -61,11 +61,13 @@ top_build() {
 }
 
 top_test() {
-  local name=$1 seed=$2 log=$build/top/$1.$2.log
+  local name=$1 seed=$2 run=$1.$2
   shift 2
-  if (cd "$build/top" && ./Vtmb_top +test="$name" +seed="$seed" "$@" \
-    +verilator+coverage+file+"data/$name.$seed.dat") >"$log" 2>&1 &&
-    grep -q "^TEST PASSED" "$log" && [ -s "$build/top/data/$name.$seed.dat" ]; then
+  [ $# -gt 0 ] && run=$run.$(printf '%s' "$*" | tr -c 'A-Za-z0-9=_-' '_')
+  local log=$build/top/$run.log
+  if (cd "$build/top" && ./Vtmb_top +test="$name" +seed="$seed" +run="$run" "$@" \
+    +verilator+coverage+file+"data/$run.dat") >"$log" 2>&1 &&
+    grep -q "^TEST PASSED" "$log" && [ -s "$build/top/data/$run.dat" ]; then
     echo "PASS top $name seed=$seed"
   elif sed 's/#.*//; s/[[:space:]]*$//; s/^[[:space:]]*//' "$known" 2>/dev/null |
     grep -qx -e "$name" -e "$name $seed"; then

@@ -25,8 +25,10 @@ mkdir -p "$build/logs"
 run_one() {
   local name=$1 seed=$2
   shift 2
-  local log=$build/logs/$name.$seed.log
-  if (cd "$build" && ./Vtmb_top +test="$name" +seed="$seed" "$@") >"$log" 2>&1 \
+  local run=$name.$seed
+  [ $# -gt 0 ] && run=$run.$(printf '%s' "$*" | tr -c 'A-Za-z0-9=_-' '_')
+  local log=$build/logs/$run.log
+  if (cd "$build" && ./Vtmb_top +test="$name" +seed="$seed" +run="$run" "$@") >"$log" 2>&1 \
      && grep -q "^TEST PASSED" "$log"; then
     echo "PASS $name seed=$seed"
   elif sed 's/#.*//; s/[[:space:]]*$//; s/^[[:space:]]*//' "$known" 2>/dev/null |

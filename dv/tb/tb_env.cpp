@@ -290,9 +290,11 @@ void TbEnv::target(const std::string& name, double value, double limit, const st
 // Files
 // =============================================================================
 
+// Two lines of one test and seed that differ in their plusargs run at the same
+// time, so the runner names each run with +run.
 std::string TbEnv::run_file(const std::string& suffix) const {
   ::mkdir("pcap", 0755);
-  return "pcap/" + test_name_ + "." + std::to_string(seed_) + suffix;
+  return "pcap/" + plusarg("run", test_name_ + "." + std::to_string(seed_)) + suffix;
 }
 
 // The build compiles this file by absolute path, so the repository root is
