@@ -151,34 +151,51 @@ pnr:
 # =============================================================================
 
 # The netlist is tmb_top synthesized at the reduced size, because the
-# full-size netlist does not fit the build machines. The C++ harness runs the
-# tests of dv/gate/tests.list on it in Verilator, with two-state models of
-# the sequential cells, and Icarus runs the reset from X with the PDK models.
+# full-size netlist does not fit the build machines. Yosys maps its cells to
+# gates and flops from their Liberty functions and flattens it, so Verilator
+# builds plain logic instead of one module per cell. The C++ harness runs the
+# tests of dv/gate/tests.list on that netlist, and Icarus runs the reset from
+# X on the netlist as synthesized, with the PDK cell models. Every step is
+# timed into $(GATE_DIR)/times.txt.
 GATE_SESSIONS := $(REDUCED_SESSIONS)
 GATE_DIR      := $(abspath $(BUILD))/gate
 GATE_NETLIST  := $(GATE_DIR)/syn/tmb_top/results/asap7/tmb_top/base/1_2_yosys.v
+GATE_STAT     := $(GATE_DIR)/syn/tmb_top/reports/asap7/tmb_top/base/synth_stat.txt
+GATE_FLAT     := $(GATE_DIR)/flat/tmb_top.v
+GATE_STEP     := scripts/gate_step.sh $(GATE_DIR)/times.txt
 ASAP7_CELLS   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-ASAP7_COMB     = $(foreach group,AO OA INVBUF SIMPLE,$(wildcard $(ASAP7_CELLS)/asap7sc7p5t_$(group)_RVT_*.v))
 ASAP7_MODELS   = $(wildcard $(ASAP7_CELLS)/*RVT*.v) $(ASAP7_CELLS)/empty.v
-GATE_VFLAGS   := -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-MULTIDRIVEN \
-                 --x-assign unique --x-initial unique -CFLAGS "-O1 -std=c++17" --build-jobs $(JOBS)
+GATE_VFLAGS   := -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN --x-assign unique --x-initial unique \
+                 --output-split 20000 --output-split-cfuncs 20000 -CFLAGS "-O1 -std=c++17" \
+                 --build-jobs $(JOBS)
 
 gate:
 	@test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME not set"; exit 1; }
-	rm -rf $(GATE_DIR) && mkdir -p $(GATE_DIR)/harness
-	$(MAKE) -C syn synth-top BUILD=$(GATE_DIR)/syn SESSIONS=$(GATE_SESSIONS) CORES=$(JOBS)
-	test -s $(GATE_NETLIST)
-	$(VERILATOR) --cc --exe --build $(GATE_VFLAGS) $(GATE_NETLIST) $(ASAP7_COMB) \
-	  $(ASAP7_CELLS)/empty.v dv/gate/tmb_gate_cells.v $(shell scripts/flatten_f.sh $(MACRO_F)) \
+	rm -rf $(GATE_DIR) && mkdir -p $(GATE_DIR)/harness $(GATE_DIR)/flat
+	$(GATE_STEP) synthesis $(GATE_DIR)/synth.log \
+	  $(MAKE) -C syn synth-top BUILD=$(GATE_DIR)/syn SESSIONS=$(GATE_SESSIONS) CORES=$(JOBS)
+	test -s $(GATE_NETLIST) && test -s $(GATE_STAT)
+	$(GATE_STEP) flatten $(GATE_DIR)/flat/flatten.log env TMPDIR=/tmp GATE_NETLIST=$(GATE_NETLIST) \
+	  GATE_FLAT=$(GATE_FLAT) yosys -q -l $(GATE_DIR)/flat/yosys.log -c scripts/gate_flatten.tcl
+	test -s $(GATE_FLAT)
+	$(GATE_STEP) verilator $(GATE_DIR)/harness/build.log \
+	  $(VERILATOR) --cc --exe --build $(GATE_VFLAGS) $(GATE_FLAT) $(shell scripts/flatten_f.sh $(MACRO_F)) \
 	  --top-module $(TOP) -CFLAGS "-I$(CURDIR)/dv/tb -I$(CURDIR)/sw/include -DTMB_BUILD_SESSIONS=$(GATE_SESSIONS)" \
 	  -LDFLAGS "-lz" --Mdir $(GATE_DIR)/harness/obj -o $(GATE_DIR)/harness/Vtmb_top \
-	  $(addprefix $(CURDIR)/,$(TB_SRCS)) > $(GATE_DIR)/harness/build.log 2>&1 \
-	  || { tail -n 20 $(GATE_DIR)/harness/build.log; exit 1; }
-	TOP_JOBS=1 scripts/run_top_tests.sh $(GATE_DIR)/harness dv/tests/known_failures.list dv/gate/tests.list
-	iverilog -g2012 -s tmb_gate_tb -o $(GATE_DIR)/tmb_gate_tb dv/gate/tmb_gate_tb.sv \
+	  $(addprefix $(CURDIR)/,$(TB_SRCS))
+	$(GATE_STEP) test $(GATE_DIR)/harness/tests.log \
+	  env TOP_JOBS=1 scripts/run_top_tests.sh $(GATE_DIR)/harness /dev/null dv/gate/tests.list
+	$(GATE_STEP) icarus-build $(GATE_DIR)/iverilog.log \
+	  iverilog -g2012 -s tmb_gate_tb -o $(GATE_DIR)/tmb_gate_tb dv/gate/tmb_gate_tb.sv \
 	  $(GATE_NETLIST) $(ASAP7_MODELS) $(shell scripts/flatten_f.sh $(MACRO_F))
-	cd $(GATE_DIR) && vvp -n tmb_gate_tb | tee gate.log
+	$(GATE_STEP) icarus-run $(GATE_DIR)/gate.log vvp -n $(GATE_DIR)/tmb_gate_tb
 	grep -q '^TEST PASSED' $(GATE_DIR)/gate.log
+	@echo "gate: netlist of $(GATE_SESSIONS) sessions"
+	@grep -E "cells$$" $(GATE_STAT) | head -n 1
+	@cat $(GATE_DIR)/harness/results.txt
+	@grep -h -E "^(cycles|TEST)" $(GATE_DIR)/harness/logs/*.log
+	@grep "^TEST" $(GATE_DIR)/gate.log
+	@cat $(GATE_DIR)/times.txt
 
 clean:
 	rm -rf $(BUILD)

@@ -171,8 +171,10 @@ and ``rst_n``, and their number is printed.
 The full-size netlist (over a million cells) does not fit in the memory of
 the build machines for a simulation that runs a test, so the gate-level test
 runs the netlist of the reduced build. ``make gate`` starts from an empty
-``build/gate`` and runs three steps, and it fails when any of them cannot
-run or does not pass.
+``build/gate`` and runs the steps below in order. It fails when a step cannot
+run, when its output file is missing or when its check does not pass, and it
+ends by printing the cell count, the test results and the run time of every
+step (``build/gate/times.txt``).
 
 .. list-table::
    :header-rows: 1
@@ -183,25 +185,37 @@ run or does not pass.
    * - Synthesis
      - The synthesis step of ``make synth`` on tmb_top with ``SESSIONS=8``,
        to the Yosys netlist ``1_2_yosys.v``
+   * - Flatten
+     - ``scripts/gate_flatten.tcl`` in Yosys maps every standard cell of the
+       netlist to gates and flops by its function in the ASAP7 RVT Liberty
+       files of the synthesis corner, flattens the hierarchy and writes plain
+       Verilog. The macros stay instances
    * - Top-level test
-     - The C++ testbench of ``dv/tb``, unchanged, built in Verilator over
-       the netlist, the ASAP7 RVT combinational cell models, the empty
-       physical cells, the macro models under ``rtl/macros`` and
-       ``dv/gate/tmb_gate_cells.v``, and run on the tests of
-       ``dv/gate/tests.list``
+     - The C++ testbench of ``dv/tb``, unchanged, built in Verilator over the
+       flattened netlist and the macro models under ``rtl/macros``, and run
+       on the tests of ``dv/gate/tests.list``
    * - Reset from X
-     - ``dv/gate/tmb_gate_tb.sv`` with the netlist and the ASAP7 RVT cell
-       models, including the sequential ones, in Icarus
+     - ``dv/gate/tmb_gate_tb.sv`` with the netlist as synthesized and the
+       ASAP7 RVT cell models, sequential ones included, in Icarus
 
-The PDK's sequential cells are built from UDP tables fed by the delayed
-nets of their timing checks, which Verilator leaves undriven, so the
-Verilator build uses ``dv/gate/tmb_gate_cells.v``, a two-state model of each
-flop, latch and clock gate with the same ports and function. The testbench
-reaches no signal inside tmb_top, so it runs on the netlist as on the RTL,
-with flops and RAMs started from random values. The test is
+Verilator is given gates rather than the PDK cell models for two reasons.
+Hundreds of thousands of small cell instances keep Verilator in its own
+inlining passes for longer than a session, and the PDK's sequential cells
+are built from UDP tables fed by the delayed nets of their timing checks,
+which Verilator leaves undriven. The Liberty function of a flop gives its
+inverted output (``QN`` of DFFHQN) and its asynchronous clear and preset
+(``SETN`` clears ``QN`` and ``RESETN`` presets it in DFFASRHQN). The flatten
+step folds tie cells and the unused set or reset pins into constants and
+merges identical gates, but never merges or removes a flop. It fails when a
+cell is left that is neither a gate, a flop nor a macro, or when a net that
+is used has no driver.
+
+The testbench reaches no signal inside tmb_top, so it runs on the netlist as
+on the RTL, with flops and RAMs started from random values. Verilator is a
+two-state simulator, so this run does not see X. The test is
 ``reduced_orders_retx`` (``doc/verification.rst`` section 4.1): orders that
 are committed and acknowledged and a fast retransmission, with every check
-of the testbench.
+of the testbench. No known failure is accepted in this run.
 
 In Icarus every flop starts at X and ``rst_n`` is unknown until the first
 clock edge. The bench checks that every ``tready``, ``tvalid``, ``pready``,
