@@ -156,7 +156,8 @@ pnr:
 # builds plain logic instead of one module per cell. The C++ harness runs the
 # tests of dv/gate/tests.list on that netlist, and Icarus runs the reset from
 # X on the netlist as synthesized, with the PDK cell models. Every step is
-# timed into $(GATE_DIR)/times.txt.
+# timed into $(GATE_DIR)/times.txt. Verilator needs about 14 GB on this
+# netlist, so the C++ is compiled in a step of its own, after it has exited.
 GATE_SESSIONS := $(REDUCED_SESSIONS)
 GATE_DIR      := $(abspath $(BUILD))/gate
 GATE_NETLIST  := $(GATE_DIR)/syn/tmb_top/results/asap7/tmb_top/base/1_2_yosys.v
@@ -166,8 +167,8 @@ GATE_STEP     := scripts/gate_step.sh $(GATE_DIR)/times.txt
 ASAP7_CELLS   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 ASAP7_MODELS   = $(wildcard $(ASAP7_CELLS)/*RVT*.v) $(ASAP7_CELLS)/empty.v
 GATE_VFLAGS   := -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN --x-assign unique --x-initial unique \
-                 --output-split 20000 --output-split-cfuncs 20000 -CFLAGS "-O1 -std=c++17" \
-                 --build-jobs $(JOBS)
+                 --output-split 20000 --output-split-cfuncs 20000 --output-groups $(JOBS) \
+                 -CFLAGS "-O1 -std=c++17"
 
 gate:
 	@test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME not set"; exit 1; }
@@ -178,11 +179,14 @@ gate:
 	$(GATE_STEP) flatten $(GATE_DIR)/flat/flatten.log env TMPDIR=/tmp GATE_NETLIST=$(GATE_NETLIST) \
 	  GATE_FLAT=$(GATE_FLAT) yosys -q -l $(GATE_DIR)/flat/yosys.log -c scripts/gate_flatten.tcl
 	test -s $(GATE_FLAT)
-	$(GATE_STEP) verilator $(GATE_DIR)/harness/build.log \
-	  $(VERILATOR) --cc --exe --build $(GATE_VFLAGS) $(GATE_FLAT) $(shell scripts/flatten_f.sh $(MACRO_F)) \
+	$(GATE_STEP) verilator $(GATE_DIR)/harness/verilator.log \
+	  $(VERILATOR) --cc --exe $(GATE_VFLAGS) $(GATE_FLAT) $(shell scripts/flatten_f.sh $(MACRO_F)) \
 	  --top-module $(TOP) -CFLAGS "-I$(CURDIR)/dv/tb -I$(CURDIR)/sw/include -DTMB_BUILD_SESSIONS=$(GATE_SESSIONS)" \
 	  -LDFLAGS "-lz" --Mdir $(GATE_DIR)/harness/obj -o $(GATE_DIR)/harness/Vtmb_top \
 	  $(addprefix $(CURDIR)/,$(TB_SRCS))
+	$(GATE_STEP) compile $(GATE_DIR)/harness/build.log \
+	  $(MAKE) -C $(GATE_DIR)/harness/obj -f V$(TOP).mk -j $(JOBS)
+	test -x $(GATE_DIR)/harness/Vtmb_top
 	$(GATE_STEP) test $(GATE_DIR)/harness/tests.log \
 	  env TOP_JOBS=1 scripts/run_top_tests.sh $(GATE_DIR)/harness /dev/null dv/gate/tests.list
 	$(GATE_STEP) icarus-build $(GATE_DIR)/iverilog.log \

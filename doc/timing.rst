@@ -215,7 +215,8 @@ on the RTL, with flops and RAMs started from random values. Verilator is a
 two-state simulator, so this run does not see X. The test is
 ``reduced_orders_retx`` (``doc/verification.rst`` section 4.1): orders that
 are committed and acknowledged and a fast retransmission, with every check
-of the testbench. No known failure is accepted in this run.
+of the testbench, for three seeds of the random initial state. No known
+failure is accepted in this run.
 
 In Icarus every flop starts at X and ``rst_n`` is unknown until the first
 clock edge. The bench checks that every ``tready``, ``tvalid``, ``pready``,
@@ -704,28 +705,43 @@ out at full size.
 -------------------
 
 The steps of ``make gate`` were run one by one at 8 sessions on the RTL of
-the reduced build before the per-session tables moved into register files,
-so none of the results below is of the current RTL. They are listed below.
+commit fea18ee, with the commands of the target and ``JOBS=2`` on a machine
+shared with other flow runs. ``make gate`` itself has not been run from an
+empty folder as one command. In that run Verilator generated the C++ and
+compiled it in one call (``--build``), and the target now does the two in
+separate steps. The results are listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 35 25
+   :widths: 30 45 25
 
    * - Step
      - Result
-     - Run time
+     - Run time, peak memory
    * - Synthesis of tmb_top at 8 sessions
-     - 529,344 cells, 14 fakeram7_256x256, 10 fakeregfile_128x64,
-       113,001 um2 of cell area
-     - 70 min, 1.9 GB
+     - 564,136 cells, 14 fakeram7_256x256, 10 fakeregfile_128x64,
+       about 119,000 um2 of cell area
+     - 27 min
+   * - Flatten
+     - 1,057,473 gates and flops (79,280 flops) and 24 macros, no cell
+       left unmapped, no used net without a driver
+     - 7 min, 12.4 GB
+   * - Verilator
+     - 227 MB of C++ in two groups
+     - 10 min, 13.9 GB
+   * - C++ compile
+     - ``Vtmb_top`` with ``-O1``
+     - 40 min
+   * - Top-level test
+     - ``reduced_orders_retx`` seeds 1, 2 and 3 pass, 11,499 cycles each,
+       as in the RTL build at 8 sessions. Seed 1 checks 14 committed
+       frames sent and 10 received in the pcap files
+     - 20 s per seed
    * - Reset from X in Icarus
      - 143 of 143 checks pass
-     - 14 min, 6.4 GB
-   * - Top-level test of the C++ testbench on the netlist in Verilator
-     - Not run. The Verilator build was stopped after 45 minutes, still in
-       its own passes
-     - 
+     - 2 min, 6.5 GB
 
-The earlier full-size netlists of ``make synth`` (1,129,505 cells) passed
-the reset checks of that bench, which then had 140 checks, in 5 minutes
-with a peak of 14.2 GB.
+The Verilator process was killed by the kernel for lack of memory after it
+had written the C++ and started the compile. The compile went on and was
+not affected, but a run of ``make gate`` needs about 14 GB free when
+Verilator runs, and 12 GB when the flatten step runs.
