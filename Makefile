@@ -195,7 +195,7 @@ gate:
 	$(GATE_STEP) icarus-run $(GATE_DIR)/gate.log vvp -n $(GATE_DIR)/tmb_gate_tb
 	grep -q '^TEST PASSED' $(GATE_DIR)/gate.log
 	@echo "gate: netlist of $(GATE_SESSIONS) sessions"
-	@grep -E "cells$$" $(GATE_STAT) | head -n 1
+	@grep -E "cells$$" $(GATE_STAT) | tail -n 1
 	@cat $(GATE_DIR)/harness/results.txt
 	@grep -h -E "^(cycles|TEST)" $(GATE_DIR)/harness/logs/*.log
 	@grep "^TEST" $(GATE_DIR)/gate.log
