@@ -736,7 +736,7 @@ separate steps. The results are listed below.
      - ``reduced_orders_retx`` seeds 1, 2 and 3 pass, 11,499 cycles each,
        as in the RTL build at 8 sessions. Seed 1 checks 14 committed
        frames sent and 10 received in the pcap files
-     - 20 s per seed
+     - 51 s for the three seeds
    * - Reset from X in Icarus
      - 143 of 143 checks pass
      - 2 min, 6.5 GB
