@@ -158,6 +158,8 @@ pnr:
 # X on the netlist as synthesized, with the PDK cell models. Every step is
 # timed into $(GATE_DIR)/times.txt. Verilator needs about 14 GB on this
 # netlist, so the C++ is compiled in a step of its own, after it has exited.
+# The model is compiled without optimization, because -O1 takes about seven
+# times as long to compile and saves only half of the short test run.
 GATE_SESSIONS := $(REDUCED_SESSIONS)
 GATE_DIR      := $(abspath $(BUILD))/gate
 GATE_NETLIST  := $(GATE_DIR)/syn/tmb_top/results/asap7/tmb_top/base/1_2_yosys.v
@@ -168,7 +170,7 @@ ASAP7_CELLS   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 ASAP7_MODELS   = $(wildcard $(ASAP7_CELLS)/*RVT*.v) $(ASAP7_CELLS)/empty.v
 GATE_VFLAGS   := -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN --x-assign unique --x-initial unique \
                  --output-split 20000 --output-split-cfuncs 20000 --output-groups $(JOBS) \
-                 -CFLAGS "-O1 -std=c++17"
+                 -CFLAGS "-std=c++17"
 
 gate:
 	@test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME not set"; exit 1; }
@@ -185,7 +187,7 @@ gate:
 	  -LDFLAGS "-lz" --Mdir $(GATE_DIR)/harness/obj -o $(GATE_DIR)/harness/Vtmb_top \
 	  $(addprefix $(CURDIR)/,$(TB_SRCS))
 	$(GATE_STEP) compile $(GATE_DIR)/harness/build.log \
-	  $(MAKE) -C $(GATE_DIR)/harness/obj -f V$(TOP).mk -j $(JOBS)
+	  $(MAKE) -C $(GATE_DIR)/harness/obj -f V$(TOP).mk -j $(JOBS) OPT_FAST=-O0 OPT_SLOW=-O0
 	test -x $(GATE_DIR)/harness/Vtmb_top
 	$(GATE_STEP) test $(GATE_DIR)/harness/tests.log \
 	  env TOP_JOBS=1 scripts/run_top_tests.sh $(GATE_DIR)/harness /dev/null dv/gate/tests.list

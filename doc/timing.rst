@@ -708,8 +708,10 @@ The steps of ``make gate`` were run one by one at 8 sessions on the RTL of
 commit fea18ee, with the commands of the target and ``JOBS=2`` on a machine
 shared with other flow runs. ``make gate`` itself has not been run from an
 empty folder as one command. In that run Verilator generated the C++ and
-compiled it in one call (``--build``), and the target now does the two in
-separate steps. The results are listed below.
+compiled it with ``-O1`` in one call (``--build``). The target now compiles
+in a separate step and without optimization, and that compile was run on the
+same C++ with ``-O1`` taken out of its compiler flags, as Verilator writes
+them for the target. The results are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -730,13 +732,16 @@ separate steps. The results are listed below.
      - 227 MB of C++ in two groups
      - 10 min, 13.9 GB
    * - C++ compile
+     - ``Vtmb_top`` without optimization (``-O0``), as in the target
+     - 6 min
+   * - C++ compile
      - ``Vtmb_top`` with ``-O1``
      - 40 min
    * - Top-level test
-     - ``reduced_orders_retx`` seeds 1, 2 and 3 pass, 11,499 cycles each,
-       as in the RTL build at 8 sessions. Seed 1 checks 14 committed
-       frames sent and 10 received in the pcap files
-     - 51 s for the three seeds
+     - ``reduced_orders_retx`` seeds 1, 2 and 3 pass on both builds,
+       11,499 cycles each, as in the RTL build at 8 sessions. Seed 1 checks
+       14 committed frames sent and 10 received in the pcap files
+     - 36 s per seed (``-O0``), 17 s per seed (``-O1``)
    * - Reset from X in Icarus
      - 143 of 143 checks pass
      - 2 min, 6.5 GB
