@@ -158,7 +158,7 @@ pnr:
 # X on the netlist as synthesized, with the PDK cell models. Every step is
 # timed into $(GATE_DIR)/times.txt. Verilator needs about 14 GB on this
 # netlist, so the C++ is compiled in a step of its own, after it has exited.
-# The model is compiled without optimization, because -O1 takes about seven
+# The model is compiled without optimization, because -O1 takes about six
 # times as long to compile and saves only half of the short test run.
 GATE_SESSIONS := $(REDUCED_SESSIONS)
 GATE_DIR      := $(abspath $(BUILD))/gate

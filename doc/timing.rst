@@ -730,13 +730,13 @@ them for the target. The results are listed below.
      - 7 min, 12.4 GB
    * - Verilator
      - 227 MB of C++ in two groups
-     - 10 min, 13.9 GB
+     - 9 min, 13.9 GB
    * - C++ compile
      - ``Vtmb_top`` without optimization (``-O0``), as in the target
      - 6 min
    * - C++ compile
      - ``Vtmb_top`` with ``-O1``
-     - 40 min
+     - 37 min
    * - Top-level test
      - ``reduced_orders_retx`` seeds 1, 2 and 3 pass on both builds,
        11,499 cycles each, as in the RTL build at 8 sessions. Seed 1 checks
