@@ -206,9 +206,10 @@ which Verilator leaves undriven. The Liberty function of a flop gives its
 inverted output (``QN`` of DFFHQN) and its asynchronous clear and preset
 (``SETN`` clears ``QN`` and ``RESETN`` presets it in DFFASRHQN). The flatten
 step folds tie cells and the unused set or reset pins into constants and
-merges identical gates, but never merges or removes a flop. It fails when a
-cell is left that is neither a gate, a flop nor a macro, or when a net that
-is used has no driver.
+merges identical gates. It never merges two flops, and it removes a flop only
+when its output drives nothing once the hierarchy is flattened, so such a
+flop cannot be seen at a port. It fails when a cell is left that is neither a
+gate, a flop nor a macro, or when a net that is used has no driver.
 
 The testbench reaches no signal inside tmb_top, so it runs on the netlist as
 on the RTL, with flops and RAMs started from random values. Verilator is a
@@ -725,8 +726,9 @@ them for the target. The results are listed below.
        about 119,000 um2 of cell area
      - 27 min
    * - Flatten
-     - 1,057,473 gates and flops (79,280 flops) and 24 macros, no cell
-       left unmapped, no used net without a driver
+     - 1,057,473 gates and flops and 24 macros, no cell left unmapped, no
+       used net without a driver. Of the 87,328 flops of the netlist, 8,048
+       drive nothing after flattening and are removed, and 79,280 are kept
      - 7 min, 12.4 GB
    * - Verilator
      - 227 MB of C++ in two groups
