@@ -30,7 +30,8 @@ flatten -noscopeinfo
 # Constants and merges
 # Tie cells and the unused set or reset pin of a flop fold away here, so the
 # flops of one reset share one trigger. Flops are never merged (-keepdc),
-# because each one starts from its own random value.
+# because each one starts from its own random value. A flop whose output
+# drives nothing after flattening is removed with the rest of its dead logic.
 opt -keepdc -nosdff -nodffe
 
 # Every cell is a gate, a flop or a macro, and every net used has a driver
