@@ -171,8 +171,10 @@ and ``rst_n``, and their number is printed.
 The full-size netlist (over a million cells) does not fit in the memory of
 the build machines for a simulation that runs a test, so the gate-level test
 runs the netlist of the reduced build. ``make gate`` starts from an empty
-``build/gate`` and runs three steps, and it fails when any of them cannot
-run or does not pass.
+``build/gate`` and runs the steps below in order. It fails when a step cannot
+run, when its output file is missing or when its check does not pass, and it
+ends by printing the cell count, the test results and the run time of every
+step (``build/gate/times.txt``).
 
 .. list-table::
    :header-rows: 1
@@ -183,25 +185,39 @@ run or does not pass.
    * - Synthesis
      - The synthesis step of ``make synth`` on tmb_top with ``SESSIONS=8``,
        to the Yosys netlist ``1_2_yosys.v``
+   * - Flatten
+     - ``scripts/gate_flatten.tcl`` in Yosys maps every standard cell of the
+       netlist to gates and flops by its function in the ASAP7 RVT Liberty
+       files of the synthesis corner, flattens the hierarchy and writes plain
+       Verilog. The macros stay instances
    * - Top-level test
-     - The C++ testbench of ``dv/tb``, unchanged, built in Verilator over
-       the netlist, the ASAP7 RVT combinational cell models, the empty
-       physical cells, the macro models under ``rtl/macros`` and
-       ``dv/gate/tmb_gate_cells.v``, and run on the tests of
-       ``dv/gate/tests.list``
+     - The C++ testbench of ``dv/tb``, unchanged, built in Verilator over the
+       flattened netlist and the macro models under ``rtl/macros``, and run
+       on the tests of ``dv/gate/tests.list``
    * - Reset from X
-     - ``dv/gate/tmb_gate_tb.sv`` with the netlist and the ASAP7 RVT cell
-       models, including the sequential ones, in Icarus
+     - ``dv/gate/tmb_gate_tb.sv`` with the netlist as synthesized and the
+       ASAP7 RVT cell models, sequential ones included, in Icarus
 
-The PDK's sequential cells are built from UDP tables fed by the delayed
-nets of their timing checks, which Verilator leaves undriven, so the
-Verilator build uses ``dv/gate/tmb_gate_cells.v``, a two-state model of each
-flop, latch and clock gate with the same ports and function. The testbench
-reaches no signal inside tmb_top, so it runs on the netlist as on the RTL,
-with flops and RAMs started from random values. The test is
+Verilator is given gates rather than the PDK cell models for two reasons.
+Hundreds of thousands of small cell instances keep Verilator in its own
+inlining passes for longer than a session, and the PDK's sequential cells
+are built from UDP tables fed by the delayed nets of their timing checks,
+which Verilator leaves undriven. The Liberty function of a flop gives its
+inverted output (``QN`` of DFFHQN) and its asynchronous clear and preset
+(``SETN`` clears ``QN`` and ``RESETN`` presets it in DFFASRHQN). The flatten
+step folds tie cells and the unused set or reset pins into constants and
+merges identical gates. It never merges two flops, and it removes a flop only
+when its output drives nothing once the hierarchy is flattened, so such a
+flop cannot be seen at a port. It fails when a cell is left that is neither a
+gate, a flop nor a macro, or when a net that is used has no driver.
+
+The testbench reaches no signal inside tmb_top, so it runs on the netlist as
+on the RTL, with flops and RAMs started from random values. Verilator is a
+two-state simulator, so this run does not see X. The test is
 ``reduced_orders_retx`` (``doc/verification.rst`` section 4.1): orders that
 are committed and acknowledged and a fast retransmission, with every check
-of the testbench.
+of the testbench, for three seeds of the random initial state. No known
+failure is accepted in this run.
 
 In Icarus every flop starts at X and ``rst_n`` is unknown until the first
 clock edge. The bench checks that every ``tready``, ``tvalid``, ``pready``,
@@ -690,28 +706,49 @@ out at full size.
 -------------------
 
 The steps of ``make gate`` were run one by one at 8 sessions on the RTL of
-the reduced build before the per-session tables moved into register files,
-so none of the results below is of the current RTL. They are listed below.
+commit fea18ee, with the commands of the target and ``JOBS=2`` on a machine
+shared with other flow runs. ``make gate`` itself has not been run from an
+empty folder as one command. In that run Verilator generated the C++ and
+compiled it with ``-O1`` in one call (``--build``). The target now compiles
+in a separate step and without optimization, and that compile was run on the
+same C++ with ``-O1`` taken out of its compiler flags, as Verilator writes
+them for the target. The results are listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 35 25
+   :widths: 30 45 25
 
    * - Step
      - Result
-     - Run time
+     - Run time, peak memory
    * - Synthesis of tmb_top at 8 sessions
-     - 529,344 cells, 14 fakeram7_256x256, 10 fakeregfile_128x64,
-       113,001 um2 of cell area
-     - 70 min, 1.9 GB
+     - 564,136 cells, 14 fakeram7_256x256, 10 fakeregfile_128x64,
+       about 119,000 um2 of cell area
+     - 27 min
+   * - Flatten
+     - 1,057,473 gates and flops and 24 macros, no cell left unmapped, no
+       used net without a driver. Of the 87,328 flops of the netlist, 8,048
+       drive nothing after flattening and are removed, and 79,280 are kept
+     - 7 min, 12.4 GB
+   * - Verilator
+     - 227 MB of C++ in two groups
+     - 9 min, 13.9 GB
+   * - C++ compile
+     - ``Vtmb_top`` without optimization (``-O0``), as in the target
+     - 6 min
+   * - C++ compile
+     - ``Vtmb_top`` with ``-O1``
+     - 37 min
+   * - Top-level test
+     - ``reduced_orders_retx`` seeds 1, 2 and 3 pass on both builds,
+       11,499 cycles each, as in the RTL build at 8 sessions. Seed 1 checks
+       14 committed frames sent and 10 received in the pcap files
+     - 36 s per seed (``-O0``), 17 s per seed (``-O1``)
    * - Reset from X in Icarus
      - 143 of 143 checks pass
-     - 14 min, 6.4 GB
-   * - Top-level test of the C++ testbench on the netlist in Verilator
-     - Not run. The Verilator build was stopped after 45 minutes, still in
-       its own passes
-     - 
+     - 2 min, 6.5 GB
 
-The earlier full-size netlists of ``make synth`` (1,129,505 cells) passed
-the reset checks of that bench, which then had 140 checks, in 5 minutes
-with a peak of 14.2 GB.
+The Verilator process was killed by the kernel for lack of memory after it
+had written the C++ and started the compile. The compile went on and was
+not affected, but a run of ``make gate`` needs about 14 GB free when
+Verilator runs, and 12 GB when the flatten step runs.
