@@ -158,8 +158,11 @@ class TbEnv {
   uint64_t first_cycle_after_reset() const { return release_cycle_ + SYNC_CYCLES; }
   // The session tables write their reset values in the first
   // SWEEP_CYCLES cycles after reset, and ord_req and APB take transfers
-  // from the cycle after (interface section 8)
-  static constexpr unsigned SWEEP_CYCLES = TMB_RESET_SWEEP_CYCLES;
+  // from the cycle after (interface section 8). The sweep takes one cycle a
+  // session, so the reduced build does not use the register header's figure.
+  static constexpr unsigned SWEEP_CYCLES = kSessions;
+  static_assert(kSessions != TMB_SESSIONS || SWEEP_CYCLES == TMB_RESET_SWEEP_CYCLES,
+                "reset sweep differs from the register header");
   uint64_t first_access_cycle() const { return first_cycle_after_reset() + SWEEP_CYCLES; }
   bool     in_reset_sweep() const { return !in_internal_reset() && cycle_ < first_access_cycle(); }
 

@@ -22,7 +22,7 @@ namespace {
 // =============================================================================
 
 // Cycles of the sweep after the first cycle after reset, one per session
-constexpr uint64_t SWEEP_CYCLES  = TMB_SESSIONS;
+constexpr uint64_t SWEEP_CYCLES  = kSessions;
 constexpr unsigned STATUS_BITS   = 67;
 constexpr uint8_t  REQUEST_TAG   = 0x5A;
 constexpr uint32_t PEER_IP_VALUE = 0x0A0B0C0Du;
@@ -113,7 +113,7 @@ class SweepProbe {
 
     // Order request: session 0, template 0, urgency 0
     d.ord_req_tvalid = now >= request_from_ && request_at_ == 0;
-    put_bits(d.ord_req_tdata, BitPacker().field(REQUEST_TAG, 8).field(0, 6).field(0, 2).field(0, 3).value());
+    put_bits(d.ord_req_tdata, BitPacker().field(REQUEST_TAG, 8).field(0, kSessionBits).field(0, 2).field(0, 3).value());
   }
 
   void sample() {
@@ -185,7 +185,7 @@ void check_round(TbEnv& env, SweepProbe& probe, const char* round, uint32_t valu
   uint64_t  one     = probe.first();
   uint64_t  request = one + SWEEP_CYCLES;
   uint64_t  write   = request + 1 + SESSION_WRITE_WAITS;
-  const int last    = int(TMB_SESSIONS) - 1;
+  const int last    = kSessions - 1;
   env.wait_until([&] { return probe.apb().done && probe.request_at() != 0 && probe.answer().done; },
                  SWEEP_CYCLES + 64, text("%s: first accesses after the sweep", round));
 
@@ -271,7 +271,7 @@ void check_round(TbEnv& env, SweepProbe& probe, const char* round, uint32_t valu
 TB_TEST(reset_sweep_first_access) {
   env.set_watchdog(std::max<uint64_t>(env.watchdog(), 20000));
   SweepProbe probe(env);
-  const int  last = int(TMB_SESSIONS) - 1;
+  const int  last = kSessions - 1;
 
   Access write;
   write.write   = true;
