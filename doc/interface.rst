@@ -3640,8 +3640,10 @@ space of a frame that fails is reused.
 
 Let F be the cycle that carries the last FCS byte of a session segment on
 XGMII RX and N its length in bytes from the first byte of the destination
-address to the last FCS byte. d is 0 when N mod 8 is 1 to 4, and 1
-otherwise. The segment's effects follow F by the cycle counts listed below
+address to the last FCS byte. d is 0 when the frame's /S/ is in lane 0 and
+N mod 8 is 1 to 4, and 1 otherwise. Every frame whose /S/ is in lane 4 has
+d = 1, because the receiver sees such a frame through a view delayed by four
+lanes. The segment's effects follow F by the cycle counts listed below
 when the receive path holds no earlier frame (the previous frame's last FCS
 byte came at least 8 cycles earlier and the descriptor queue is empty), the
 segment connects no stored segment, and in tmb_tcp_state its session has
@@ -3676,10 +3678,60 @@ before the segment. The TSecr of a control segment is ``ts_recent`` when the
 frame is built (section 10.3.1). The ACK that the segment requests is built
 before the segment's ``mirror_wr``, so its TSecr is ``ts_recent`` as it was
 before the segment. The figures are measured by ``tcp_rx_latency`` (``make
-test``). Outside these conditions every effect comes later, by 6
-cycles for each descriptor ahead of the segment in tmb_tcp_rx, by 5 cycles
-for each stored segment that it connects, and until the events of its
-session in progress have been written back.
+test``). The value d = 1 for a lane-4 frame with N mod 8 of 1 to 4 is not
+checked by a test of ``make test``.
+
+Outside these conditions the effects come later, and the rule below bounds
+them under any load. The session segments that are given a descriptor
+(section 12.3.3) are numbered j = 1, 2, ... in the order of their last FCS
+bytes. F_j and d_j are F and d of segment j, and c_j is the number of stored
+segments that segment j removes when R advances (section 12.5.3). The bound
+E_j is defined by
+
+.. code-block:: text
+
+   E_1 = F_1 + 15 + d_1
+   E_j = max(F_j + 15 + d_j, E_(j-1) + 7 + 5 c_(j-1))
+
+Each descriptor ahead of a segment costs at most 7 cycles. Six of them are
+the header stage of tmb_tcp_rx, and the seventh covers a ``seg`` transfer
+that tmb_tcp_state holds while an event of the same session is in its
+pipeline. Each stored segment that a descriptor removes costs 5 cycles more.
+A verifier that cannot tell whether a segment was dropped at ingress may
+number it too, because an extra segment only raises the bounds that follow.
+The effects of segment j come no later than the cycles listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Effect
+     - Latest cycle
+   * - ``rx_mirror`` write of rcv_nxt and ``fin_rcvd`` for its own bytes
+     - E_j
+   * - ``rx_mirror`` write of the final R, after the stored segments that
+       it removes
+     - E_j + 5 c_j
+   * - Transfer on ``seg``
+     - E_j + 1 + 5 c_j
+   * - First order frame offered with the final R as acknowledgment number
+     - E_j + 1 + 5 c_j
+   * - Entry into the TCB pipeline
+     - E_j + 8 + 5 c_j
+   * - ``mirror_wr`` of snd_una, the window, both credits and ts_recent
+     - E_j + 14 + 5 c_j
+   * - First order frame offered with the new TSecr
+     - E_j + 15 + 5 c_j
+   * - First order request that sees the new credits
+     - E_j + 16 + 5 c_j
+
+Unrolled, E_j is the largest of F_i + 15 + d_i + 7 (j - i) + 5 (c_i + ... +
+c_(j-1)) over every i <= j. Because a segment that finds 8 descriptors
+queued is dropped, at most 8 descriptors are ahead of a segment in
+tmb_tcp_rx when it is queued, and they remove at most 14 stored segments
+between them. The ``rx_mirror`` write for a segment's own bytes therefore
+comes no later than F + 147 + d and the write of its final R no later than
+F + 187 + d, whatever the load. These bounds are derived from the design.
+``make test`` measures only the figures of the first table.
 
 12.7 Reset
 ----------

@@ -30,13 +30,15 @@ weakness of the design is listed below, with its reason or effect.
      - Reason or effect
    * - Failing run
      - tcp_soak seed 13 fails on the ACK number of an order frame
-     - Order tag 153 of session 6 carried the ACK from before a peer segment
-       that ended about 275 cycles before the order's request. The soak's
-       model takes a value held at most 256 cycles before the request, and
-       interface section 12.6 bounds the latency only on an idle receive
-       path. The seed passed with the soak's earlier model on the same RTL.
-       Whether the receive path or the model's window is at fault has not
-       been analysed.
+     - Order tag 153 of session 6 was offered in cycle 234388, the cycle
+       after its request, with the ACK from before a 531-byte peer segment
+       whose last FCS byte came in cycle 234373. That segment started in
+       lane 4 and found the receive path empty, so its ``rx_mirror`` write
+       came in F + 16, which is F + 15 + d with d = 1 as interface section
+       12.6 now gives it for every lane-4 frame. The soak's model takes d
+       from N mod 8 alone (0 for this frame) and expects the new ACK one
+       cycle early. The cycles were read with a probe bound into a copy of
+       the top-level build, and the soak's model has not been changed.
    * - Failing run
      - Soak seed 202 with ``+rxp_stall=1`` fails on a TSecr
      - Order tag 5 of session 13 carried TSecr 742 where the model held 755
