@@ -9,6 +9,9 @@ module tmb_sess_ram
     parameter  int  ENTRIES = SESSIONS,
     parameter  int  READS   = 1,
     parameter  T    RESET   = T'('0),
+    // A read port whose reads never meet a write of their session can leave
+    // out the bypass, which takes its select off the read data path
+    parameter  logic [READS-1:0] BYPASS = '1,
     localparam int  INDEX_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1
 ) (
     input  logic                           clk,
@@ -78,13 +81,12 @@ module tmb_sess_ram
 
   for (genvar r = 0; r < READS; r++) begin : g_read
     logic             hit;
-    logic             hit_q;
     // The padding above the record is written as zero and never read
     // verilator lint_off UNUSEDSIGNAL
     logic [RAM_W-1:0] ram_rdata;
     // verilator lint_on UNUSEDSIGNAL
 
-    assign hit = wr_valid && (wr_session == rd_session[r]);
+    assign hit = BYPASS[r] && wr_valid && (wr_session == rd_session[r]);
 
     tmb_ram_1r1w #(
         .WIDTH(RAM_W),
@@ -99,12 +101,18 @@ module tmb_sess_ram
         .wdata(ram_wdata)
     );
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) hit_q <= 1'b0;
-      else if (rd_valid[r]) hit_q <= hit;
-    end
+    if (BYPASS[r]) begin : g_bypass
+      logic hit_q;
 
-    assign rd_data[r] = hit_q ? bypass_q : T'(ram_rdata[DATA_W-1:0]);
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) hit_q <= 1'b0;
+        else if (rd_valid[r]) hit_q <= hit;
+      end
+
+      assign rd_data[r] = hit_q ? bypass_q : T'(ram_rdata[DATA_W-1:0]);
+    end else begin : g_direct
+      assign rd_data[r] = T'(ram_rdata[DATA_W-1:0]);
+    end
   end
 
   // ===========================================================================
@@ -133,6 +141,13 @@ module tmb_sess_ram
   end
 
   for (genvar r = 0; r < READS; r++) begin : g_read_check
+    if (!BYPASS[r]) begin : g_no_meet
+      a_read_no_write :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rd_valid[r] && wr_valid |-> rd_session[r] != wr_session)
+      else $error("tmb_sess_ram: read without bypass met a write of its session");
+    end
+
     logic check_q;
     T     expect_q;
 

@@ -77,28 +77,40 @@ module tmb_tcp_issue
   // A command waits in its register for the event pipeline or the open
   // sequencer. The port takes one only while the register is empty and no
   // open is drawing, so an OPEN starts in the cycle after its transfer.
-  logic cmd_in_valid_q;
-  CMD_T cmd_in_q;
-  logic cmd_in_closed_q;
-  logic cmd_in_take;
+  logic                cmd_in_valid_q;
+  CMD_T                cmd_in_q;
+  logic                cmd_in_take;
+  logic [SESSIONS-1:0] closed_q;
+  logic                cmd_in_closed;
 
   assign cmd_ready = run && !cmd_in_valid_q && open_idle;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cmd_in_valid_q  <= 1'b0;
-      cmd_in_q        <= '0;
-      cmd_in_closed_q <= 1'b0;
+      cmd_in_valid_q <= 1'b0;
+      cmd_in_q       <= '0;
     end else if (cmd_valid && cmd_ready) begin
-      cmd_in_valid_q  <= 1'b1;
-      cmd_in_q        <= cmd;
-      cmd_in_closed_q <= (sess_state[cmd.session] == TCP_CLOSED);
+      cmd_in_valid_q <= 1'b1;
+      cmd_in_q       <= cmd;
     end else if (cmd_in_take) begin
       cmd_in_valid_q <= 1'b0;
     end
   end
 
-  assign open_start = run && cmd_in_valid_q && (cmd_in_q.op == CMD_OPEN) && cmd_in_closed_q;
+  // An OPEN sees the session state of its transfer cycle. Every session's
+  // closed test is registered, and the command's own register selects one
+  // in the next cycle, so the port's session index drives no 64:1 mux. An
+  // OPEN leaves the register in that cycle (a_open_one_cycle).
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      closed_q <= '1;
+    end else begin
+      for (int s = 0; s < SESSIONS; s++) closed_q[s] <= (sess_state[s] == TCP_CLOSED);
+    end
+  end
+
+  assign cmd_in_closed = closed_q[cmd_in_q.session];
+  assign open_start = run && cmd_in_valid_q && (cmd_in_q.op == CMD_OPEN) && cmd_in_closed;
   assign open_start_session = cmd_in_q.session;
 
   // ===========================================================================
@@ -283,6 +295,11 @@ module tmb_tcp_issue
   assert property (@(posedge clk) disable iff (!rst_n)
                    issue |-> issue_hot == (SESSIONS'(1'b1) << issue_ev.session))
   else $error("tmb_tcp_issue: one-hot session differs from the issued session");
+
+  a_open_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cmd_in_valid_q && cmd_in_q.op == CMD_OPEN |=> !cmd_in_valid_q)
+  else $error("tmb_tcp_issue: OPEN held in the command register");
 
   a_seg_hold :
   assert property (@(posedge clk) disable iff (!rst_n) seg_valid && !seg_ready |=> seg_valid)

@@ -61,16 +61,27 @@ module tmb_tcp_pipe
                        PLEN_W'(a_ctx.mir.peer_mss);
   end
 
+  // The open of a closed session clears the congestion inputs. Its test is
+  // also kept in a flop of its own, because the decode in the state machine
+  // drives the whole TCB and would put its buffer tree on the datapath.
+  function automatic logic opens_closed(tmb_tcp_ev_e kind, tmb_tcp_state_e state);
+    return (kind == EV_OPEN) && (state == TCP_CLOSED);
+  endfunction
+
+  logic b_open_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       b_valid_q <= 1'b0;
       b_ctx_q   <= '0;
       b_fl_q    <= '0;
+      b_open_q  <= opens_closed(tmb_tcp_ev_e'('0), TCP_CLOSED);
     end else begin
       b_valid_q   <= a_valid;
       b_ctx_q     <= a_ctx;
       b_ctx_q.tcb <= a_tcb;
       b_fl_q      <= fa;
+      b_open_q    <= opens_closed(a_ctx.ev.kind, a_ctx.mir.state);
     end
   end
 
@@ -122,6 +133,24 @@ module tmb_tcp_pipe
     cc_in.rto_min   = glb_cfg.rto_min;
     cc_in.rto_max   = glb_cfg.rto_max;
     cc_in.rtt       = f.rtt_ts_ok ? f.rtt_ts : f.rtt_tm;
+    if (b_open_q) begin
+      cc_in.srtt8     = '0;
+      cc_in.rttvar4   = '0;
+      cc_in.cwnd      = '0;
+      cc_in.ssthresh  = SSTHRESH_INIT;
+      cc_in.ca_acked  = '0;
+      cc_in.rtt_valid = 1'b0;
+    end
+
+    // The SMSS is the peer MSS that this event leaves in the mirror
+    if (b_open_q) begin
+      cc_in.smss = (glb_cfg.mss < 16'(unsigned'(DEFAULT_MSS))) ? 32'(glb_cfg.mss) :
+          32'(unsigned'(DEFAULT_MSS));
+    end else if (x.ev.kind == EV_SEG && st == TCP_SYN_SENT && !f.rst_ok_syn_sent && f.synack) begin
+      cc_in.smss = 32'(f.peer_mss);
+    end else begin
+      cc_in.smss = 32'(x.mir.peer_mss);
+    end
 
     case (x.ev.kind)
       // -----------------------------------------------------------------------
@@ -147,12 +176,6 @@ module tmb_tcp_pipe
           x.tcb.rtt_start = x.ts;
           x.tcb.recover = x.ev.open.iss + 32'd1;
           x.tcb.last_rx = x.ts;
-          cc_in.srtt8 = '0;
-          cc_in.rttvar4 = '0;
-          cc_in.cwnd = '0;
-          cc_in.ssthresh = SSTHRESH_INIT;
-          cc_in.ca_acked = '0;
-          cc_in.rtt_valid = 1'b0;
           cc_in.rto_op = RTO_INIT;
           act.cam_set = 1'b1;
           act.req_syn = 1'b1;
@@ -191,7 +214,6 @@ module tmb_tcp_pipe
             x.tcb.ka_en = (glb_cfg.keepalive_ticks != '0);
             x.tcb.recover = x.mir.snd_una;
             cc_in.op = CC_INIT;
-            cc_in.smss = 32'(f.peer_mss);
             rtt_take = f.rtt_ts_ok || f.rtt_tm_ok;
             act.rxctl_open = 1'b1;
             act.rcv_nxt = seg.seq + 32'd1;
@@ -461,8 +483,6 @@ module tmb_tcp_pipe
     end
 
     if (rtt_take) cc_in.rto_op = RTO_SAMPLE;
-    if (x.ev.kind != EV_OPEN && cc_in.op != CC_INIT) cc_in.smss = 32'(x.mir.peer_mss);
-    if (x.ev.kind == EV_OPEN) cc_in.smss = 32'(x.mir.peer_mss);
     cc_in.snd_wnd    = x.tcb.snd_wnd;
     cc_in.flight_new = flight_new;
 
@@ -550,6 +570,16 @@ module tmb_tcp_pipe
   assert property (@(posedge clk) disable iff (!rst_n) b_valid_q |->
       cc_in.flight_new == c_d.mir.snd_max - c_d.mir.snd_una)
   else $error("tmb_tcp_pipe: flight after the event differs from the mirror");
+
+  a_open_flop :
+  assert property (@(posedge clk) disable iff (!rst_n) b_open_q == opens_closed(
+      b_ctx_q.ev.kind, b_ctx_q.mir.state
+  ))
+  else $error("tmb_tcp_pipe: open flop differs from the stage B event");
+
+  a_smss_of_mirror :
+  assert property (@(posedge clk) disable iff (!rst_n) cc_in.smss == 32'(c_d.mir.peer_mss))
+  else $error("tmb_tcp_pipe: SMSS differs from the peer MSS left in the mirror");
 
   a_live_valid :
   assert property (@(posedge clk) disable iff (!rst_n) w_live_q |-> w_valid_q)

@@ -103,9 +103,12 @@ module tmb_tcp_tables
   logic        [OPT_W-1:0]  issue_opt;
   tmb_mirror_t [      1:0]  mir_rdata;
 
+  // The issue port has no bypass, because no write-back meets the issue of
+  // its own session (a_issue_no_bypass)
   tmb_sess_ram #(
-      .T    (tmb_mirror_t),
-      .READS(2)
+      .T     (tmb_mirror_t),
+      .READS (2),
+      .BYPASS(2'b10)
   ) u_mirror (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -224,8 +227,6 @@ module tmb_tcp_tables
                    ctrl_valid |-> ctrl_hot == (SESSIONS'(1'b1) << ctrl_session))
   else $error("tmb_tcp_tables: control index and one-hot select differ");
 
-  // No write-back meets the issue of its own session, so the issue read never
-  // needs the bypass of its copy
   a_issue_no_bypass :
   assert property (@(posedge clk) disable iff (!rst_n)
                    issue_valid && mirror_wr_valid |-> mirror_wr.session != issue_session)

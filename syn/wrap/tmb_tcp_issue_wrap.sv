@@ -185,7 +185,8 @@ module tmb_tcp_issue_wrap
   );
 
   tmb_sess_ram #(
-      .T(tmb_mirror_t)
+      .T     (tmb_mirror_t),
+      .BYPASS(1'b0)
   ) u_issue_mir (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -123,7 +123,8 @@ module tmb_tcp_pipe_wrap
   // verilator lint_on UNUSEDSIGNAL
 
   tmb_sess_ram #(
-      .T(tmb_mirror_t)
+      .T     (tmb_mirror_t),
+      .BYPASS(1'b0)
   ) u_issue_mir (
       .clk       (clk),
       .rst_n     (rst_n),
