@@ -61,15 +61,8 @@ weakness of the design is listed below, with its reason or effect.
        the load and grant. The builder and template store wrappers were not
        run again.
    * - Not measured
-     - Issue stage of tmb_tcp_state not timed on the current RTL
-     - With the mirror in register files the issue wrapper met with +5.3 ps
-       (``make synth-unit UNIT=tmb_tcp_issue_wrap``, a3b985c). The hold
-       through the reset sweep and the bypass register loaded on every write
-       came later and were not timed. The control-segment wrapper meets with
-       +16.4 ps.
-   * - Not measured
-     - No whole-unit timing of tmb_spec_tx, tmb_retx_buf and tmb_tcp_state
-     - The three units are timed through the wrappers of ``syn/wrap``, each
+     - No whole-unit timing of tmb_spec_tx and tmb_retx_buf
+     - The two units are timed through the wrappers of ``syn/wrap``, each
        holding its register-file copies, so a path that crosses from one
        wrapper into another is timed only to the flops that stand in for the
        other side. A whole-unit run of tmb_spec_tx on the register-file RTL

@@ -289,10 +289,10 @@ includes the macros.
      - 6
      - Not measured on the current RTL (figures of 85236bc)
    * - tmb_tcp_state
-     - 318,846
-     - 42,702.7
-     - 8
-     - Not measured on the current RTL (figures of 85236bc)
+     - 134,908
+     - 24,933.1
+     - 24
+     - a30a5dc
    * - Top-level glue
      - 124
      - 11.4
@@ -317,8 +317,8 @@ section 4) have not been run on the current RTL.
 ---------------
 
 Each unit below was taken to ``3_4_place_resized`` by ``make synth-unit
-UNIT=u``. The cell count is the count after ``repair_design``. The three
-largest units have no whole-unit figure and are given by submodule in
+UNIT=u``. The cell count is the count after ``repair_design``. tmb_spec_tx
+and tmb_retx_buf have no whole-unit figure and are given by submodule in
 section 7.3.
 
 .. list-table::
@@ -406,30 +406,77 @@ section 7.3.
      - +176.8
      - none
      - a60c738, session configuration in register files, before the bypass register of ``tmb_sess_ram`` took every write
+   * - tmb_tcp_state
+     - 155,525
+     - +93.2
+     - 0
+     - +124.2
+     - +93.2
+     - +152.4
+     - none
+     - a30a5dc
 
 The RTL of tmb_tag has changed since 938581f only in its type parameters
 and in one one's-complement function taken from ``tmb_pkg``, which
 synthesize to the same logic. Its routed layout (section 7.5) is of the
 current RTL.
 
+The first whole-unit run of tmb_tcp_state, on fea18ee with its mirror and
+configuration copies in 24 fakeregfile_64x64 macros, passed macro placement
+and reached 156,917 cells after ``repair_design``. It missed setup by
+495.0 ps (TNS -5,910.6 ps, reg2reg -198.2 ps, in2reg -495.0 ps, reg2out
++259.2 ps, no in2out path). Its failing paths are listed below with the
+change that removed each of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 12 43
+
+   * - Path
+     - Slack (ps)
+     - Change
+   * - ``cmd.session`` through the 64:1 mux of the session states into the
+       closed flag of the command register
+     - -495.0
+     - The closed test of every session is registered, and the command
+       register selects one in the cycle after the transfer
+   * - Bypass select of the issue copy of the mirror, with its 226 loads,
+       through the fast-retransmit compare into ``retx_req``
+     - -198.2
+     - The issue port has no bypass, because no write-back meets the issue
+       of its own session
+   * - Event kind of stage B through the open decode, which also clears
+       the TCB, into the first congestion stage
+     - -25.7
+     - The open of a closed session has a flop of its own for the
+       congestion inputs
+
+The RTL of a30a5dc meets setup with +93.2 ps in the row above. Its worst
+path runs from the input ``scfg_wr_valid`` into the enables of the 4-tuple
+flops of tmb_tcp_tables (in2reg). The run took 46 minutes from synthesis to
+the summary on a shared build machine, of which macro placement took 29
+seconds, and the timing model ``timing.lib`` was written 41 seconds after
+the summary.
+
 7.3 Submodule timing
 --------------------
 
-tmb_spec_tx, tmb_retx_buf and tmb_tcp_state have no whole-unit figure. With
-its flop tables, tmb_spec_tx stopped in the power grid step with PDN-0179 at
+tmb_spec_tx and tmb_retx_buf have no whole-unit figure. With its flop
+tables, tmb_spec_tx stopped in the power grid step with PDN-0179 at
 257,085 instances. With its session copies in register files (3094d1a) it
 passed the power grid step with the same config and reached 188,867
 instances after ``repair_design`` (10 macros, 41,711 um2), and the run was
 stopped in its timing update for lack of time. Earlier runs of tmb_spec_tx and
 tmb_retx_buf were stopped in the first timing update, whose time grows with
-the square of the input port count (11,000 to 25,600 bits), and that of
-tmb_tcp_state in macro placement. The three units are timed submodule by
-submodule with ``make synth-unit UNIT=<wrapper>``, through the wrappers of
-``syn/wrap``. A wrapper holds in
-flops what its submodule reads from the registers of its neighbours, and
-holds the register-file copies of the session tables that its submodule
-reads with their macros, so a path that crosses from one wrapper into
-another is timed only up to those flops. The wrappers are listed below.
+the square of the input port count (11,000 to 25,600 bits). The two units
+are timed submodule by submodule with ``make synth-unit UNIT=<wrapper>``,
+through the wrappers of ``syn/wrap``. The wrappers of tmb_tcp_state are
+kept for shorter runs, and its whole-unit figure is given in section 7.2.
+A wrapper holds in flops what its submodule reads from the registers of its
+neighbours, and holds the register-file copies of the session tables that
+its submodule reads with their macros, so a path that crosses from one
+wrapper into another is timed only up to those flops. The wrappers are
+listed below.
 
 .. list-table::
    :header-rows: 1
