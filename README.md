@@ -122,8 +122,9 @@ hold slack at WC and BC.
 | tmb_tag | not measured on the current RTL | +416.6 / +722.4 ps | +3.9 / +11.3 ps | `make pnr UNIT=tmb_tag` |
 | tmb_tx_sched | +448.0 ps | +429.3 / +724.1 ps | +17.4 / +10.7 ps | `make synth-unit UNIT=tmb_tx_sched`, `make pnr UNIT=tmb_tx_sched` |
 | tmb_mac | +19.7 ps | +174.3 / +616.7 ps | +26.1 / +11.9 ps | `make synth-unit UNIT=tmb_mac`, `make pnr UNIT=tmb_mac` |
+| tmb_tcp_state | +93.2 ps | not run | not run | `make synth-unit UNIT=tmb_tcp_state` |
 
-The other eight units, the paths between units, the full-size synthesis and
+The other seven units, the paths between units, the full-size synthesis and
 the gate-level test have not been measured on the current RTL. Their last
 figures, of earlier RTL, are given in `doc/timing.rst` section 7, and the
 targets that are not met are listed in `doc/known_issues.rst`.
