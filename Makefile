@@ -60,10 +60,26 @@ elab:
 # Simulation
 # =============================================================================
 
-test: test-unit test-top test-reduced
+test: test-unit test-unit-retx-reduced test-top test-reduced
 
 test-unit:
 	UNIT_JOBS=$(JOBS) UNIT_BUILD_JOBS=2 scripts/run_unit_tests.sh $(BUILD)/unit
+
+# The retransmit buffer bench again at the reduced size, with the flags of
+# scripts/run_unit_tests.sh
+RETX_REDUCED := $(BUILD)/unit_s$(REDUCED_SESSIONS)/retx_buf
+
+.PHONY: test-unit-retx-reduced
+test-unit-retx-reduced:
+	mkdir -p $(RETX_REDUCED)
+	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
+	  -Wno-UNUSEDPARAM --x-assign unique --x-initial unique -Irtl rtl/lint/waivers.vlt \
+	  +define+TMB_SESSIONS=$(REDUCED_SESSIONS) -f dv/unit/retx_buf/files.f --top-module tb_retx_buf \
+	  -CFLAGS "-O1" --build-jobs 2 --Mdir $(RETX_REDUCED)/obj -o $(abspath $(RETX_REDUCED))/sim \
+	  > $(RETX_REDUCED)/build.log 2>&1 || { tail -n 15 $(RETX_REDUCED)/build.log; exit 1; }
+	rm -f $(RETX_REDUCED)/obj/*.gch
+	$(RETX_REDUCED)/sim +verilator+rand+reset+2 > $(RETX_REDUCED)/run.log 2>&1; \
+	  tail -n 3 $(RETX_REDUCED)/run.log; grep -q '^PASS' $(RETX_REDUCED)/run.log
 
 TB_SRCS := $(wildcard dv/tb/*.cpp)
 TB_HDRS := $(wildcard dv/tb/*.h) sw/include/tmb_regs.h
@@ -187,7 +203,8 @@ help:
 	@echo "CI targets"
 	@echo "  lint          Verilator -Wall and slang at 64 and 8 sessions"
 	@echo "  test          unit tests, top-level tests, and the reduced build (8 sessions)"
-	@echo "                with dv/tests/reduced.list (test-unit, test-top, test-reduced)"
+	@echo "                with dv/tests/reduced.list and the retransmit buffer bench"
+	@echo "                (test-unit, test-unit-retx-reduced, test-top, test-reduced)"
 	@echo "  elab          Yosys elaboration checks at 64 and 8 sessions"
 	@echo "  coverage      line, branch and cover-point coverage"
 	@echo "  formal        SymbiYosys proofs"

@@ -785,7 +785,9 @@ the plan of each unit, and worked the cases below through them.
      - Medium
      - These RAMs keep at least 256 rows, and a shallower RAM over 4,096
        bits takes one macro with its upper words unused.
-     - ``make lint``, ``make elab`` and reduced_orders_retx at 8 sessions
+     - ``make lint``, ``make elab`` and reduced_orders_retx at 8 sessions,
+       and the tmb_retx_buf testbench at 8 sessions
+       (``make test-unit-retx-reduced``)
    * - RF-5
      - The builder, send and pipeline wrappers fed the table reads from
        stand-in flops, about 170 ps earlier than a macro output behind the

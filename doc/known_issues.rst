@@ -321,11 +321,11 @@ weakness of the design is listed below, with its reason or effect.
        channel and APB accept from cycle 65 (interface section 8), where the
        earlier design accepted in the first cycle.
    * - Not tested
-     - Unit benches of tmb_spec_tx, tmb_retx_buf and tmb_host at 8 sessions
-     - These benches run at 64 sessions only (tb_retx_buf uses sessions 42 and
-       63 and reaches into four macro rows per bank). At 8 sessions the units
-       are linted, elaborated and run only in the top-level test
-       ``reduced_orders_retx``.
+     - Unit benches of tmb_spec_tx and tmb_host at 8 sessions
+     - These benches run at 64 sessions only. At 8 sessions the two units are
+       linted, elaborated and run only in the top-level test
+       ``reduced_orders_retx``. The tmb_retx_buf bench runs at both sizes
+       (``make test-unit-retx-reduced``).
    * - Not measured
      - tmb_tcp_rx not timed on the current RTL
      - Its session decode was generalized for any session count, which should

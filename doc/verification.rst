@@ -117,9 +117,10 @@ The targets that run the checks are listed below. CI runs ``lint``, ``test``,
      - Verilator ``-Wall`` and slang ``-Wextra`` on the whole design at 64
        and at 8 sessions, with the waivers in ``rtl/lint``
    * - ``make test``
-     - Every unit testbench, every top-level test in ``dv/tests/*.list``
-       except ``reduced.list``, then the reduced build and the tests of
-       ``dv/tests/reduced.list`` on it
+     - Every unit testbench, the tmb_retx_buf testbench again at 8 sessions
+       (``make test-unit-retx-reduced``), every top-level test in
+       ``dv/tests/*.list`` except ``reduced.list``, then the reduced build and
+       the tests of ``dv/tests/reduced.list`` on it
    * - ``make elab``
      - Yosys elaboration at 64 and at 8 sessions: no latch, combinational
        loop, undriven or multiply driven net
@@ -157,3 +158,10 @@ check of the harness (FCS, IP and TCP checksums through tshark, the order
 and TCP models, and the invariant checkers), and uses no session above the
 build's count, so it runs on both builds. It is also the test of the
 gate-level run (``doc/timing.rst`` section 6).
+
+``make test-unit-retx-reduced`` builds the tmb_retx_buf testbench with
+``TMB_SESSIONS`` at 8 in ``build/unit_s8/retx_buf`` and runs it with the
+flags of the unit runs. The testbench takes its sessions from the build's
+count (5, 2, 7 and 0 at 8 sessions, 5, 42, 63 and 0 at 64), starts the highest
+session near the sequence wrap, and reads the ring through only the macro rows
+that the build has (one per bank at 8 sessions, four at 64).

@@ -8,6 +8,8 @@ module tb_retx_buf;
 
   localparam int RING = 4096;
   localparam int TEST_SESSIONS = 4;
+  localparam int WRAP_SESSION = SESSIONS - 1;
+  localparam int EVEN_SESSION = (SESSIONS > 42) ? 42 : SESSIONS / 4;
   localparam int LATENCY_LIMIT = 15;
   localparam int CAP_DONE_LIMIT = 8;
 
@@ -162,11 +164,21 @@ module tb_retx_buf;
   // Backdoor view of the bank macros
   // ===========================================================================
 
+  // A reduced build has one macro row per bank. A row it lacks reads as
+  // zero, which fails any ring check that reaches it.
+  localparam int RAM_ROWS = (tmb_retx_pkg::BANK_DEPTH + 255) / 256;
+
   for (genvar b = 0; b < 8; b++) begin : g_peek_b
     for (genvar r = 0; r < 4; r++) begin : g_peek_r
-      function automatic logic [255:0] peek(input int addr);
-        return dut.g_bank[b].u_bank.u_ram.g_256x256.g_row[r].g_col[0].u_macro.storage[addr];
-      endfunction
+      if (r < RAM_ROWS) begin : g_row
+        function automatic logic [255:0] peek(input int addr);
+          return dut.g_bank[b].u_bank.u_ram.g_256x256.g_row[r].g_col[0].u_macro.storage[addr];
+        endfunction
+      end else begin : g_row
+        function automatic logic [255:0] peek(input int addr);
+          return '0;
+        endfunction
+      end
     end
   end
 
@@ -174,38 +186,38 @@ module tb_retx_buf;
     int addr;
     addr = row % 256;
     case (bank * 4 + row / 256)
-      0: return g_peek_b[0].g_peek_r[0].peek(addr);
-      1: return g_peek_b[0].g_peek_r[1].peek(addr);
-      2: return g_peek_b[0].g_peek_r[2].peek(addr);
-      3: return g_peek_b[0].g_peek_r[3].peek(addr);
-      4: return g_peek_b[1].g_peek_r[0].peek(addr);
-      5: return g_peek_b[1].g_peek_r[1].peek(addr);
-      6: return g_peek_b[1].g_peek_r[2].peek(addr);
-      7: return g_peek_b[1].g_peek_r[3].peek(addr);
-      8: return g_peek_b[2].g_peek_r[0].peek(addr);
-      9: return g_peek_b[2].g_peek_r[1].peek(addr);
-      10: return g_peek_b[2].g_peek_r[2].peek(addr);
-      11: return g_peek_b[2].g_peek_r[3].peek(addr);
-      12: return g_peek_b[3].g_peek_r[0].peek(addr);
-      13: return g_peek_b[3].g_peek_r[1].peek(addr);
-      14: return g_peek_b[3].g_peek_r[2].peek(addr);
-      15: return g_peek_b[3].g_peek_r[3].peek(addr);
-      16: return g_peek_b[4].g_peek_r[0].peek(addr);
-      17: return g_peek_b[4].g_peek_r[1].peek(addr);
-      18: return g_peek_b[4].g_peek_r[2].peek(addr);
-      19: return g_peek_b[4].g_peek_r[3].peek(addr);
-      20: return g_peek_b[5].g_peek_r[0].peek(addr);
-      21: return g_peek_b[5].g_peek_r[1].peek(addr);
-      22: return g_peek_b[5].g_peek_r[2].peek(addr);
-      23: return g_peek_b[5].g_peek_r[3].peek(addr);
-      24: return g_peek_b[6].g_peek_r[0].peek(addr);
-      25: return g_peek_b[6].g_peek_r[1].peek(addr);
-      26: return g_peek_b[6].g_peek_r[2].peek(addr);
-      27: return g_peek_b[6].g_peek_r[3].peek(addr);
-      28: return g_peek_b[7].g_peek_r[0].peek(addr);
-      29: return g_peek_b[7].g_peek_r[1].peek(addr);
-      30: return g_peek_b[7].g_peek_r[2].peek(addr);
-      31: return g_peek_b[7].g_peek_r[3].peek(addr);
+      0: return g_peek_b[0].g_peek_r[0].g_row.peek(addr);
+      1: return g_peek_b[0].g_peek_r[1].g_row.peek(addr);
+      2: return g_peek_b[0].g_peek_r[2].g_row.peek(addr);
+      3: return g_peek_b[0].g_peek_r[3].g_row.peek(addr);
+      4: return g_peek_b[1].g_peek_r[0].g_row.peek(addr);
+      5: return g_peek_b[1].g_peek_r[1].g_row.peek(addr);
+      6: return g_peek_b[1].g_peek_r[2].g_row.peek(addr);
+      7: return g_peek_b[1].g_peek_r[3].g_row.peek(addr);
+      8: return g_peek_b[2].g_peek_r[0].g_row.peek(addr);
+      9: return g_peek_b[2].g_peek_r[1].g_row.peek(addr);
+      10: return g_peek_b[2].g_peek_r[2].g_row.peek(addr);
+      11: return g_peek_b[2].g_peek_r[3].g_row.peek(addr);
+      12: return g_peek_b[3].g_peek_r[0].g_row.peek(addr);
+      13: return g_peek_b[3].g_peek_r[1].g_row.peek(addr);
+      14: return g_peek_b[3].g_peek_r[2].g_row.peek(addr);
+      15: return g_peek_b[3].g_peek_r[3].g_row.peek(addr);
+      16: return g_peek_b[4].g_peek_r[0].g_row.peek(addr);
+      17: return g_peek_b[4].g_peek_r[1].g_row.peek(addr);
+      18: return g_peek_b[4].g_peek_r[2].g_row.peek(addr);
+      19: return g_peek_b[4].g_peek_r[3].g_row.peek(addr);
+      20: return g_peek_b[5].g_peek_r[0].g_row.peek(addr);
+      21: return g_peek_b[5].g_peek_r[1].g_row.peek(addr);
+      22: return g_peek_b[5].g_peek_r[2].g_row.peek(addr);
+      23: return g_peek_b[5].g_peek_r[3].g_row.peek(addr);
+      24: return g_peek_b[6].g_peek_r[0].g_row.peek(addr);
+      25: return g_peek_b[6].g_peek_r[1].g_row.peek(addr);
+      26: return g_peek_b[6].g_peek_r[2].g_row.peek(addr);
+      27: return g_peek_b[6].g_peek_r[3].g_row.peek(addr);
+      28: return g_peek_b[7].g_peek_r[0].g_row.peek(addr);
+      29: return g_peek_b[7].g_peek_r[1].g_row.peek(addr);
+      30: return g_peek_b[7].g_peek_r[2].g_row.peek(addr);
+      31: return g_peek_b[7].g_peek_r[3].g_row.peek(addr);
       default: return '0;
     endcase
   endfunction
@@ -224,7 +236,7 @@ module tb_retx_buf;
   // ===========================================================================
 
   byte unsigned ring[SESSIONS][RING];
-  int test_session[TEST_SESSIONS] = '{5, 42, 63, 0};
+  int test_session[TEST_SESSIONS] = '{5, EVEN_SESSION, WRAP_SESSION, 0};
   int errors;
 
   task automatic fail(input string msg);
@@ -568,8 +580,8 @@ module tb_retx_buf;
       rx_mirror[s].fin_rcvd = 1'b0;
     end
     // One session starts near the sequence wrap
-    mirror[63].snd_una = 32'hFFFF_FA00;
-    mirror[63].snd_max = 32'hFFFF_FA00;
+    mirror[WRAP_SESSION].snd_una = 32'hFFFF_FA00;
+    mirror[WRAP_SESSION].snd_max = 32'hFFFF_FA00;
   endtask
 
   task automatic reset_pulse(input int low_cycles);
