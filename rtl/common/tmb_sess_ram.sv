@@ -67,13 +67,15 @@ module tmb_sess_ram
   // One register file per read port, all written alike. A read that meets a
   // write of its session in the same cycle takes the written record from a
   // register at the output, because the register file returns undefined data
-  // for a read of the address being written. The register takes every write,
-  // so the late read index reaches only the hit flag and not its enables.
+  // for a read of the address being written. The register loads in every
+  // cycle, so neither the late read index nor the write valid reaches its
+  // enables. The write valid arrives late from the owner and would otherwise
+  // fan out to every bit of the record.
   T bypass_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) bypass_q <= RESET;
-    else if (wr_valid) bypass_q <= wr_data;
+    else bypass_q <= wr_data;
   end
 
   for (genvar r = 0; r < READS; r++) begin : g_read

@@ -86,6 +86,7 @@ module tmb_retx_buf
   // ===========================================================================
 
   logic [BANKS-1:0]             cap_en;
+  logic [BANKS-1:0]             cap_busy;
   logic [BANKS-1:0]             cap_we;
   logic [BANKS-1:0][ ROW_W-1:0] cap_addr;
   logic [BANKS-1:0][WORD_W-1:0] cap_wdata;
@@ -123,6 +124,7 @@ module tmb_retx_buf
       .cap_done      (cap_done),
       .bank_rdata    (bank_rdata),
       .bank_en       (cap_en),
+      .bank_busy     (cap_busy),
       .bank_we       (cap_we),
       .bank_addr     (cap_addr),
       .bank_wdata    (cap_wdata)
@@ -153,7 +155,7 @@ module tmb_retx_buf
       .range      (range),
       .clear      (range_clear),
       .trim       (range_trim),
-      .cap_busy   (cap_en),
+      .cap_busy   (cap_busy),
       .bank_rdata (bank_rdata),
       .rd_en      (rd_en),
       .rd_addr    (rd_addr),

@@ -138,16 +138,17 @@ module tmb_retx_builder
   // frame. The clip restarts it only when it moves either end.
   assign early_ok = (req.len != '0) && (req.len <= PLEN_W'(unsigned'(MAX_PAY_PLAIN)));
 
-  // The end is registered as a low sum, its carry and the incremented upper
-  // bits, and selected in R1, because the request port leaves too little of
-  // the cycle for a 32-bit add.
+  // The end is registered as a low sum and its carry, because the request
+  // port leaves too little of the cycle for a 32-bit add. The upper bits are
+  // incremented in R1 from the register, while the session copies are read.
   logic [  RING_BITS:0] end_low;
   logic [RING_BITS-1:0] rq_end_low;
   logic                 rq_end_carry;
   logic [   HIGH_W-1:0] rq_seq_next;
 
-  assign end_low = {1'b0, req.seq[RING_BITS-1:0]} + (RING_BITS + 1)'(req.len);
-  assign rq_end  = {rq_end_carry ? rq_seq_next : rq_seq[SEQ_W-1:RING_BITS], rq_end_low};
+  assign end_low     = {1'b0, req.seq[RING_BITS-1:0]} + (RING_BITS + 1)'(req.len);
+  assign rq_seq_next = rq_seq[SEQ_W-1:RING_BITS] + 1'b1;
+  assign rq_end      = {rq_end_carry ? rq_seq_next : rq_seq[SEQ_W-1:RING_BITS], rq_end_low};
 
   always_ff @(posedge clk) begin
     if (accept) begin
@@ -155,7 +156,6 @@ module tmb_retx_builder
       rq_seq       <= req.seq;
       rq_end_low   <= end_low[RING_BITS-1:0];
       rq_end_carry <= end_low[RING_BITS];
-      rq_seq_next  <= req.seq[SEQ_W-1:RING_BITS] + 1'b1;
       rq_nonzero   <= (req.len != '0);
       rq_over_ts   <= (req.len > PLEN_W'(unsigned'(MAX_PAY_TS)));
     end

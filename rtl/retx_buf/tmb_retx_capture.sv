@@ -17,6 +17,7 @@ module tmb_retx_capture
     output CAP_DONE_T                         cap_done,
     input  logic      [BANKS-1:0][WORD_W-1:0] bank_rdata,
     output logic      [BANKS-1:0]             bank_en,
+    output logic      [BANKS-1:0]             bank_busy,
     output logic      [BANKS-1:0]             bank_we,
     output logic      [BANKS-1:0][ ROW_W-1:0] bank_addr,
     output logic      [BANKS-1:0][WORD_W-1:0] bank_wdata
@@ -221,6 +222,29 @@ module tmb_retx_capture
     end
   end
 
+  // Busy flags for the reader
+  // The reader schedules around bank_en in the same cycle, through to the
+  // offer and the FIFO count, so the flags are formed a cycle early from the
+  // C1 and input stages and leave this module from flops.
+  logic [BANKS-1:0] busy_next;
+
+  always_comb begin
+    logic [BANK_W-1:0] c0_bank_next;
+    c0_bank_next = flush_valid ? flush_op.bank : main_op.bank;
+    for (int b = 0; b < BANKS; b++) begin
+      busy_next[b] = (c1_valid && (c1_op.bank == BANK_W'(unsigned'(b)))) ||
+          ((flush_valid || emit_main) && (c0_bank_next == BANK_W'(unsigned'(b))));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_busy <= '0;
+    end else begin
+      bank_busy <= busy_next;
+    end
+  end
+
   // ===========================================================================
   // Completion
   // ===========================================================================
@@ -314,6 +338,10 @@ module tmb_retx_capture
   a_bytes_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) c0_valid |-> op_in_range)
   else $error("tmb_retx_capture: a write would change a byte outside the capture");
+
+  a_busy_is_enable :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_busy == bank_en)
+  else $error("tmb_retx_capture: registered busy flags differ from the bank enables");
 
   a_partial_merged :
   assert property (@(posedge clk) disable iff (!rst_n) c0_valid && (c0_op.mask != '1) |-> !c0_full)

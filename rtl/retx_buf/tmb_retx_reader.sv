@@ -50,16 +50,31 @@ module tmb_retx_reader
     end
   end
 
+  // Bytes of each pair swapped for an odd start
+  function automatic logic [WORD_BYTES-1:0] swap_mask(input logic [WORD_BYTES-1:0] mask,
+                                                      input logic odd);
+    logic [WORD_BYTES-1:0] swapped;
+    for (int i = 0; i < WORD_BYTES; i++) swapped[i] = mask[i^1];
+    return odd ? swapped : mask;
+  endfunction
+
+  function automatic logic [WORD_W-1:0] swap_word(input logic [WORD_W-1:0] word, input logic odd);
+    logic [WORD_W-1:0] swapped;
+    for (int i = 0; i < WORD_BYTES; i++) swapped[8*i+:8] = word[8*(i^1)+:8];
+    return odd ? swapped : word;
+  endfunction
+
+  // The masks are held in the byte order of the swapped words
   always_ff @(posedge clk) begin
     if (start) begin
       rng_session    <= range.session;
       rng_words      <= range.words;
-      rng_first_mask <= range.first_mask;
-      rng_last_mask  <= range.last_mask;
+      rng_first_mask <= swap_mask(range.first_mask, range.odd);
+      rng_last_mask  <= swap_mask(range.last_mask, range.odd);
       rng_odd        <= range.odd;
     end else if (trim) begin
       rng_words     <= range.words;
-      rng_last_mask <= range.last_mask;
+      rng_last_mask <= swap_mask(range.last_mask, rng_odd);
     end
   end
 
@@ -240,9 +255,8 @@ module tmb_retx_reader
   logic [      TOTAL_W-1:0]                                total;
   logic [SETTLE_STAGES-1:0]                                settle;
 
-  // An odd start makes the odd byte of each pair the high byte
-  function automatic logic [15:0] pair(input logic [WORD_W-1:0] word, input int i, input logic odd);
-    return odd ? {word[16*i+8+:8], word[16*i+:8]} : {word[16*i+:8], word[16*i+8+:8]};
+  function automatic logic [15:0] pair(input logic [WORD_W-1:0] word, input int i);
+    return {word[16*i+:8], word[16*i+8+:8]};
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -267,12 +281,15 @@ module tmb_retx_reader
     end
   end
 
+  // An odd start makes the odd byte of each pair the high byte. The bytes are
+  // swapped as the word is taken, so the select of rng_odd, which reaches
+  // every byte of every bank, stays out of the adders.
   always_ff @(posedge clk) begin
     for (int b = 0; b < BANKS; b++) begin
       rd1_first[b] <= (p1_idx[b] == '0);
       rd1_last[b]  <= (p1_idx[b] == rng_words - 1'b1);
       if (rd1_valid[b]) begin
-        rdq_data[b]  <= bank_rdata[b];
+        rdq_data[b]  <= swap_word(bank_rdata[b], rng_odd);
         rdq_first[b] <= rd1_first[b];
         rdq_last[b]  <= rd1_last[b];
       end
@@ -287,10 +304,9 @@ module tmb_retx_reader
       keep = (rdq_first[b] ? rng_first_mask : '1) & (rdq_last[b] ? rng_last_mask : '1);
       for (int j = 0; j < WORD_BYTES; j++) masked[8*j+:8] = keep[j] ? rdq_data[b][8*j+:8] : 8'h00;
       for (int q = 0; q < 4; q++) begin
-        quarter_sum[b][q] <= (QUARTER_W'(pair(masked, 4 * q, rng_odd)) +
-                              QUARTER_W'(pair(masked, 4 * q + 1, rng_odd))) +
-            (QUARTER_W'(pair(masked, 4 * q + 2, rng_odd)) +
-             QUARTER_W'(pair(masked, 4 * q + 3, rng_odd)));
+        quarter_sum[b][q] <= (QUARTER_W'(pair(masked, 4 * q)) +
+                              QUARTER_W'(pair(masked, 4 * q + 1))) +
+            (QUARTER_W'(pair(masked, 4 * q + 2)) + QUARTER_W'(pair(masked, 4 * q + 3)));
       end
     end
   end

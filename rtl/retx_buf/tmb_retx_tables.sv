@@ -33,15 +33,53 @@ module tmb_retx_tables
 
   // The connection table has two readers at two sessions, so it is held
   // twice. The pin reader needs snd_una only, and its copy holds just that.
+  // snd_una and snd_max of the request's read feed the clip compares, so they
+  // have a register file of their own, whose bypass select then reaches the
+  // muxes of one macro instead of those of the whole record.
+  typedef struct packed {
+    logic [SEQ_W-1:0] snd_una;
+    logic [SEQ_W-1:0] snd_max;
+  } clip_rec_t;
+
+  typedef struct packed {
+    logic [15:0] local_port;
+    logic        ts_ok;
+    logic [31:0] ts_recent;
+    logic [31:0] ts_offset;
+  } conn_rec_t;
+
   logic          cfg_ready;
-  logic          mir_ready;
+  logic          clip_ready;
+  logic          conn_ready;
   logic          una_ready;
   tmb_retx_cfg_t cfg_rec;
   tmb_retx_mir_t mir_rec;
+  clip_rec_t     clip_wr;
+  clip_rec_t     clip_rd;
+  conn_rec_t     conn_wr;
+  conn_rec_t     conn_rd;
 
   assign cfg_rec = retx_cfg_of(scfg_wr.rec);
   assign mir_rec = retx_mir_of(mirror_wr.rec);
-  assign ready   = cfg_ready && mir_ready && una_ready;
+  assign ready   = cfg_ready && clip_ready && conn_ready && una_ready;
+
+  always_comb begin
+    clip_wr = '{snd_una: mir_rec.snd_una, snd_max: mir_rec.snd_max};
+    conn_wr = '{
+        local_port: mir_rec.local_port,
+        ts_ok: mir_rec.ts_ok,
+        ts_recent: mir_rec.ts_recent,
+        ts_offset: mir_rec.ts_offset
+    };
+    req_mir = '{
+        local_port: conn_rd.local_port,
+        snd_una: clip_rd.snd_una,
+        snd_max: clip_rd.snd_max,
+        ts_ok: conn_rd.ts_ok,
+        ts_recent: conn_rd.ts_recent,
+        ts_offset: conn_rd.ts_offset
+    };
+  end
 
   tmb_sess_ram #(
       .T    (tmb_retx_cfg_t),
@@ -60,19 +98,35 @@ module tmb_retx_tables
   );
 
   tmb_sess_ram #(
-      .T    (tmb_retx_mir_t),
+      .T    (clip_rec_t),
       .READS(1),
       .RESET('0)
-  ) u_mir_ram (
+  ) u_clip_ram (
       .clk       (clk),
       .rst_n     (rst_n),
-      .ready     (mir_ready),
+      .ready     (clip_ready),
       .wr_valid  (mirror_wr_valid),
       .wr_session(mirror_wr.session),
-      .wr_data   (mir_rec),
+      .wr_data   (clip_wr),
       .rd_valid  (req_read),
       .rd_session(req_session),
-      .rd_data   (req_mir)
+      .rd_data   (clip_rd)
+  );
+
+  tmb_sess_ram #(
+      .T    (conn_rec_t),
+      .READS(1),
+      .RESET('0)
+  ) u_conn_ram (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ready     (conn_ready),
+      .wr_valid  (mirror_wr_valid),
+      .wr_session(mirror_wr.session),
+      .wr_data   (conn_wr),
+      .rd_valid  (req_read),
+      .rd_session(req_session),
+      .rd_data   (conn_rd)
   );
 
   tmb_sess_ram #(
@@ -129,8 +183,8 @@ module tmb_retx_tables
 
 `ifndef SYNTHESIS
   a_ready_together :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_ready == mir_ready &&
-      mir_ready == una_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_ready == clip_ready &&
+      clip_ready == conn_ready && conn_ready == una_ready)
   else $error("tmb_retx_tables: copies left their sweeps in different cycles");
 
   a_no_read_before_ready :

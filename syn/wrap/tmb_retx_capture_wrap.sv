@@ -18,6 +18,7 @@ module tmb_retx_capture_wrap
     output tmb_cap_done_t                         cap_done,
     input  logic          [BANKS-1:0][WORD_W-1:0] bank_rdata_in,
     output logic          [BANKS-1:0]             bank_en_q,
+    output logic          [BANKS-1:0]             bank_busy,
     output logic          [BANKS-1:0]             bank_we_q,
     output logic          [BANKS-1:0][ ROW_W-1:0] bank_addr_q,
     output logic          [BANKS-1:0][WORD_W-1:0] bank_wdata_q
@@ -61,6 +62,7 @@ module tmb_retx_capture_wrap
       .cap_done      (cap_done),
       .bank_rdata    (bank_rdata_q),
       .bank_en       (bank_en),
+      .bank_busy     (bank_busy),
       .bank_we       (bank_we),
       .bank_addr     (bank_addr),
       .bank_wdata    (bank_wdata)
