@@ -334,7 +334,7 @@ weakness of the design is listed below, with its reason or effect.
    * - Weakness
      - Register-file reads hold only for one cycle
      - A read of ``tmb_sess_ram`` is defined in the cycle after its read
-       enable. Its bypass register takes every write, so the data of an older
+       enable. Its bypass register loads in every cycle, so the data of an older
        read can change. Every reader takes the data in that cycle, which the
        assertion of each table checks for the cycle itself, but no assertion
        checks that a reader does not use it later.

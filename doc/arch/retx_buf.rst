@@ -38,7 +38,7 @@ The sub-modules are listed below.
      - Instances, bank wiring, request hold during the reset sweep,
        statistics pulse
    * - tmb_retx_tables
-     - Session table copies: three tmb_sess_ram register files and the
+     - Session table copies: four tmb_sess_ram register files and the
        rcv_nxt flops
    * - tmb_retx_pkg
      - Bank geometry, range struct, copy records, serial compare
@@ -76,9 +76,11 @@ written back with the value just read from it. The merge of a last word ends
 four cycles after its beat, so captures must be separated by at least three
 idle cycles. Order frames give at least six (their header beats).
 
-Capture accesses always take their bank. The C0 and C2 stages are flops, so
-the bank busy flags seen by the reader come straight from registers, and a
-retransmit read never meets a capture access in a bank.
+Capture accesses always take their bank. The bank busy flags that the reader
+sees are registers loaded a cycle ahead from the C1 stage and from the words
+about to enter C0, and equal the bank enables of C0 and C2 in every cycle, so
+a retransmit read never meets a capture access in a bank and the reader's
+schedule starts from flops.
 
 ``cap_done`` is registered one cycle after the write of the last word. The
 bound from the last capture beat to ``cap_done`` is six cycles (last beat
@@ -114,10 +116,15 @@ held in flops and reset. The copies are listed below.
      - peer_mac, peer_ip, peer_port, tag_mode, vid, svid, urgency
      - tmb_sess_ram, two fakeregfile_64x64
      - The fields of SESS_CFG_RESET, by the sweep
-   * - Connection (64 x 145 bits)
+   * - Clip (64 x 64 bits)
      - ``mirror_wr`` from tmb_tcp_state
-     - local_port, snd_una, snd_max, ts_ok, ts_recent, ts_offset
-     - tmb_sess_ram, three fakeregfile_64x64
+     - snd_una, snd_max
+     - tmb_sess_ram, one fakeregfile_64x64
+     - 0, by the sweep
+   * - Connection (64 x 81 bits)
+     - ``mirror_wr`` from tmb_tcp_state
+     - local_port, ts_ok, ts_recent, ts_offset
+     - tmb_sess_ram, two fakeregfile_64x64
      - 0, by the sweep
    * - Pin snd_una (64 x 32 bits)
      - ``mirror_wr`` from tmb_tcp_state
@@ -132,7 +139,10 @@ held in flops and reset. The copies are listed below.
 
 The connection table is read at two sessions in one cycle, the request's and
 the pinned one, so it is held twice. The pin reader needs only snd_una, and
-its copy holds only that field. The rcv_nxt copy stays in flops because it is
+its copy holds only that field. The request's copy is split in two, because
+snd_una and snd_max feed the clip compares in R1. With their own register
+file, the bypass select in front of them drives the 64 muxes of one macro and
+not the 145 of the whole record. The rcv_nxt copy stays in flops because it is
 2,048 bits and takes two write lanes in one cycle, which the one write port
 of a register file can't. No flop table over 4,096 bits remains in the unit.
 
@@ -145,7 +155,7 @@ The read ports are listed below.
      - Address
      - Read
      - Used in
-   * - Configuration and connection of the request
+   * - Configuration, clip and connection of the request
      - ``req.session`` in the request cycle (R0)
      - Registered, with the write of R0
      - R1: clip and header samples
@@ -163,7 +173,7 @@ is not seen, as with the flop copies before. The register file returns
 undefined data when a read meets a write of its address, so tmb_sess_ram
 suppresses that read and returns the written record from a register at its
 output. The rcv_nxt select runs in R1 from a registered index, so
-``req.session`` drives only the address pins of five macros, the two write
+``req.session`` drives only the address pins of five macros, the three write
 compares of tmb_sess_ram and three index registers, and no select line of a
 table.
 
@@ -186,10 +196,10 @@ A reset in mid-sweep restarts every sweep at entry 0.
 ``req_ready`` is high while the builder is idle, reset is released and the
 session copies have left their sweep (section 3.1). The
 request cycle (R0) registers the session and the start, and addresses the
-read ports. The end ``seq + len`` is registered in three parts (the sum of
-the low 12 bits, its carry, and the upper bits of the start plus one), which
-R1 selects, because the request port leaves too little of the cycle for a
-32-bit add. In R1 the connection copy of the
+read ports. The end ``seq + len`` is registered as the sum of the low 12 bits
+and its carry, because the request port leaves too little of the cycle for a
+32-bit add. R1 increments the upper bits of the registered start while the
+copies are read, and selects them with the carry. In R1 the connection copy of the
 session comes from its read port register and the range is
 clipped to ``[snd_una, snd_max)`` of that cycle. The four serial compares run
 in parallel, and the range is kept only when every start precedes every end.
@@ -237,7 +247,9 @@ with a capture access in a cycle simply issues later. The words are summed
 in four register stages: read data, byte mask and four quarter sums per
 bank, bank sums, and the accumulator, which adds the eight bank sums in one
 stage. A range that starts on an odd sequence number pairs bytes the other
-way round, which is the byte-swapped sum. The accumulator plus the header sum
+way round, which is the byte-swapped sum. The bytes of each pair are swapped
+as the read data is registered, and the byte masks are held swapped from the
+start, so the swap select stays out of the adders. The accumulator plus the header sum
 is folded once more into a 17-bit value, from which the checksum is the
 end-around add and the complement.
 
@@ -374,7 +386,9 @@ The assertions of the unit are listed below.
    * - a_no_request_in_sweep, a_no_read_before_ready
      - No request is taken and no copy is read before the sweep ends
    * - a_ready_together
-     - The three register files leave their sweeps in the same cycle
+     - The four register files leave their sweeps in the same cycle
+   * - a_busy_is_enable
+     - The registered busy flags equal the capture's bank enables
    * - a_rcv_nxt_read
      - The rcv_nxt select of R1 equals a registered read of R0 with a
        bypass of the writes of R0
