@@ -542,8 +542,10 @@ module tmb_retx_builder
     end
   end
 
+  // pop is formed from its own terms and not from load, whose buffer tree
+  // over the beat register would sit between retx_ready and the FIFO count.
   assign load = offer_go || (retx_valid && retx_ready && !retx_beat.last);
-  assign pop  = load && wrap_word;
+  assign pop  = (offer_go && wrap_word) || (retx_valid && retx_ready && !retx_beat.last && wrap_word);
 
   always_ff @(posedge clk) begin
     if (state == ST_PREP) begin

@@ -349,6 +349,9 @@ module tmb_retx_reader
   logic [PREFETCH_WORDS-1:0][WORD_W-1:0] entries;
   logic [         PTR_W-1:0]             wr_ptr;
   logic [         PTR_W-1:0]             rd_ptr;
+  logic [PREFETCH_CNT_W-1:0]             fill_kept;
+
+  assign fill_kept = fill + PREFETCH_CNT_W'(p2_pending);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -362,7 +365,8 @@ module tmb_retx_reader
     end else begin
       wr_ptr <= wr_ptr + PTR_W'(p2_pending);
       if (pop) rd_ptr <= rd_ptr + 1'b1;
-      fill <= fill + PREFETCH_CNT_W'(p2_pending) - PREFETCH_CNT_W'(pop);
+      // pop arrives late from retx_ready, so it only selects the count
+      fill <= pop ? fill_kept - 1'b1 : fill_kept;
     end
   end
 

@@ -61,7 +61,6 @@ module tmb_retx_tables
 
   assign cfg_rec = retx_cfg_of(scfg_wr.rec);
   assign mir_rec = retx_mir_of(mirror_wr.rec);
-  assign ready   = cfg_ready && clip_ready && conn_ready && una_ready;
 
   always_comb begin
     clip_wr = '{snd_una: mir_rec.snd_una, snd_max: mir_rec.snd_max};
@@ -146,6 +145,29 @@ module tmb_retx_tables
   );
 
   // ===========================================================================
+  // Ready flag
+  // ===========================================================================
+
+  // The sweep flags of the register files drive every bit of their write
+  // muxes, so req_ready is taken from a counter and flag of its own that
+  // leave the sweep in the same cycle. The flag is set rather than cleared,
+  // so synthesis does not merge it with the sweep flags.
+  logic                 ready_q;
+  logic [SESSION_W-1:0] ready_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q     <= 1'b0;
+      ready_count <= '0;
+    end else if (!ready_q) begin
+      ready_count <= ready_count + 1'b1;
+      if (32'(ready_count) == 32'(unsigned'(SESSIONS - 1))) ready_q <= 1'b1;
+    end
+  end
+
+  assign ready = ready_q;
+
+  // ===========================================================================
   // rcv_nxt copy
   // ===========================================================================
 
@@ -184,7 +206,7 @@ module tmb_retx_tables
 `ifndef SYNTHESIS
   a_ready_together :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_ready == clip_ready &&
-      clip_ready == conn_ready && conn_ready == una_ready)
+      clip_ready == conn_ready && conn_ready == una_ready && una_ready == ready_q)
   else $error("tmb_retx_tables: copies left their sweeps in different cycles");
 
   a_no_read_before_ready :
