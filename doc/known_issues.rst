@@ -65,9 +65,15 @@ weakness of the design is listed below, with its reason or effect.
        through the reset sweep and the bypass register loaded on every write
        came later and were not timed. The control-segment wrapper meets with
        +16.4 ps.
+   * - Missed target
+     - tmb_retx_buf fails timing by 30.4 ps at WC on 023aa79
+     - ``make synth-unit UNIT=tmb_retx_buf`` gives -30.4 ps (TNS -33.0 ps),
+       from ``retx_ready`` to the prefetch FIFO count and from a sweep flag
+       to ``req_ready`` (``doc/timing.rst`` section 7.2). Both paths were
+       changed in 66fe3be, which was not timed.
    * - Not measured
-     - No whole-unit timing of tmb_spec_tx, tmb_retx_buf and tmb_tcp_state
-     - The three units are timed through the wrappers of ``syn/wrap``, each
+     - No whole-unit timing of tmb_spec_tx and tmb_tcp_state
+     - The two units are timed through the wrappers of ``syn/wrap``, each
        holding its register-file copies, so a path that crosses from one
        wrapper into another is timed only to the flops that stand in for the
        other side. A whole-unit run of tmb_spec_tx on the register-file RTL

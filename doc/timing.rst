@@ -279,10 +279,10 @@ includes the macros.
      - 8
      - Not measured on the current RTL (figures of 85236bc)
    * - tmb_retx_buf
-     - 213,688
-     - 114,591.1
-     - 32
-     - Not measured on the current RTL (figures of 85236bc)
+     - 108,091
+     - 102,286.5
+     - 38
+     - 023aa79, by ``make synth-unit UNIT=tmb_retx_buf`` (section 7.2)
    * - tmb_spec_tx
      - 281,670
      - 51,016.3
@@ -317,8 +317,8 @@ section 4) have not been run on the current RTL.
 ---------------
 
 Each unit below was taken to ``3_4_place_resized`` by ``make synth-unit
-UNIT=u``. The cell count is the count after ``repair_design``. The three
-largest units have no whole-unit figure and are given by submodule in
+UNIT=u``. The cell count is the count after ``repair_design``. tmb_spec_tx
+and tmb_tcp_state have no whole-unit figure and are given by submodule in
 section 7.3.
 
 .. list-table::
@@ -406,6 +406,47 @@ section 7.3.
      - +176.8
      - none
      - a60c738, session configuration in register files, before the bypass register of ``tmb_sess_ram`` took every write
+   * - tmb_retx_buf
+     - 138,080
+     - -30.4
+     - -33.0
+     - +90.8
+     - -30.4
+     - -2.6
+     - none
+     - 023aa79. The two failing paths were changed in 66fe3be, which was not timed (see below)
+
+The first whole-unit run of tmb_retx_buf, on the RTL before 023aa79, reached
+141,477 cells after ``repair_design`` and failed with -367.7 ps (TNS
+-25,083.1 ps, in2reg -157.1 ps, reg2out +202.9 ps). Its failing paths fell in
+five groups, each changed in 023aa79 without adding a cycle:
+
+* The bypass select of the connection copy fanned out over the 145-bit
+  record through about 1 ns of buffers ahead of the clip compares and the
+  range register (-367.7 ps). snd_una and snd_max moved into a register file
+  of their own.
+* The request port ran through a 20-bit increment of the upper request end
+  (-157.1 ps). The increment now runs from its register in R1.
+* The odd-start byte swap sat ahead of the payload adders, on a select that
+  reached every byte of every bank (-62.3 ps). The bytes are now swapped as
+  the read data is registered.
+* The write valids of the session copies drove the bypass enables of every
+  record bit ahead of the register-file read enables (-59.8 ps). The bypass
+  register of ``tmb_sess_ram`` now loads in every cycle.
+* The capture bank enables were decoded in the cycle the reader used them,
+  through to the FIFO count (-6.7 ps). The capture now hands the reader
+  registered busy flags.
+
+On 023aa79 two paths still fail. ``retx_ready`` reaches the FIFO count
+through the buffer tree of the builder's beat load (-30.4 ps), and the sweep
+flag of the configuration copy, which drives every bit of its write mux,
+reaches ``req_ready`` (-2.6 ps). 66fe3be forms ``pop`` from its own terms,
+selects the FIFO count with it last, and takes ``req_ready`` from a counter
+and flag of its own, but it was not timed for lack of time. Both runs wrote
+the timing model. In the run on 023aa79 the summary was written about 40 seconds
+after the placed design, and ``timing.lib`` about 30 seconds after the
+summary, and the whole run took 66 minutes on a loaded
+machine.
 
 The RTL of tmb_tag has changed since 938581f only in its type parameters
 and in one one's-complement function taken from ``tmb_pkg``, which
@@ -415,7 +456,8 @@ current RTL.
 7.3 Submodule timing
 --------------------
 
-tmb_spec_tx, tmb_retx_buf and tmb_tcp_state have no whole-unit figure. With
+tmb_spec_tx and tmb_tcp_state have no whole-unit figure, and tmb_retx_buf
+has one only since 023aa79 (section 7.2). With
 its flop tables, tmb_spec_tx stopped in the power grid step with PDN-0179 at
 257,085 instances. With its session copies in register files (3094d1a) it
 passed the power grid step with the same config and reached 188,867

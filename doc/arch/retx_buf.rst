@@ -185,7 +185,9 @@ for example from a new order's commit on the same session, can only leave the
 range clipped to the older snd_max, which a request never exceeds.
 
 No request is taken during the sweep. ``req_ready`` is held low until every
-copy is ready (cycle SESSIONS + 1 after reset). The pin can't be set before
+copy is ready (cycle SESSIONS + 1 after reset). The ready flag has a counter
+of its own that leaves the sweep in the same cycle as the register files,
+because their sweep flags drive every bit of their write muxes. The pin can't be set before
 then either. The owners issue no write-back during the sweep, since their own
 tables sweep in the same cycles, and tmb_sess_ram asserts that none arrives.
 A reset in mid-sweep restarts every sweep at entry 0.
@@ -386,7 +388,8 @@ The assertions of the unit are listed below.
    * - a_no_request_in_sweep, a_no_read_before_ready
      - No request is taken and no copy is read before the sweep ends
    * - a_ready_together
-     - The four register files leave their sweeps in the same cycle
+     - The four register files and the ready flag leave their sweeps in the
+       same cycle
    * - a_busy_is_enable
      - The registered busy flags equal the capture's bank enables
    * - a_rcv_nxt_read
@@ -438,6 +441,10 @@ repair_design (143,715 with the flop copies) and meets timing at WC with
 +131.1 ps. The worst path runs from the session of an ``rxm_wr`` lane into
 the write enables of the rcv_nxt flops. No path from ``req.session`` is
 among the worst ten, where the flop copies failed by 1,347.5 ps.
+
+The whole unit was timed with ``make synth-unit UNIT=tmb_retx_buf`` (figures
+and the paths fixed on the way in ``doc/timing.rst`` section 7.2). The
+wrapper figures below are of earlier RTL.
 
 ``tmb_retx_send_wrap`` holds the reader, the builder and tmb_retx_tables as
 the unit does, so the register file data (218 ps after the clock) reach the
