@@ -70,7 +70,8 @@ weakness of the design is listed below, with its reason or effect.
      - ``make synth-unit UNIT=tmb_retx_buf`` gives -30.4 ps (TNS -33.0 ps),
        from ``retx_ready`` to the prefetch FIFO count and from a sweep flag
        to ``req_ready`` (``doc/timing.rst`` section 7.2). Both paths were
-       changed in 66fe3be, which was not timed.
+       changed in 66fe3be, which was timed only through
+       ``tmb_retx_send_wrap`` (+226.7 ps), not as a whole unit.
    * - Not measured
      - No whole-unit timing of tmb_spec_tx and tmb_tcp_state
      - The two units are timed through the wrappers of ``syn/wrap``, each

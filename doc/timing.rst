@@ -414,7 +414,7 @@ section 7.3.
      - -30.4
      - -2.6
      - none
-     - 023aa79. The two failing paths were changed in 66fe3be, which was not timed (see below)
+     - 023aa79. The two failing paths were changed in 66fe3be, which was not timed as a whole unit (see below)
 
 The first whole-unit run of tmb_retx_buf, on the RTL before 023aa79, reached
 141,477 cells after ``repair_design`` and failed with -367.7 ps (TNS
@@ -442,7 +442,11 @@ through the buffer tree of the builder's beat load (-30.4 ps), and the sweep
 flag of the configuration copy, which drives every bit of its write mux,
 reaches ``req_ready`` (-2.6 ps). 66fe3be forms ``pop`` from its own terms,
 selects the FIFO count with it last, and takes ``req_ready`` from a counter
-and flag of its own, but it was not timed for lack of time. Both runs wrote
+and flag of its own. The whole unit was not run on 66fe3be for lack of time.
+``make synth-unit UNIT=tmb_retx_send_wrap`` on 66fe3be, which holds both
+paths with the reader, the builder and the session copies, meets with
++226.7 ps (section 7.3), with ``retx_ready`` to the FIFO count no longer
+among the ten worst paths and +549.2 ps into the outputs. Both runs wrote
 the timing model. In the run on 023aa79 the summary was written about 40 seconds
 after the placed design, and ``timing.lib`` about 30 seconds after the
 summary, and the whole run took 66 minutes on a loaded
@@ -551,14 +555,14 @@ The results of the wrappers are listed below.
      - -1,520.4
      - 66893fb, the first register-file commit of the unit
    * - tmb_retx_send_wrap
-     - 88,773
-     - +140.0
+     - 85,118
+     - +226.7
      - 0
-     - +424.3
-     - not recorded
-     - +462.5
+     - +646.6
+     - +226.7
+     - +549.2
      - none
-     - Register-file copies inside the wrapper, before the bypass register of ``tmb_sess_ram`` took every write
+     - 66fe3be
    * - tmb_retx_capture_wrap
      - 23,848
      - +551.2

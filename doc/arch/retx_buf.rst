@@ -444,12 +444,12 @@ among the worst ten, where the flop copies failed by 1,347.5 ps.
 
 The whole unit was timed with ``make synth-unit UNIT=tmb_retx_buf`` (figures
 and the paths fixed on the way in ``doc/timing.rst`` section 7.2). The
-wrapper figures below are of earlier RTL.
+tables wrapper figure below is of earlier RTL.
 
 ``tmb_retx_send_wrap`` holds the reader, the builder and tmb_retx_tables as
 the unit does, so the register file data (218 ps after the clock) reach the
 clip, the pin compare, the offer and ``pop`` at their own time. ``make
-synth-unit UNIT=tmb_retx_send_wrap`` gives 88,773 cells and +140.0 ps at WC.
-The worst path runs from ``req_valid`` into the range register of the early
-first pass, between registers the worst slack is +424.3 ps, and into outputs
-+462.5 ps.
+synth-unit UNIT=tmb_retx_send_wrap`` on 66fe3be gives 85,118 cells and
++226.7 ps at WC. The worst path runs from the session of an ``rxm_wr`` lane
+into the rcv_nxt flops, between registers the worst slack is +646.6 ps, and
+into outputs +549.2 ps.
