@@ -304,9 +304,8 @@ module tmb_retx_reader
       keep = (rdq_first[b] ? rng_first_mask : '1) & (rdq_last[b] ? rng_last_mask : '1);
       for (int j = 0; j < WORD_BYTES; j++) masked[8*j+:8] = keep[j] ? rdq_data[b][8*j+:8] : 8'h00;
       for (int q = 0; q < 4; q++) begin
-        quarter_sum[b][q] <= (QUARTER_W'(pair(masked, 4 * q)) +
-                              QUARTER_W'(pair(masked, 4 * q + 1))) +
-            (QUARTER_W'(pair(masked, 4 * q + 2)) + QUARTER_W'(pair(masked, 4 * q + 3)));
+        quarter_sum[b][q] <= (QUARTER_W'(pair(masked, 4 * q)) + QUARTER_W'(pair(masked, 4 * q + 1)))
+            + (QUARTER_W'(pair(masked, 4 * q + 2)) + QUARTER_W'(pair(masked, 4 * q + 3)));
       end
     end
   end
