@@ -60,9 +60,16 @@ weakness of the design is listed below, with its reason or effect.
        through the reset sweep and the bypass register loaded on every write
        came later and were not timed. The control-segment wrapper meets with
        +16.4 ps.
+   * - Missed target
+     - tmb_retx_buf fails timing by 30.4 ps at WC on 023aa79
+     - ``make synth-unit UNIT=tmb_retx_buf`` gives -30.4 ps (TNS -33.0 ps),
+       from ``retx_ready`` to the prefetch FIFO count and from a sweep flag
+       to ``req_ready`` (``doc/timing.rst`` section 7.2). Both paths were
+       changed in 66fe3be, which was timed only through
+       ``tmb_retx_send_wrap`` (+226.7 ps), not as a whole unit.
    * - Not measured
-     - No whole-unit timing of tmb_spec_tx, tmb_retx_buf and tmb_tcp_state
-     - The three units are timed through the wrappers of ``syn/wrap``, each
+     - No whole-unit timing of tmb_spec_tx and tmb_tcp_state
+     - The two units are timed through the wrappers of ``syn/wrap``, each
        holding its register-file copies, so a path that crosses from one
        wrapper into another is timed only to the flops that stand in for the
        other side. A whole-unit run of tmb_spec_tx on the register-file RTL
@@ -316,23 +323,10 @@ weakness of the design is listed below, with its reason or effect.
        channel and APB accept from cycle 65 (interface section 8), where the
        earlier design accepted in the first cycle.
    * - Not tested
-     - Unit benches of tmb_spec_tx and tmb_retx_buf at 8 sessions
-     - ``make test`` runs these benches at 64 sessions only (tb_retx_buf uses
-       sessions 42 and 63 and reaches into four macro rows per bank). At 8
-       sessions the units are linted, elaborated and run only in the
-       top-level test ``reduced_orders_retx``. tb_spec_tx builds and passes
-       at 8 sessions without a change when it is built by hand with
-       ``TMB_SESSIONS=8``, but no target runs it. At both sizes it drives
-       sessions 0 to 3 only. The tmb_host bench runs at both sizes.
-   * - Not tested
-     - Top-level reset tests at 8 sessions
-     - The harness takes the length of the reset sweep from the register
-       header (64 cycles), and reset_sweep_first_access also packs a 6-bit
-       session into its order request. That test and test_tx_reset therefore
-       fail at 8 sessions, and ``dv/tests/reduced.list`` holds neither. With
-       the sweep length and the session width taken from the build's session
-       count, both passed at 8 sessions in a build by hand, as did
-       reset_cfg_copies, tcp_reset_mid_traffic and arp_reset_pending.
+     - Unit bench of tmb_spec_tx at 8 sessions drives sessions 0 to 3 only
+     - ``make test-unit-reduced`` runs the benches of tmb_host's registers,
+       tmb_retx_buf and tmb_spec_tx at 8 sessions, besides their runs at 64
+       sessions. At both sizes tb_spec_tx drives sessions 0 to 3 only.
    * - Not measured
      - tmb_tcp_rx not timed on the current RTL
      - Its session decode was generalized for any session count, which should
@@ -341,7 +335,7 @@ weakness of the design is listed below, with its reason or effect.
    * - Weakness
      - Register-file reads hold only for one cycle
      - A read of ``tmb_sess_ram`` is defined in the cycle after its read
-       enable. Its bypass register takes every write, so the data of an older
+       enable. Its bypass register loads in every cycle, so the data of an older
        read can change. Every reader takes the data in that cycle, which the
        assertion of each table checks for the cycle itself, but no assertion
        checks that a reader does not use it later.

@@ -10,12 +10,15 @@ if [ ${#units[@]} -eq 0 ]; then
 fi
 jobs=${UNIT_JOBS:-1}
 build_jobs=${UNIT_BUILD_JOBS:-$(nproc)}
+# UNIT_SESSIONS builds the benches at that session count instead of the default
+sessions=${UNIT_SESSIONS:-}
 
 # run_unit <name>: build and run one testbench, print PASS or FAIL
 run_unit() {
   local unit=$1 dir=dv/unit/$1 out=$build/$1 top
-  local -a mode
+  local -a mode size=()
   mkdir -p "$out"
+  [ -n "$sessions" ] && size=(+define+TMB_SESSIONS="$sessions" -CFLAGS "-DTMB_BUILD_SESSIONS=$sessions")
   # A folder with main.cpp holds a C++ testbench around the module named in top.
   if [ -f "$dir/main.cpp" ]; then
     mode=(--cc --exe --build "$PWD/$dir"/*.cpp -CFLAGS "-I$PWD/sw/include -I$PWD/$dir")
@@ -24,7 +27,7 @@ run_unit() {
     mode=(--binary --timing)
     top=tb_$unit
   fi
-  if ! verilator "${mode[@]}" --assert -Wall -Wno-fatal -Wno-DECLFILENAME \
+  if ! verilator "${mode[@]}" "${size[@]}" --assert -Wall -Wno-fatal -Wno-DECLFILENAME \
        -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM --x-assign unique --x-initial unique \
        -Irtl rtl/lint/waivers.vlt -f "$dir/files.f" --top-module "$top" \
        -CFLAGS "-O1" --build-jobs "$build_jobs" --Mdir "$out/obj" -o "$PWD/$out/sim" \
@@ -55,7 +58,7 @@ run_unit() {
   fi
 }
 export -f run_unit
-export build build_jobs
+export build build_jobs sessions
 
 mkdir -p "$build"
 printf '%s\n' "${units[@]}" | xargs -P "$jobs" -I{} bash -c 'run_unit {}' | tee "$build/results.txt"
