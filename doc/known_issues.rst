@@ -124,10 +124,10 @@ weakness of the design is listed below, with its reason or effect.
        simulation, because k-induction needs invariants that place every
        armed deadline, and these are not written.
    * - Not proved
-     - Mutants M010 and M011 waived as equivalent by argument
-     - eqy cannot check them because its register matching ignores reset
-       values. A SymbiYosys miter of M011 passed BMC to depth 12 and was
-       undecided by PDR after 20 minutes.
+     - Mutant M011 waived as equivalent by argument
+     - eqy cannot check it because its register matching ignores reset
+       values. A SymbiYosys miter passed BMC to depth 12 and was undecided
+       by PDR after 20 minutes.
    * - Weakness
      - Second Record Route or Timestamp option not returned
      - Only the first option of each type is updated and returned, and a

@@ -207,6 +207,13 @@ forms the same destination (``back_dst <= usable ? list[count] : source;``).
 Each was followed to its line, and the runs of the three units on their
 branches killed every one of these rows.
 
+With the per-session tables of tmb_tcp_state in register files,
+``scripts/run_mutants.sh`` on the tcp_state rows (commit fea18ee) killed
+M010. With ``retx_pend_q`` reset to all ones, the retransmit stage reads its
+copy of the mirror during the reset sweep, and the assertion
+``a_no_read_in_sweep`` of ``tmb_sess_ram`` stops the run. Its waiver was
+removed, so M011 is the only row waived.
+
 ``make mutants`` on the merged design printed
 ``mutants: 30 passed, 0 failed (2 waived, 0 not run)``. Every unchanged copy
 passed its test first. The results per row are listed below.
@@ -250,13 +257,17 @@ passed its test first. The results per row are listed below.
      - killed
      - ctl_proto: echo reply byte compare (reply destination and route
        bytes)
-   * - M010, M011
+   * - M010
+     - killed
+     - tcp_state: reset sweep assertion of ``tmb_sess_ram`` (since the
+       tables moved into register files)
+   * - M011
      - waived
-     - Survive. Equivalent by argument, see below
+     - Survives. Equivalent by argument, see below
 
 In the continuous-integration run of a clean clone it took about five
-minutes of wall time with eight jobs, after the coverage run. The two waivers and their reasons are in
-``dv/mutants/waived.tsv``. Neither equivalence is proved.
+minutes of wall time with eight jobs, after the coverage run. The waiver and its reason are in
+``dv/mutants/waived.tsv``. The equivalence is not proved.
 
 eqy was tried on both. For M011 it reported ``tmb_mac_rx`` and its mutant
 equivalent, but it also reported equivalence for a mutant that sets the
@@ -269,5 +280,4 @@ SymbiYosys miter of ``tmb_mac_rx`` and the M011 mutant, started from reset
 with every output compared, found no difference by BMC to depth 12 (the
 same miter finds the ``out_valid_q`` mutant at step 1), and PDR was stopped
 undecided after 20 minutes. For M011 a side-by-side simulation of 15,591
-random frames with 391 resets also showed no differing output cycle. M010
-rests on the argument alone.
+random frames with 391 resets also showed no differing output cycle.
