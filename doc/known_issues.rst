@@ -29,14 +29,21 @@ weakness of the design is listed below, with its reason or effect.
    * - Kind
      - Issue
      - Reason or effect
-   * - Not specified
-     - No latest cycle for the effects of a peer segment under load
-     - Interface section 12.6 gives the cycles on an idle receive path and
-       the extra cycles per descriptor ahead, per connected segment and for
-       an event of the session in progress, but no total. The soak and the
-       receive tests take the sum with full queues, 191 cycles behind the
-       idle cycles (``doc/verification/limits.rst``), which a stated total
-       would replace.
+   * - Weakness of the tests
+     - The latest cycles of a peer segment's effects under load are not
+       exercised
+     - Interface section 12.6 bounds the effects under load. No test of
+       ``make test`` queues the receive path to the depth of that bound, and
+       the model checks only the totals (F + 187 + d for the final R), not
+       the recursive bound E_j (``doc/verification/limits.rst``).
+   * - Weakness of the tests
+     - d = 1 for a lane-4 frame with N mod 8 of 1 to 4 is checked only
+       against the first cycle of each effect
+     - The tests that check the exact cycle of each effect (rx_effect_latency
+       and the tcp latency tests) send every frame with /S/ in lane 0. Such
+       lane-4 frames arise in the soak, which counts them in its log, and
+       there the model checks only that no effect comes before F + 16 + d,
+       F + 24 + d or F + 25 + d.
    * - Missed target
      - Order contexts of tmb_spec_tx miss setup by 1,520.4 ps
      - Measured on the first register-file commit of the unit (``make synth-

@@ -19,21 +19,19 @@ any outcome inside a window. The windows are listed below.
      - Reason
    * - Admission code, ACK and TSecr of an order frame against the model's
        credit and receive state
-     - 191 cycles (``RX_LOAD_LAG_CYCLES``)
+     - 172 cycles for the ACK, 178 for the TSecr and the credit
+       (``RX_LOAD_ACK_LAG_CYCLES``, ``RX_LOAD_LAG_CYCLES``)
      - Interface section 12.6 gives the first cycle of each effect of a peer
-       segment (F + 16 + d, F + 24 + d and F + 25 + d), and the soak takes
-       none earlier. Outside its idle conditions the effects come later by
-       6 cycles per descriptor ahead, 5 per connected segment and the rest
-       of an event of the session in progress, and the section states no
-       total. The model takes the sum with full queues: 8 descriptors ahead
-       (the queue of section 12.3.3), 16 connects (the 8 slots, and one more
-       for each descriptor ahead that stores a segment) and a 7-cycle event
-       for the segment and each one ahead, 8 x 6 + 16 x 5 + 9 x 7 = 191
-       cycles. A payload segment that finds 32 payload descriptors waiting
-       is dropped (section 12.3.3), so no descriptor waits for the payload
-       mover. The same constant serves the soak, tcp_busy_orders_acks,
-       tcp_ts_recent_bad_fcs and rx_fcs_pending_moves_nothing, and a total
-       stated in section 12.6 would replace it
+       segment (F + 16 + d, F + 24 + d and F + 25 + d), and the model takes
+       none earlier. Under load the section bounds the ``rx_mirror`` write of
+       the final R by F + 187 + d, and the order frame with that R as ACK,
+       the frame with the new TSecr and the request that sees the new credits
+       by 1, 15 and 16 cycles later, so the windows are 187 + 1 - 16 = 172
+       and 187 + 15 - 24 = 187 + 16 - 25 = 178 cycles. The recursive bound
+       E_j of the section, which is tighter when fewer segments are queued,
+       is not modelled. The same constants serve the soak,
+       tcp_busy_orders_acks, tcp_ts_recent_bad_fcs and
+       rx_fcs_pending_moves_nothing
    * - Admission RING, or a WINDOW answer not otherwise explained, after a
        retransmission of the session
      - 3,000 cycles

@@ -204,10 +204,12 @@ offered in F + 16 + d carries its acknowledgment number, one offered in
 F + 24 + d its TSval as TSecr, and a request in F + 25 + d sees its credit.
 No effect comes earlier, and the model places every segment's values from
 those cycles. With frames queued ahead in the receive path the effects come
-later, by amounts that the soak does not count per segment, so a value seen
-by an offer or request up to 191 cycles earlier is also taken. That is the
-most that the additions of section 12.6 come to with full queues
-(``RX_LOAD_LAG_CYCLES`` in ``dv/tb/tcp_env.h``, and
+later, up to the bounds that section 12.6 states under load, which the soak
+does not compute per segment. An acknowledgment number seen by an offer up
+to 172 cycles earlier, and a TSecr or credit seen up to 178 cycles earlier,
+is also taken. These are the section's totals (the final R by F + 187 + d)
+less the idle-path cycles (``RX_LOAD_ACK_LAG_CYCLES`` and
+``RX_LOAD_LAG_CYCLES`` in ``dv/tb/tcp_env.h``, and
 ``doc/verification/limits.rst``). The summary prints the largest lag behind
 those cycles that the ACK and the TSecr of an order frame showed within that
 span. The soak takes the following, and every use is counted in the
@@ -219,7 +221,7 @@ test's summary.
    * - Case
      - Taken
    * - Admission WINDOW, RING or ACCEPTED
-     - Any code that a credit seen by a request in the 191 cycles up to the
+     - Any code that a credit seen by a request in the 178 cycles up to the
        request gives, a segment's credit being seen from F + 25 + d
    * - Admission RING with a retransmission of the session in the last
        3,000 cycles
@@ -237,17 +239,17 @@ test's summary.
      - A grant from cycle N+2 to N+16 of a request in cycle 0 (interface
        section 3.6)
    * - ACK and TSecr of an order frame
-     - Any value that an offer from 191 cycles before the cycle after the
-       request up to the cycle before the grant S sees, a segment's
-       acknowledgment number being seen from F + 16 + d and its TSval from
-       F + 24 + d. The header takes the session's values in the offer cycle
+     - Any value that an offer from 172 (ACK) or 178 (TSecr) cycles before
+       the cycle after the request up to the cycle before the grant S sees,
+       a segment's acknowledgment number being seen from F + 16 + d and its
+       TSval from F + 24 + d. The header takes the session's values in the offer cycle
        (interface section 6.5), which lies in that span, and an order can
        wait there up to the stale bound. A TSecr is judged only when the
        header has timestamps and its four bytes are on the wire before the
        /E/ of an aborted frame
    * - ACK of an order frame once a segment found every reorder slot of
        the model taken
-     - Any value from the model's value 191 cycles before the ACK beat up
+     - Any value from the model's value 172 cycles before the ACK beat up
        to the end of the highest peer data that has reached XGMII RX,
        because the engine frees a slot only when its bytes are delivered
    * - Compensation mode checksum word

@@ -299,7 +299,11 @@ bool TcpEnv::header_allowed(int s, uint64_t start, uint32_t ack, uint32_t tsecr,
       }
       break;
     }
-  uint64_t first = from > header_slack_cycles ? from - header_slack_cycles : 0;
+  // The ACK number's load bound is tighter than the TSecr's (section 12.6)
+  uint64_t ack_tighter = RX_LOAD_LAG_CYCLES - RX_LOAD_ACK_LAG_CYCLES;
+  uint64_t ack_slack   = header_slack_cycles > ack_tighter ? header_slack_cycles - ack_tighter : 0;
+  uint64_t first_ack   = from > ack_slack ? from - ack_slack : 0;
+  uint64_t first       = from > header_slack_cycles ? from - header_slack_cycles : 0;
   const std::deque<HeaderValue>& list = found->second;
 
   auto visible = [&](const HeaderValue& v, uint64_t latency) {
@@ -308,10 +312,11 @@ bool TcpEnv::header_allowed(int s, uint64_t start, uint32_t ack, uint32_t tsecr,
 
   // Lowest and highest value of a field seen by an offer in [first, last]
   auto span = [&](uint64_t latency, bool of_ack, uint32_t& low, uint32_t& high) {
-    bool any = false;
+    bool     any      = false;
+    uint64_t earliest = of_ack ? first_ack : first;
     for (size_t i = 0; i < list.size(); i++) {
       uint64_t until = i + 1 < list.size() ? visible(list[i + 1], latency) : ~uint64_t(0);
-      if (visible(list[i], latency) > last || until <= first) continue;
+      if (visible(list[i], latency) > last || until <= earliest) continue;
       uint32_t value = of_ack ? list[i].rcv_nxt : list[i].ts_recent;
       if (!any || seq_lt(value, low)) low = value;
       if (!any || seq_gt(value, high)) high = value;
@@ -677,7 +682,7 @@ void TcpEnv::on_tx_frame(const tmb_tb::TxFrame& frame) {
 // One line per frame that ended on XGMII RX, for tracing the receive path
 void TcpEnv::log_rx_frame(const tmb_tb::RxSent& sent) const {
   size_t length = sent.bytes.size();
-  int    d      = length % 8 >= 1 && length % 8 <= 4 ? 0 : 1;
+  int    d      = rx_tail_cycles(length, sent.start_lane);
   Bytes  body(sent.bytes.begin(), sent.bytes.end() - std::min<size_t>(length, 4));
   tmb_tb::ParsedSegment parsed = tmb_tb::parse_segment(body);
   int s = parsed.ok ? peer.find_session(parsed.segment.src_ip, parsed.segment.src_port) : -1;
@@ -736,8 +741,8 @@ void TcpEnv::on_rx_sent(const tmb_tb::RxSent& sent) {
   auto newest = rx_tsval_end_.find(s);
   if (f.options.ts_valid && (newest == rx_tsval_end_.end() || seq_gt(f.options.tsval, newest->second)))
     rx_tsval_end_[s] = f.options.tsval;
-  size_t rest  = sent.bytes.size() % 8;
-  int    extra = rest >= 1 && rest <= 4 ? 0 : 1;
+  int extra = rx_tail_cycles(sent.bytes.size(), sent.start_lane);
+  if (sent.start_lane == 4 && rx_tail_cycles(sent.bytes.size(), 0) == 0) lane4_short_tails++;
   if (track_ingress_drops && !rx_pending_.empty() && rx_pending_.back().cycle == sent.end_cycle)
     rx_pending_.back().extra = extra;
 

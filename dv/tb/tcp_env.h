@@ -78,15 +78,22 @@ struct RxEvent {
   bool          tx_busy = false;  // XGMII TX inside a frame at that cycle
 };
 
-// Largest lag behind the cycles of interface section 12.6 that the models
-// take for the ACK number, TSecr and credit of a peer segment when the
-// receive path is loaded. Section 12.6 adds 6 cycles per descriptor ahead,
-// 5 per connected segment and the rest of an event of the session in
-// progress, but states no total. The sum is taken with 8 descriptors ahead
-// (the queue of section 12.3.3), 16 connects (8 slots, and one more for each
-// descriptor ahead that stores) and a 7-cycle event for the segment and each
-// one ahead.
-constexpr uint64_t RX_LOAD_LAG_CYCLES = 8 * 6 + 16 * 5 + 9 * 7;
+// d of interface section 12.6 for a frame of `bytes` (destination address to
+// last FCS byte) whose /S/ is in lane `start_lane` on XGMII RX
+inline int rx_tail_cycles(size_t bytes, int start_lane) {
+  return start_lane == 0 && bytes % 8 >= 1 && bytes % 8 <= 4 ? 0 : 1;
+}
+
+// Largest lag behind the idle-path cycles of interface section 12.6 that the
+// models take for a peer segment's effects on a loaded receive path. Section
+// 12.6 bounds the rx_mirror write of the final R by F + 187 + d. An order
+// frame with that R as ACK follows 1 cycle later, one with the new TSecr 15
+// and the first request that sees the new credits 16, so the lags behind
+// F + 16 + d, F + 24 + d and F + 25 + d are 172, 178 and 178 cycles.
+constexpr uint64_t RX_LOAD_FINAL_R        = 187;
+constexpr uint64_t RX_LOAD_ACK_LAG_CYCLES = RX_LOAD_FINAL_R + 1 - 16;
+constexpr uint64_t RX_LOAD_LAG_CYCLES     = RX_LOAD_FINAL_R + 15 - 24;
+static_assert(RX_LOAD_LAG_CYCLES == RX_LOAD_FINAL_R + 16 - 25, "TSecr and credit lags differ");
 
 // =============================================================================
 // Environment
@@ -199,8 +206,9 @@ class TcpEnv {
   bool     follow_timeouts = false;
   uint64_t timeout_slack   = 3000;
 
-  // Order frames may carry any rcv_nxt and ts_recent that an order offered
-  // up to this many cycles before its request could see (0: exact). A
+  // Order frames may carry any ts_recent that an order offered up to this
+  // many cycles before its request could see (0: exact), and any rcv_nxt
+  // within RX_LOAD_LAG_CYCLES - RX_LOAD_ACK_LAG_CYCLES cycles less. A
   // segment's values are seen from the cycles of interface section 12.6.
   uint64_t header_slack_cycles = 0;
 
@@ -250,6 +258,9 @@ class TcpEnv {
   uint64_t ingress_drops_by_payload = 0;  // placed on the segments with payload
   uint64_t ingress_drops_send_kept = 0;  // send side not rolled back
   uint64_t ingress_reads          = 0;
+  // Modelled session segments with /S/ in lane 4 and N mod 8 of 1 to 4,
+  // the frames whose d of interface section 12.6 depends on the lane
+  uint64_t lane4_short_tails      = 0;
 
   // Sends a frame from the peer side now, bypassing the link
   void inject(const Bytes& frame, const tmb_tb::RxOptions& options = {});

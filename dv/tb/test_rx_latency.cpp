@@ -167,11 +167,6 @@ constexpr uint64_t ACK_START        = 29;  // /S/ of the ACK requested at once
 constexpr uint64_t ROUND_CYCLES     = 600;
 constexpr size_t   SEGMENT_BYTES    = 100;
 
-uint64_t tail_cycle(size_t bytes) {
-  size_t rest = bytes % 8;
-  return rest >= 1 && rest <= 4 ? 0 : 1;
-}
-
 }  // namespace
 
 // Every round sends one 100-byte peer segment of new data with a TSval above
@@ -200,10 +195,12 @@ TB_TEST(rx_effect_latency) {
 
   // Cycles from handing a frame of this size to the driver to its last FCS byte
   uint64_t ended = 0;
+  int      ended_lane = 0;
   auto     chained = t.on_rx_frame;
   t.on_rx_frame = [&](const tmb_tb::RxSent& sent) {
     if (chained) chained(sent);
-    ended = sent.end_cycle;
+    ended      = sent.end_cycle;
+    ended_lane = sent.start_lane;
   };
 
   uint8_t  tag = 1;
@@ -224,7 +221,6 @@ TB_TEST(rx_effect_latency) {
       Bytes    frame   = t.peer.frame(s, peer.snd_nxt, FLAG_ACK | FLAG_PSH, payload);
       tmb_tb::ParsedSegment parsed = tmb_tb::parse_segment(frame);
       uint32_t tsval = parsed.segment.options.tsval;
-      uint64_t extra = tail_cycle(frame.size() + 4);
       // Without an order, two segments in a row, so one of them reaches
       // DELACK.SEGS
       uint64_t first_fcs   = 0;
@@ -260,6 +256,7 @@ TB_TEST(rx_effect_latency) {
       env.wait_until([&] { return ended != 0; }, 400, "segment on XGMII RX");
       if (ended != fcs) env.fail(text("segment ended in %llu, planned %llu", (unsigned long long)ended,
                                       (unsigned long long)fcs));
+      uint64_t extra = uint64_t(rx_tail_cycles(frame.size() + 4, ended_lane));
       t.orders->drain(20000);
       env.step(100);
 

@@ -46,9 +46,9 @@ constexpr uint64_t OPEN_RESOLVED    = 64;
 
 // Interface section 12.6 gives the first request that sees a segment's
 // credit, F + 25 + d, and the first order offered with its ACK number and
-// TSecr, on an idle receive path. With segments queued ahead the effects
-// come later by amounts the model does not count, so a credit or header
-// value seen from up to this many cycles before the request is taken.
+// TSecr, on an idle receive path. Under load the effects come later, up to
+// the section's bounds, so a credit or header value seen from up to this
+// many cycles before the request is taken.
 constexpr uint64_t SETTLE_CYCLES  = RX_LOAD_LAG_CYCLES;
 // A retransmission timeout is seen only when its frame leaves, so a WINDOW
 // answer that the model explains by a retransmission this close is taken.
@@ -1058,7 +1058,7 @@ void Soak::pause_hook() {
 }
 
 // Kept in the order admission sees them: a segment's credit from its last
-// FCS byte plus 23 + d, any other update at once
+// FCS byte plus 25 + d, any other update at once
 void Soak::snapshot(int s) {
   const tmb_tb::SessionModel& o = t_.order_model->sessions[size_t(s)];
   std::deque<Snapshot>&        list = snapshots_[s];
@@ -1518,6 +1518,8 @@ void Soak::final_checks() {
               (unsigned long long)t_.model.retransmissions_by_rto_bound);
   std::printf("soak: timeouts placed on the expiry grid by the order of expiry and ACKs %llu\n",
               (unsigned long long)t_.model.expiries_placed);
+  std::printf("soak: session segments with /S/ in lane 4 and N mod 8 of 1 to 4 %llu\n",
+              (unsigned long long)t_.lane4_short_tails);
   std::printf("soak: ingress drops placed %llu (by the payload rule %llu, send side kept %llu), NOT PLACED %llu, "
               "RX_INGRESS_DROP reads %llu\n",
               (unsigned long long)t_.ingress_drops_placed, (unsigned long long)t_.ingress_drops_by_payload,

@@ -23,9 +23,9 @@ constexpr uint64_t CREDIT_BASE    = 25;   // requests from here see the credit
 constexpr uint64_t ACK_START_BASE = 29;   // /S/ of the ACK the segment requests
 constexpr uint64_t RTO_START      = 100;  // /S/ of a timeout retransmission in its tick
 
+// d of interface section 12.6; send_frame places /S/ in lane 0
 uint64_t length_step(size_t frame_bytes_with_fcs) {
-  size_t m = frame_bytes_with_fcs % 8;
-  return (m == 0 || m >= 5) ? 1 : 0;
+  return uint64_t(rx_tail_cycles(frame_bytes_with_fcs, 0));
 }
 
 struct RxSeen {

@@ -145,11 +145,11 @@ TB_TEST(tcp_keepalive_probe_limit) {
 
   const int s = 13;
   uint64_t  syn_ack_end = 0;
-  std::map<uint64_t, size_t> rx_sizes;
+  std::map<uint64_t, int> rx_tails;
   t.on_rx_frame = [&](const tmb_tb::RxSent& sent) {
     tmb_tb::ParsedSegment parsed = tmb_tb::parse_segment(Bytes(sent.bytes.begin(), sent.bytes.end() - 4));
     if (parsed.ok && (parsed.segment.flags & FLAG_SYN) && syn_ack_end == 0) syn_ack_end = sent.end_cycle;
-    rx_sizes[sent.end_cycle] = sent.bytes.size();
+    rx_tails[sent.end_cycle] = rx_tail_cycles(sent.bytes.size(), sent.start_lane);
   };
   SessionSetup setup = order_setup(env, s);
   t.open(s, setup);
@@ -202,8 +202,8 @@ TB_TEST(tcp_keepalive_probe_limit) {
   // accepted segment enters (F + 17 + d, interface section 12.6), and the
   // j-th expiry after it is due K j ticks later. Every probe follows the
   // start of its expiry's tick by the same count, at least 81 cycles.
-  size_t   size  = rx_sizes.count(quiet_from) ? rx_sizes[quiet_from] : 0;
-  uint64_t extra = (size % 8 >= 1 && size % 8 <= 4) ? 0 : 1;
+  bool     known = rx_tails.count(quiet_from) != 0;
+  uint64_t extra = known ? uint64_t(rx_tails[quiet_from]) : 1;
   uint64_t entry = quiet_from + 17 + extra + (answered ? 0 : 8);
   uint64_t zero  = t.reset_end();
   uint64_t base  = (entry - zero) / t.tick_cycles;
@@ -219,7 +219,7 @@ TB_TEST(tcp_keepalive_probe_limit) {
                      rst ? "RST" : "probe", j, (long long)this_lag, (unsigned long long)(base + j * idle_ticks),
                      (long long)lag));
   }
-  if (size == 0) env.error("the segment that began the silence was not seen on XGMII RX");
+  if (!known) env.error("the segment that began the silence was not seen on XGMII RX");
 
   // Closed, reported once with KEEPALIVE
   env.step(200);

@@ -39,12 +39,6 @@ struct Round {
   uint64_t timeout = 0;
 };
 
-// d of interface section 12.6 for a frame of `bytes` with its FCS
-uint64_t tail_cycle(size_t bytes) {
-  size_t rest = bytes % 8;
-  return rest >= 1 && rest <= 4 ? 0 : 1;
-}
-
 }  // namespace
 
 // =============================================================================
@@ -119,7 +113,8 @@ TB_TEST(tcp_rto_dupack_order) {
 
     // Duplicate ACKs, the third one timed from the expiry's entry
     Bytes    dup   = t.peer.frame(s, peer.snd_nxt, FLAG_ACK, {});
-    uint64_t extra = tail_cycle(dup.size() + 4);
+    // Sent on an idle link, so /S/ is in lane 0
+    uint64_t extra = uint64_t(rx_tail_cycles(dup.size() + 4, 0));
     if (r > 0) {
       round.tick        = request_tick + ticks_to_expiry;
       uint64_t entry    = uint64_t(int64_t(tick_start(round.tick) + EXPIRY_ENTRY) + round.offset);
