@@ -584,6 +584,14 @@ of the top-level list not run with them.
      - Pass, with 142 ingress drops placed and 5 not placed
      - 392,168
      - Under 4 minutes on a loaded machine
+   * - tcp_soak 1, 2, 3, 11, 12, 13 and 202 with ``+rxp_stall=1`` (``make
+       test``), with d taken from the lane of /S/ and the windows of section
+       1.4 at 172 and 178 cycles
+     - 7 of 7 pass. Each seed has 112 to 210 session segments with /S/ in
+       lane 4 and N mod 8 of 1 to 4, for which d = 1. No order frame lagged
+       the cycles of section 12.6
+     - 376,005 to 392,168
+     - Under 2 minutes for the seven seeds, two at a time
 
 2 Busy target
 =============

@@ -299,11 +299,9 @@ bool TcpEnv::header_allowed(int s, uint64_t start, uint32_t ack, uint32_t tsecr,
       }
       break;
     }
-  // The ACK number's load bound is tighter than the TSecr's (section 12.6)
-  uint64_t ack_tighter = RX_LOAD_LAG_CYCLES - RX_LOAD_ACK_LAG_CYCLES;
-  uint64_t ack_slack   = header_slack_cycles > ack_tighter ? header_slack_cycles - ack_tighter : 0;
-  uint64_t first_ack   = from > ack_slack ? from - ack_slack : 0;
-  uint64_t first       = from > header_slack_cycles ? from - header_slack_cycles : 0;
+  uint64_t ack_slack = header_ack_slack_cycles();
+  uint64_t first_ack = from > ack_slack ? from - ack_slack : 0;
+  uint64_t first     = from > header_slack_cycles ? from - header_slack_cycles : 0;
   const std::deque<HeaderValue>& list = found->second;
 
   auto visible = [&](const HeaderValue& v, uint64_t latency) {

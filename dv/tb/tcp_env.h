@@ -211,6 +211,10 @@ class TcpEnv {
   // within RX_LOAD_LAG_CYCLES - RX_LOAD_ACK_LAG_CYCLES cycles less. A
   // segment's values are seen from the cycles of interface section 12.6.
   uint64_t header_slack_cycles = 0;
+  uint64_t header_ack_slack_cycles() const {
+    uint64_t tighter = RX_LOAD_LAG_CYCLES - RX_LOAD_ACK_LAG_CYCLES;
+    return header_slack_cycles > tighter ? header_slack_cycles - tighter : 0;
+  }
 
   // Largest lag of an ACK number [0] and a TSecr [1] taken on an order
   // frame, behind the cycles of interface section 12.6

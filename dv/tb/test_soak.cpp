@@ -1529,7 +1529,7 @@ void Soak::final_checks() {
     std::printf("soak: largest %s lag of an order frame %llu cycles (session %d, cycle %llu), bound %llu\n",
                 field ? "TSecr" : "ACK", (unsigned long long)t_.header_lag[field].cycles,
                 t_.header_lag[field].session, (unsigned long long)t_.header_lag[field].at,
-                (unsigned long long)t_.header_slack_cycles);
+                (unsigned long long)(field ? t_.header_slack_cycles : t_.header_ack_slack_cycles()));
   std::printf("soak: compensation frames matching the zero reading only %llu\n",
               (unsigned long long)t_.orders->comp_zero_frames);
   std::printf("soak: link to peer lost %llu held %llu doubled %llu, to engine lost %llu held %llu "
