@@ -64,8 +64,8 @@ module tmb_spec_build
     B_STREAM
   } build_state_e;
 
-  localparam int BEAT_W = 5;
-  localparam int FLEN8_W = 8;
+  localparam int BEAT_W = FRAME_BEAT_W;
+  localparam int FLEN8_W = FRAME_LEN_W;
 
   // Header sum constants: protocol 6 and the TCP length of the pseudo-header,
   // and the fixed IP words with the IP length less the payload
@@ -164,16 +164,9 @@ module tmb_spec_build
   // Load-time values
   // ===========================================================================
 
-  logic [FLEN8_W-1:0]      load_hlen;
-  logic [FLEN8_W-1:0]      load_len;
-  logic [FLEN8_W-1:0]      load_pld_end;
-  logic [FLEN8_W-1:0]      load_comp_byte;
-  logic [        7:0][7:0] load_beat0;
-
-  assign load_hlen = FLEN8_W'(tmb_hdr_pkg::hdr_bytes(load.ts));
-  assign load_pld_end = load_hlen + load.desc.plen;
-  assign load_len       = (load_pld_end < FLEN8_W'(unsigned'(MIN_LEN))) ? FLEN8_W'(unsigned'(MIN_LEN)) : load_pld_end;
-  assign load_comp_byte = load_hlen + FLEN8_W'(load.desc.comp_off);
+  // The lengths and beat positions come with the load, formed for every
+  // source ahead of the start-order select, so the pick meets no adder here
+  logic [7:0][7:0] load_beat0;
 
   // Beat 0 holds the addresses only
   always_comb begin
@@ -521,18 +514,16 @@ module tmb_spec_build
       tpl_q       <= load.tpl;
       ts_q        <= load.ts;
       desc_q      <= load.desc;
-      hlen_q      <= load_hlen;
-      last_beat_q <= BEAT_W'((load_len - 8'd1) >> 3);
-      last_keep_q <= 8'hFF >> (3'd7 - 3'(load_len - 8'd1));
-      first_pld_q <= BEAT_W'(load_hlen >> 3);
-      last_pld_q  <= BEAT_W'((load_pld_end - 8'd1) >> 3);
-      comp_beat_q <= BEAT_W'(load_comp_byte >> 3);
-      comp_lane_q <= load_comp_byte[2:1];
+      hlen_q      <= load.geom.hlen;
+      last_beat_q <= load.geom.last_beat;
+      last_keep_q <= load.geom.last_keep;
+      first_pld_q <= load.geom.first_pld;
+      last_pld_q  <= load.geom.last_pld;
+      comp_beat_q <= load.geom.comp_beat;
+      comp_lane_q <= load.geom.comp_lane;
       comp_off_q  <= load.desc.comp_off[5:0];
-      last_word_q <= 2'((load.desc.plen - 8'd1) >> 5);
-      for (int w = 0; w < 4; w++) begin
-        read_at_q[w] <= BEAT_W'(((load_hlen + FLEN8_W'(unsigned'(32 * w))) >> 3) - 8'd4);
-      end
+      last_word_q <= load.geom.last_word;
+      read_at_q   <= load.geom.read_at;
       peer_mac_q  <= load.hdr.peer_mac;
       local_mac_q <= glb_cfg.local_mac;
       local_ip_q  <= glb_cfg.local_ip;
@@ -554,7 +545,7 @@ module tmb_spec_build
       txd_q.spec     <= 1'b1;
       txd_q.ctx      <= load.ctx;
       txd_q.session  <= load.session;
-      txd_q.len      <= FLEN_W'(load_len);
+      txd_q.len      <= FLEN_W'(load.geom.len);
     end
   end
 

@@ -89,21 +89,23 @@ module tmb_spec_pick
   // ===========================================================================
 
   // Everything but the pause is formed from registers. pause_prio meets one
-  // 8:1 select per context, the age compare and the one-hot pick, and the
-  // load sources are an AND-OR by that one-hot pick.
-  logic [CONTEXTS-1:0][2:0] pcp;
-  logic [CONTEXTS-1:0]      paused;
-  logic [CONTEXTS-1:0]      ready;
-  logic [CONTEXTS-1:0]      elig;
-  logic [CONTEXTS-1:0]      pick_oh;
-  logic [CONTEXTS-1:0]      win_now;
-  logic                     pick_any;
-  logic [   CTX_W-1:0]      pick_ctx;
-  logic                     new_elig;
-  logic                     pick_window;
-  logic                     pick_dec;
-  logic                     load_old;
-  logic                     load_new;
+  // AND-OR per context against the decoded priority, the compare against the
+  // older ready contexts and the one-hot AND-OR of the load sources, which
+  // carry their frame lengths and beat positions already formed.
+  logic [CONTEXTS-1:0][7:0]          prio_oh;
+  logic [CONTEXTS-1:0][CONTEXTS-1:0] ready_older;
+  logic [CONTEXTS-1:0]               paused;
+  logic [CONTEXTS-1:0]               ready;
+  logic [CONTEXTS-1:0]               elig;
+  logic [CONTEXTS-1:0]               pick_oh;
+  logic [CONTEXTS-1:0]               win_now;
+  logic                              pick_any;
+  logic [   CTX_W-1:0]               pick_ctx;
+  logic                              new_elig;
+  logic                              pick_window;
+  logic                              pick_dec;
+  logic                              load_old;
+  logic                              load_new;
 
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
@@ -114,22 +116,24 @@ module tmb_spec_pick
           older_same = 1'b1;
         end
       end
-      pcp[c] = glb_cfg.urgency[ctx_urgency[c]].pcp;
+      prio_oh[c] = 8'd1 << glb_cfg.urgency[ctx_urgency[c]].pcp;
       win_now[c] = win_neg[ctx_session[c]];
       ready[c] = ctx_queued[c] && !older_same && !ctx_aborted[c] && !ctx_chg_wait[c] &&
                  !stale_now[c] && !closed_now[c] && (ctx_spec_en[c] || ctx_commit[c]);
     end
 
     for (int c = 0; c < CONTEXTS; c++) begin
-      paused[c] = pause_prio[pcp[c]];
-      elig[c]   = ready[c] && !paused[c];
+      for (int d = 0; d < CONTEXTS; d++) ready_older[c][d] = ready[d] && ctx_older[d][c];
     end
 
     for (int c = 0; c < CONTEXTS; c++) begin
-      logic beaten;
-      beaten = 1'b0;
-      for (int d = 0; d < CONTEXTS; d++) beaten = beaten || (elig[d] && ctx_older[d][c]);
-      pick_oh[c] = elig[c] && !beaten;
+      paused[c] = |(pause_prio & prio_oh[c]);
+      elig[c]   = ready[c] && !paused[c];
+    end
+
+    // Context c is beaten by an older ready context whose class is not paused
+    for (int c = 0; c < CONTEXTS; c++) begin
+      pick_oh[c] = elig[c] && !(|(ready_older[c] & ~paused));
     end
 
     pick_any = |elig;
@@ -185,6 +189,7 @@ module tmb_spec_pick
       ctx_load[c].urgency = ctx_urgency[c];
       ctx_load[c].ts      = ctx_ts[c];
       ctx_load[c].desc    = ctx_desc[c];
+      ctx_load[c].geom    = spec_geom(ctx_ts[c], ctx_desc[c].plen, ctx_desc[c].comp_off);
       ctx_load[c].hdr     = ctx_hdr[c];
       ctx_dec_pos[c]      = dec_pos(ctx_ts[c], ctx_desc[c].plen, ctx_hdr[c].tag_mode);
     end
@@ -194,21 +199,21 @@ module tmb_spec_pick
     new_load.urgency = a1.urgency;
     new_load.ts      = adm_mir.ts_ok;
     new_load.desc    = adm_desc;
+    new_load.geom    = spec_geom(adm_mir.ts_ok, adm_desc.plen, adm_desc.comp_off);
     new_load.hdr     = new_hdr;
     new_dec_pos      = dec_pos(adm_mir.ts_ok, adm_desc.plen, new_hdr.tag_mode);
   end
 
   // The load sources are chosen by the pick alone, which a new order never
-  // meets, so the builder's selects wait for no admission or abort result
+  // meets, so the builder's selects wait for no admission or abort result.
+  // The select is one flat AND-OR of the five sources.
   always_comb begin
-    load         = pick_any ? '0 : new_load;
-    load_dec_pos = pick_any ? '0 : new_dec_pos;
+    load         = new_load & {$bits(tmb_spec_load_t){!pick_any}};
+    load_dec_pos = new_dec_pos & {POS_W{!pick_any}};
     load_oh      = pick_any ? pick_oh : CONTEXTS'(1'b1) << a1_alloc;
     for (int c = 0; c < CONTEXTS; c++) begin
-      if (pick_oh[c]) begin
-        load         = load | ctx_load[c];
-        load_dec_pos = load_dec_pos | ctx_dec_pos[c];
-      end
+      load         = load | (ctx_load[c] & {$bits(tmb_spec_load_t){pick_oh[c]}});
+      load_dec_pos = load_dec_pos | (ctx_dec_pos[c] & {POS_W{pick_oh[c]}});
     end
   end
 

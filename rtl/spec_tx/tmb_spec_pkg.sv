@@ -22,6 +22,8 @@ package tmb_spec_pkg;
   localparam int OCNT_W = 4;  // commits not yet written back
   localparam int CM_DEPTH = 2 * CONTEXTS;  // commits waiting for capture
   localparam int AGE_W = 16;  // cycles since admission
+  localparam int FRAME_BEAT_W = 5;  // beat index of an order frame
+  localparam int FRAME_LEN_W = 8;  // frame length before tagging
 
   localparam int MIN_LEN = 60;
   localparam int CSUM_BEAT = tmb_hdr_pkg::TCP_CSUM_BYTE / 8;
@@ -169,6 +171,21 @@ package tmb_spec_pkg;
   // Frame load bundle from the contexts to the builder
   // ===========================================================================
 
+  // Beat positions and lengths of a frame, formed from the timestamp option
+  // and the descriptor of each load source
+  typedef struct packed {
+    logic [FRAME_LEN_W-1:0]       hlen;
+    logic [FRAME_LEN_W-1:0]       len;
+    logic [FRAME_BEAT_W-1:0]      last_beat;
+    logic [7:0]                   last_keep;
+    logic [FRAME_BEAT_W-1:0]      first_pld;
+    logic [FRAME_BEAT_W-1:0]      last_pld;
+    logic [FRAME_BEAT_W-1:0]      comp_beat;
+    logic [1:0]                   comp_lane;
+    logic [1:0]                   last_word;
+    logic [3:0][FRAME_BEAT_W-1:0] read_at;
+  } tmb_spec_geom_t;
+
   typedef struct packed {
     logic [CTX_W-1:0]     ctx;
     logic [SESSION_W-1:0] session;
@@ -176,8 +193,31 @@ package tmb_spec_pkg;
     logic [URG_W-1:0]     urgency;
     logic                 ts;
     tmb_spec_desc_t       desc;
+    tmb_spec_geom_t       geom;
     tmb_spec_hdr_t        hdr;
   } tmb_spec_load_t;
+
+  function automatic tmb_spec_geom_t spec_geom(input logic ts, input logic [PLD_W-1:0] plen,
+                                               input logic [OFF_W-1:0] comp_off);
+    tmb_spec_geom_t         out;
+    logic [FRAME_LEN_W-1:0] pld_end;
+    logic [FRAME_LEN_W-1:0] comp_byte;
+    out.hlen      = FRAME_LEN_W'(tmb_hdr_pkg::hdr_bytes(ts));
+    pld_end       = out.hlen + plen;
+    out.len       = (pld_end < FRAME_LEN_W'(unsigned'(MIN_LEN))) ? FRAME_LEN_W'(unsigned'(MIN_LEN)) : pld_end;
+    comp_byte     = out.hlen + FRAME_LEN_W'(comp_off);
+    out.last_beat = FRAME_BEAT_W'((out.len - 8'd1) >> 3);
+    out.last_keep = 8'hFF >> (3'd7 - 3'(out.len - 8'd1));
+    out.first_pld = FRAME_BEAT_W'(out.hlen >> 3);
+    out.last_pld  = FRAME_BEAT_W'((pld_end - 8'd1) >> 3);
+    out.comp_beat = FRAME_BEAT_W'(comp_byte >> 3);
+    out.comp_lane = comp_byte[2:1];
+    out.last_word = 2'((plen - 8'd1) >> 5);
+    for (int w = 0; w < 4; w++) begin
+      out.read_at[w] = FRAME_BEAT_W'(((out.hlen + FRAME_LEN_W'(unsigned'(32 * w))) >> 3) - 8'd4);
+    end
+    return out;
+  endfunction
 
   // ===========================================================================
   // Outcome records

@@ -9,9 +9,12 @@
 // tmb_spec_tx, and tmb_spec_ctx forms can_load and the grant from the builder
 // state as in the unit. The load enters a flop that stands for the builder's
 // state register, so the path from the decision port through spec_abort to
-// the load is timed whole. Only the outputs that leave tmb_spec_tx, and the
-// load data and template address that enter the builder and the template
-// store, are ports of the wrapper.
+// the load is timed whole. The load data enters flops that stand for the
+// builder's frame registers, loaded whenever the builder is free, so the
+// path from pause_prio through the pick is timed to a register as in the
+// unit. Only the outputs that leave tmb_spec_tx, the registered load data
+// and the template address that enters the template store are ports of the
+// wrapper.
 module tmb_spec_ctx_wrap
   import tmb_pkg::*;
   import tmb_spec_pkg::*;
@@ -116,6 +119,12 @@ module tmb_spec_ctx_wrap
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) load_taken <= 1'b0;
     else load_taken <= load_valid;
+  end
+
+  tmb_spec_load_t load_next;
+
+  always_ff @(posedge clk) begin
+    if (bld_idle_q || bld_last_q) load <= load_next;
   end
 
   // ===========================================================================
@@ -301,7 +310,7 @@ module tmb_spec_ctx_wrap
       .bld_ctx         (bld_ctx_q),
       .spec_ready      (spec_ready),
       .load_valid      (load_valid),
-      .load            (load),
+      .load            (load_next),
       .grant_valid     (grant_valid),
       .grant_ctx       (grant_ctx),
       .bind_valid      (bld_bind_q),
