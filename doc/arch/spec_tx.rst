@@ -455,7 +455,9 @@ builder are listed below.
    * - ``hdr_beat``
      - The 8 header bytes of one beat, by the beat index
    * - ``hdr_bytes``
-     - H for the timestamp setting, at load
+     - H for the timestamp setting, taken by ``spec_geom`` of tmb_spec_pkg,
+       which forms the frame length and beat positions of every load source
+       ahead of the start-order select
    * - ``hdr_doff``, ``TCP_PSH_ACK``
      - Data offset and flags, also a term of the TCP sum
    * - ``IP_FIXED_SUM``, ``hdr_ip_bytes``
@@ -820,11 +822,12 @@ below.
      - Registered side or budget
    * - tmb_spec_pick to tmb_spec_build
      - load (context, session, template, urgency, timestamp flag,
-       descriptor, session fields)
-     - 40% on each side. Every source and its decision deadline are formed
-       from registers and the cycle-1 reads, and the one-hot pick selects
-       among them with one AND-OR. The builder takes the load into its frame
-       registers
+       descriptor, frame lengths and beat positions, session fields)
+     - Every source, with its frame lengths, beat positions and decision
+       deadline, is formed from registers and the cycle-1 reads, and the
+       one-hot pick selects among them with one flat AND-OR. The builder
+       takes the load straight into its frame registers, so the context
+       wrapper times the load into registers that stand for them
    * - tmb_spec_pick to tmb_spec_build
      - load_valid
      - Within the unit's input budget from ord_dec, ord_fld, spec_ready and
@@ -899,8 +902,9 @@ The paths that cross the budget by design are listed below.
        a pause rising in the cycle of the pick holds it
    * - pause_prio to the load data
      - The pick follows the pause of its own cycle, so the load select
-       waits for it. The port meets one 8:1 select per context, the age
-       compare and the one-hot AND-OR
+       waits for it. The port meets one AND-OR per context against the
+       decoded priority of its class, the compare against the older ready
+       contexts and the one-hot AND-OR of the load sources
    * - ord_dec to the descriptor RAM address
      - A change of template enters the admission pipeline in its own cycle,
        so the fields that follow it meet the new field map. The decision

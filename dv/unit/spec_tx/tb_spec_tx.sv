@@ -1389,6 +1389,44 @@ module tb_spec_tx;
     $display("queued contexts: done");
   endtask
 
+  // Pause of the older waiting order's class at the pick. The pick reads
+  // pause_prio of its own cycle, the cycle in which the last beat of the
+  // frame ahead leaves: a pause that rises in that cycle holds the older
+  // order, and one that rises in the next cycle does not.
+  task automatic test_pause_pick();
+    int a, b, c, c0, sa, pick;
+    for (int late = 0; late < 2; late++) begin
+      sched_hold = 1'b1;
+      a = new_tag();
+      send_req(a, 0, 2, 0, c0);
+      send_dec(a, DEC_COMMIT, 0, cyc + 1);
+      b = new_tag();
+      send_req(b, 1, 2, 5, c0);
+      send_dec(b, DEC_COMMIT, 0, cyc + 1);
+      c = new_tag();
+      send_req(c, 0, 0, 0, c0);
+      send_dec(c, DEC_COMMIT, 0, cyc + 1);
+      repeat (3) @(negedge clk);
+      sched_hold = 1'b0;
+      wait_start(a, sa);
+      // 54-byte header and 128-byte payload: 23 beats
+      pick = sa + 22;
+      at_cycle(pick + late);
+      pause_prio[5] = 1'b1;
+      while (!start_cycle.exists(b) && !start_cycle.exists(c)) @(negedge clk);
+      pause_prio[5] = 1'b0;
+      expect_end(a, END_COMMITTED, "pause at pick: frame ahead");
+      expect_end(b, END_COMMITTED, "pause at pick: older order");
+      expect_end(c, END_COMMITTED, "pause at pick: younger order");
+      if (late == 0)
+        expect_eq("pause in the pick cycle holds the older order", start_cycle[c] < start_cycle[b], 1);
+      else
+        expect_eq("pause after the pick cycle", start_cycle[b] < start_cycle[c], 1);
+      wait_idle();
+    end
+    $display("pause at pick: done");
+  endtask
+
   // Template rewrite while an order holds it
   task automatic test_in_use();
     int a, c0;
@@ -3037,6 +3075,7 @@ module tb_spec_tx;
     test_back_to_back(0, 8);
     test_back_to_back(1, 6);
     test_queued();
+    test_pause_pick();
     test_order_context();
     test_in_use();
     test_random(60);
