@@ -231,6 +231,13 @@ them, so every entry counts the committed bytes exactly once. Both
 differences are formed from flops, and commit_wb passes only that adder and
 the saturation, with the session compare beside the adder.
 
+reserved_q of each session is updated by a 4:1 select of four sums formed
+ahead of it: the entry less a released length, the same with the admission's
+length added, with the write-back's length taken off, and with both. The
+admission enable (after the checks of cycle 1 and pause_prio) and the
+write-back's session compare drive only the select, so neither meets an
+adder.
+
 The admission query is answered in cycle 1 from a copy of the table one cycle
 old (1,152 flops), selected by the registered one-hot session of a1, so the
 answer is exactly the entry of cycle 0 and the two recent admissions still
@@ -929,10 +936,14 @@ of them. The 64:1 selects of rcv_nxt and of the credit table moved to
 admission cycle 1, behind the registered decode.
 
 The pick follows pause_prio of its own cycle, and the load select follows
-the pick, so the port reaches the load data through one 8:1 select per
-context, the age compare and the buffer tree of the one-hot pick. In the
-context wrapper this in-to-out path has about 958 ps of logic and fails by
--1,520.4 ps on 66893fb (``make synth-unit UNIT=tmb_spec_ctx_wrap``, ``doc/timing.rst``
-section 7.3). Taking the pause from a register would let an order be offered
-in the cycle after its priority is paused, which changes a cycle of the
-order's start, so it was not done.
+the pick, so the port reaches the builder's frame registers through one
+AND-OR per context against the decoded priority, the compare against the
+older ready contexts and the buffer tree of the one-hot pick. The frame
+lengths and beat positions of every source are formed ahead of the select,
+so no adder follows it. The context wrapper takes the load into registers
+that stand for the frame registers, and the path is given in
+``doc/timing.rst`` section 7.3. Taking the pause from a register would let an
+order be offered in the cycle after its priority is paused, which changes a
+cycle of the order's start, so it was not done. The spec_tx testbench checks
+that a pause rising in the pick cycle holds the older order and one rising a
+cycle later does not.

@@ -168,17 +168,29 @@ module tmb_spec_sess
       next_seq_q <= '0;
     end else begin
       for (int s = 0; s < SESSIONS; s++) begin
-        logic [RES_W-1:0] add;
-        logic [RES_W-1:0] sub;
-        add = '0;
-        sub = '0;
-        // The one-hot query register names the session of the admission,
-        // so its 64 loads need no compare of res_add_session
-        if (res_add_valid && q_sel[s]) add = unsigned'(RES_W'(res_add_delta));
+        logic [RES_W-1:0] base;
+        logic [RES_W-1:0] with_add;
+        logic [RES_W-1:0] with_wb;
+        logic [RES_W-1:0] with_both;
+        // Every combination of admission and write-back is summed ahead of
+        // the enables, because both enables come late: the admission through
+        // its checks and pause_prio, the write-back from the port. The
+        // one-hot query register names the session of the admission, so its
+        // 64 loads need no compare of res_add_session.
+        base = reserved_q[s];
         if (res_rel_valid && (res_rel_session == SESSION_W'(unsigned'(s))))
-          sub = RES_W'(res_rel_len);
-        if (wb_hit[s]) sub = sub + RES_W'(commit_wb.len);
-        reserved_q[s] <= reserved_q[s] + add - sub;
+          base = base - RES_W'(res_rel_len);
+        with_add  = base + unsigned'(RES_W'(res_add_delta));
+        with_wb   = base - RES_W'(commit_wb.len);
+        with_both = with_add - RES_W'(commit_wb.len);
+        case ({
+          res_add_valid && q_sel[s], wb_hit[s]
+        })
+          2'b10:   reserved_q[s] <= with_add;
+          2'b01:   reserved_q[s] <= with_wb;
+          2'b11:   reserved_q[s] <= with_both;
+          default: reserved_q[s] <= base;
+        endcase
 
         case ({
           out_valid && (out_session == SESSION_W'(unsigned'(s))), wb_hit[s]
