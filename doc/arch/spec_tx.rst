@@ -359,8 +359,11 @@ class not paused). A pass replaces the context's
 template and descriptor, adds the difference in length to the reservation,
 and loads the new field map into tmb_spec_fld, which clears the stored
 fields and the delta accumulator. A failure aborts the context (TEMPLATE).
-A field in the load cycle is checked against the new map and takes its byte
-enables and word order from it. A field that names a context whose change is
+A field in cycle 1 of a change is checked against the new map and takes its
+byte enables and word order from it. The map is chosen by the change alone,
+not by the outcome of its checks, because that outcome comes late through
+pause_prio. A change that fails ends its order in the same cycle, so a
+field stored for it there is never used. A field that names a context whose change is
 still pending cannot be mapped, so it aborts the context (TEMPLATE) whatever
 its index, through the tag match fld_hit of tmb_spec_fld. Only a decision
 abort in the same cycle takes precedence. The pending change is cleared

@@ -70,6 +70,7 @@ module tmb_spec_adm
     output logic                                          a1_chg_fail,
     // Field unit
     output logic                                          fld_load_valid,
+    output logic                                          fld_load_chg,
     output logic           [    CTX_W-1:0]                fld_load_ctx,
     output tmb_spec_desc_t                                fld_load_desc,
     output tmb_spec_fsum_t                                fld_load_fsum,
@@ -216,6 +217,7 @@ module tmb_spec_adm
   assign res_add_delta   = a1_delta;
 
   assign fld_load_valid  = a1_accept || a1_chg_ok;
+  assign fld_load_chg    = a1_chg;
   assign fld_load_ctx    = a1_chg ? a1_ctx : a1_alloc;
   assign fld_load_desc   = adm_desc;
   assign fld_load_fsum   = adm_fsum;

@@ -21,6 +21,7 @@ module tmb_spec_fld
     input  logic           [CONTEXTS-1:0][ POS_W-1:0]       ctx_pos,
     // Field map load at admission
     input  logic                                            load_valid,
+    input  logic                                            load_chg,
     input  logic           [   CTX_W-1:0]                   load_ctx,
     // verilator lint_off UNUSEDSIGNAL
     input  tmb_spec_desc_t                                  load_desc,
@@ -79,14 +80,23 @@ module tmb_spec_fld
 
   assign port_field = FIELDS'(1'b1) << ord_fld_tdata.index;
 
+  // A field in cycle 1 of a change meets the new field map. The map is chosen
+  // by the change alone and not by its checks, which come late through
+  // pause_prio: a change that fails them ends its order in this cycle, and
+  // the context of a new order is not open, so no field meets either case.
+  logic [CONTEXTS-1:0] map_new;
+
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) map_new[c] = load_chg && (load_ctx == CTX_W'(unsigned'(c)));
+  end
+
   // Byte enables and word order of the stored field, taken with the value
-  // A field in the cycle of a change's load takes the new map
   always_comb begin
     tmb_spec_field_t map_sel;
     map_sel = '0;
     for (int c = 0; c < CONTEXTS; c++) begin
       if (store[c]) begin
-        if (load_valid && (load_ctx == CTX_W'(unsigned'(c)))) begin
+        if (map_new[c]) begin
           map_sel = load_desc.field[ord_fld_tdata.index];
         end else begin
           map_sel = map_q[c][ord_fld_tdata.index];
@@ -113,8 +123,7 @@ module tmb_spec_fld
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
       tag_hit[c] = ord_fld_tvalid && ctx_open[c] && (ctx_tag[c] == ord_fld_tdata.tag);
-      // A field in the cycle of a change's load meets the new field map
-      mask_now[c] = (load_valid && (load_ctx == CTX_W'(unsigned'(c)))) ? load_desc.mask : mask_q[c];
+      mask_now[c] = map_new[c] ? load_desc.mask : mask_q[c];
       hit[c] = tag_hit[c] && mask_now[c][ord_fld_tdata.index];
       late[c] = tag_hit[c] && late_ready[c][ord_fld_tdata.index];
       store[c] = hit[c] && !late[c];

@@ -156,6 +156,7 @@ module tmb_spec_ctx_wrap
   logic [CONTEXTS-1:0] ctx_started;
   logic [CONTEXTS-1:0][POS_W-1:0] ctx_pos;
   logic fld_load_valid;
+  logic fld_load_chg;
   logic [CTX_W-1:0] fld_load_ctx;
   tmb_spec_desc_t fld_load_desc;
   tmb_spec_fsum_t fld_load_fsum;
@@ -201,6 +202,7 @@ module tmb_spec_ctx_wrap
       .ctx_started   (ctx_started),
       .ctx_pos       (ctx_pos),
       .load_valid    (fld_load_valid),
+      .load_chg      (fld_load_chg),
       .load_ctx      (fld_load_ctx),
       .load_desc     (fld_load_desc),
       .load_fsum     (fld_load_fsum),
@@ -298,6 +300,7 @@ module tmb_spec_ctx_wrap
       .ctx_started     (ctx_started),
       .ctx_pos         (ctx_pos),
       .fld_load_valid  (fld_load_valid),
+      .fld_load_chg    (fld_load_chg),
       .fld_load_ctx    (fld_load_ctx),
       .fld_load_desc   (fld_load_desc),
       .fld_load_fsum   (fld_load_fsum),
