@@ -43,14 +43,19 @@ weakness of the design is listed below, with its reason or effect.
        (600,000 cycles). The failure has not been analysed, and no seed of
        ``make test`` or ``make perf`` uses ``+rxp_stall=1``.
    * - Missed target
-     - Order contexts of tmb_spec_tx miss setup by 1,520.4 ps
-     - Measured on the first register-file commit of the unit (``make synth-
-       unit UNIT=tmb_spec_ctx_wrap``, 66893fb). The worst paths run from
-       ``pause_prio`` through the pick to the builder load, an input-to-output
-       path of the wrapper with about 958 ps of logic. Taking the pause from a
-       register would move an order's start by one cycle. The decoded request
-       session, the cycle-1 credit select and the one-hot reservation session
-       were added after this run and have not been timed.
+     - tmb_spec_tx misses setup by 1,576.0 ps
+     - Measured on the whole unit at 6187f79 (``make synth-unit
+       UNIT=tmb_spec_tx``, TNS -2,276,593.7 ps). The worst paths are the
+       direct abort and commit paths from ``ord_fld`` and ``ord_dec`` to
+       the MAC, which cross the port budget by design, and the field merge
+       of the builder into ``spec_beat`` (-1,292.9 ps). In the context
+       wrapper ``pause_prio`` reaches the builder's load registers with
+       -419.8 ps, through a chain of about 20 buffers that ``repair_design``
+       puts on the one-hot pick, and the table of credit less reservations
+       takes ``commit_wb`` with -301.0 ps (the write-back length through a
+       ripple adder). The reservation update (d3ef4fe) and the field-map
+       select of tmb_spec_fld (f657302) were changed after the run to take
+       the late admission enable off their adders and have not been timed.
    * - Not measured
      - Frame builder of tmb_spec_tx not timed on the current RTL
      - Its two paths without a register (``abort_ctx`` to ``can_load``,
@@ -66,16 +71,12 @@ weakness of the design is listed below, with its reason or effect.
        came later and were not timed. The control-segment wrapper meets with
        +16.4 ps.
    * - Not measured
-     - No whole-unit timing of tmb_spec_tx, tmb_retx_buf and tmb_tcp_state
-     - The three units are timed through the wrappers of ``syn/wrap``, each
+     - No whole-unit timing of tmb_retx_buf and tmb_tcp_state
+     - The two units are timed through the wrappers of ``syn/wrap``, each
        holding its register-file copies, so a path that crosses from one
        wrapper into another is timed only to the flops that stand in for the
-       other side. A whole-unit run of tmb_spec_tx on the register-file RTL
-       (3094d1a, ``make synth-unit UNIT=tmb_spec_tx``) passed the power grid
-       step with the one config, without the PDN-0179 failure of the flop
-       tables, and reached 188,867 instances after ``repair_design``, but its
-       timing report had not finished when the run was stopped for lack of
-       time.
+       other side. tmb_spec_tx has a whole-unit figure (``doc/timing.rst``
+       section 7.2), on 6187f79 and not on the current RTL.
    * - Not measured
      - Paths between units not timed on the current RTL
      - The last top-level run was on an RTL before the table write-back

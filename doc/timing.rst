@@ -284,10 +284,11 @@ includes the macros.
      - 32
      - Not measured on the current RTL (figures of 85236bc)
    * - tmb_spec_tx
-     - 281,670
-     - 51,016.3
-     - 6
-     - Not measured on the current RTL (figures of 85236bc)
+     - 174,647
+     - 39,944.3
+     - 10
+     - 6187f79, from ``make synth-unit UNIT=tmb_spec_tx`` (168,595 cells
+       and 39,333.3 um2 on fea18ee). Not measured on the current RTL
    * - tmb_tcp_state
      - 318,846
      - 42,702.7
@@ -317,9 +318,9 @@ section 4) have not been run on the current RTL.
 ---------------
 
 Each unit below was taken to ``3_4_place_resized`` by ``make synth-unit
-UNIT=u``. The cell count is the count after ``repair_design``. The three
-largest units have no whole-unit figure and are given by submodule in
-section 7.3.
+UNIT=u``. The cell count is the count after ``repair_design``. tmb_retx_buf
+and tmb_tcp_state have no whole-unit figure and are given by submodule in
+section 7.3, where tmb_spec_tx is also given by submodule.
 
 .. list-table::
    :header-rows: 1
@@ -406,6 +407,15 @@ section 7.3.
      - +176.8
      - none
      - a60c738, session configuration in register files, before the bypass register of ``tmb_sess_ram`` took every write
+   * - tmb_spec_tx
+     - 194,664
+     - -1,576.0
+     - -2,276,593.7
+     - -746.4
+     - -1,084.1
+     - -1,292.9
+     - -1,576.0
+     - 6187f79. Not measured on the current RTL (see section 7.3)
 
 The RTL of tmb_tag has changed since 938581f only in its type parameters
 and in one one's-complement function taken from ``tmb_pkg``, which
@@ -415,13 +425,17 @@ current RTL.
 7.3 Submodule timing
 --------------------
 
-tmb_spec_tx, tmb_retx_buf and tmb_tcp_state have no whole-unit figure. With
-its flop tables, tmb_spec_tx stopped in the power grid step with PDN-0179 at
-257,085 instances. With its session copies in register files (3094d1a) it
-passed the power grid step with the same config and reached 188,867
-instances after ``repair_design`` (10 macros, 41,711 um2), and the run was
-stopped in its timing update for lack of time. Earlier runs of tmb_spec_tx and
-tmb_retx_buf were stopped in the first timing update, whose time grows with
+tmb_retx_buf and tmb_tcp_state have no whole-unit figure. With its flop
+tables, tmb_spec_tx stopped in the power grid step with PDN-0179 at 257,085
+instances. With its session copies in register files it passes that step
+with the same config, and since the unit timing script writes its summary
+ahead of the timing model, its whole-unit run finishes in about 80 minutes
+on a loaded build machine (section 7.2). On fea18ee the run gave 188,910
+cells after ``repair_design``, WNS -1,715.2 ps, TNS -3,222,850.0 ps,
+reg2reg -975.0 ps, in2reg -1,384.4 ps, reg2out -1,487.5 ps and in2out
+-1,715.2 ps. Its summary was written 3 minutes into the timing step and
+the timing model (``timing.lib``) 6 minutes after that. Earlier runs of
+tmb_spec_tx and tmb_retx_buf were stopped in the first timing update, whose time grows with
 the square of the input port count (11,000 to 25,600 bits), and that of
 tmb_tcp_state in macro placement. The three units are timed submodule by
 submodule with ``make synth-unit UNIT=<wrapper>``, through the wrappers of
@@ -500,14 +514,14 @@ The results of the wrappers are listed below.
      - -813.6
      - 74eaef3. Its two failing paths were removed since, and it was not run again
    * - tmb_spec_ctx_wrap
-     - 134,991
-     - -1,520.4
-     - -1,072,648.1
-     - -231.3
-     - -803.3
-     - -499.9
-     - -1,520.4
-     - 66893fb, the first register-file commit of the unit
+     - 127,431
+     - -1,444.7
+     - -512,320.8
+     - -455.2
+     - -857.7
+     - -147.6
+     - -1,444.7
+     - 6187f79, with the load taken into registers
    * - tmb_retx_send_wrap
      - 88,773
      - +140.0
@@ -563,7 +577,7 @@ The results of the wrappers are listed below.
      - none
      - a3b985c, before the hold through the reset sweep and the bypass change
 
-The worst path of the failing wrapper is listed below.
+The worst paths of the failing runs are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -572,13 +586,29 @@ The worst path of the failing wrapper is listed below.
    * - Wrapper
      - Worst path
    * - tmb_spec_ctx_wrap
-     - ``pause_prio`` through the one-hot pick to the builder load
-       (-1,520.4 ps), an input-to-output path of the wrapper with about
-       958 ps of logic, about 330 ps of it the buffer tree of the pick. The
-       worst register path runs from ``res_add_session`` into
-       ``reserved_q``, which a later commit drives from the one-hot
-       admission session. The decoded request session of the later commits
-       has not been timed.
+     - ``ord_dec_tdata`` to ``adm_rd`` (-1,444.7 ps), the change of template
+       into the descriptor RAM address, an input-to-output path by design
+       (``doc/arch/spec_tx.rst`` section 8). The worst input-to-register
+       path runs from ``commit_wb`` into ``reserved_q`` (-857.7 ps), the
+       worst register path from the one-hot query session through the
+       admission checks into ``reserved_q`` (-455.2 ps), and ``pause_prio``
+       reaches ``reserved_q`` with -741.1 ps and the load registers with
+       -419.8 ps, where ``repair_design`` drives the one-hot pick through a
+       chain of about 20 buffers. Up to 66893fb the wrapper brought the
+       load out on a port, and the path from ``pause_prio`` through the pick
+       to that port failed by -1,520.4 ps. The reservation update was
+       changed after this run (d3ef4fe) and has not been timed
+   * - tmb_spec_tx (whole unit, 6187f79)
+     - ``ord_fld_tdata`` through the late-field compare to ``spec_abort``
+       (-1,576.0 ps), an input-to-output path by design. The decision port
+       reaches ``spec_commit`` with -1,372.8 ps, and the field merge of the
+       builder reaches ``spec_beat`` from the pending field register with
+       -1,292.9 ps. On fea18ee the worst input-to-register and register
+       paths ran from ``pause_prio`` and the template store state through
+       the admission checks and the field-map select of tmb_spec_fld into
+       ``fld_value`` (-1,384.4 ps and -975.0 ps). The field-map select was
+       taken off the admission checks after this run (f657302) and has not
+       been timed
 
 7.4 Paths between units
 -----------------------

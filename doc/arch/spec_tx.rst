@@ -815,9 +815,9 @@ drops the valid bit of the second entry. All cases pass.
 8 Timing
 ========
 
-The unit is timed submodule by submodule, through the wrappers of
-``syn/wrap`` (``doc/timing.rst`` section 7.3), because a run of the
-whole unit does not finish on the build machines. A path between two
+The unit is timed whole with ``make synth-unit UNIT=tmb_spec_tx``
+(``doc/timing.rst`` section 7.2), and submodule by submodule through the
+wrappers of ``syn/wrap`` (section 7.3), which run faster. A path between two
 submodules is given the budget of a path between two units (40% of the
 period on each side) unless it is registered on one side or listed with a
 budget of its own. The paths that cross submodule boundaries are listed
