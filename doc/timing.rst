@@ -603,12 +603,15 @@ The worst paths of the failing runs are listed below.
        (-1,576.0 ps), an input-to-output path by design. The decision port
        reaches ``spec_commit`` with -1,372.8 ps, and the field merge of the
        builder reaches ``spec_beat`` from the pending field register with
-       -1,292.9 ps. On fea18ee the worst input-to-register and register
-       paths ran from ``pause_prio`` and the template store state through
-       the admission checks and the field-map select of tmb_spec_fld into
-       ``fld_value`` (-1,384.4 ps and -975.0 ps). The field-map select was
-       taken off the admission checks after this run (f657302) and has not
-       been timed
+       -1,292.9 ps. The worst input-to-register and register paths run
+       from ``pause_prio`` and the template store state through the
+       admission checks into the reservation adders of ``reserved_q``
+       (-1,084.1 ps and -746.4 ps), and the next group through the
+       field-map select of tmb_spec_fld into ``fld_value`` (-889.7 ps). On
+       fea18ee the ``fld_value`` group was the worst (-1,384.4 ps and
+       -975.0 ps). The reservation update (d3ef4fe) and the field-map
+       select (f657302) were taken off the admission checks after this run
+       and have not been timed whole
 
 7.4 Paths between units
 -----------------------
