@@ -55,7 +55,10 @@ weakness of the design is listed below, with its reason or effect.
        takes ``commit_wb`` with -301.0 ps (the write-back length through a
        ripple adder). The reservation update (d3ef4fe) and the field-map
        select of tmb_spec_fld (f657302) were changed after the run to take
-       the late admission enable off their adders and have not been timed.
+       the late admission enable off their adders. The whole unit was not
+       run again. The context wrapper on d3ef4fe improves its register
+       paths to -390.7 ps, but its input-to-register paths reach -895.6 ps
+       (from -857.7 ps) and were not analysed.
    * - Not measured
      - Frame builder of tmb_spec_tx not timed on the current RTL
      - Its two paths without a register (``abort_ctx`` to ``can_load``,

@@ -514,14 +514,16 @@ The results of the wrappers are listed below.
      - -813.6
      - 74eaef3. Its two failing paths were removed since, and it was not run again
    * - tmb_spec_ctx_wrap
-     - 127,431
-     - -1,444.7
-     - -512,320.8
-     - -455.2
-     - -857.7
-     - -147.6
-     - -1,444.7
-     - 6187f79, with the load taken into registers
+     - 128,804
+     - -1,432.2
+     - -650,863.6
+     - -390.7
+     - -895.6
+     - -152.7
+     - -1,432.2
+     - d3ef4fe, with the load taken into registers. On 6187f79, before the
+       reservation change: 127,431 cells, WNS -1,444.7, TNS -512,320.8,
+       reg2reg -455.2, in2reg -857.7, reg2out -147.6
    * - tmb_retx_send_wrap
      - 88,773
      - +140.0
@@ -596,8 +598,11 @@ The worst paths of the failing runs are listed below.
        -419.8 ps, where ``repair_design`` drives the one-hot pick through a
        chain of about 20 buffers. Up to 66893fb the wrapper brought the
        load out on a port, and the path from ``pause_prio`` through the pick
-       to that port failed by -1,520.4 ps. The reservation update was
-       changed after this run (d3ef4fe) and has not been timed
+       to that port failed by -1,520.4 ps. These paths are of 6187f79. On
+       d3ef4fe, with the reservation sums formed ahead of the enables, the
+       register paths improve to -390.7 ps, but the input-to-register paths
+       reach -895.6 ps and TNS grows, and the path behind that figure was
+       not analysed
    * - tmb_spec_tx (whole unit, 6187f79)
      - ``ord_fld_tdata`` through the late-field compare to ``spec_abort``
        (-1,576.0 ps), an input-to-output path by design. The decision port
