@@ -58,7 +58,9 @@ weakness of the design is listed below, with its reason or effect.
        the late admission enable off their adders. The whole unit was not
        run again. The context wrapper on d3ef4fe improves its register
        paths to -390.7 ps, but its input-to-register paths reach -895.6 ps
-       (from -857.7 ps) and were not analysed.
+       (from -857.7 ps), because synthesis shares the four sums of the
+       reservation update back into one adder behind the enables, so the
+       late enable still meets a ripple carry chain.
    * - Not measured
      - Frame builder of tmb_spec_tx not timed on the current RTL
      - Its two paths without a register (``abort_ctx`` to ``can_load``,

@@ -601,8 +601,10 @@ The worst paths of the failing runs are listed below.
        to that port failed by -1,520.4 ps. These paths are of 6187f79. On
        d3ef4fe, with the reservation sums formed ahead of the enables, the
        register paths improve to -390.7 ps, but the input-to-register paths
-       reach -895.6 ps and TNS grows, and the path behind that figure was
-       not analysed
+       reach -895.6 ps and TNS grows. That path runs from ``pause_prio``
+       through the admission enable into a ripple carry chain of
+       ``reserved_q``, so synthesis has shared the four sums back into one
+       adder behind the select
    * - tmb_spec_tx (whole unit, 6187f79)
      - ``ord_fld_tdata`` through the late-field compare to ``spec_abort``
        (-1,576.0 ps), an input-to-output path by design. The decision port
