@@ -60,7 +60,9 @@ weakness of the design is listed below, with its reason or effect.
        paths to -390.7 ps, but its input-to-register paths reach -895.6 ps
        (from -857.7 ps), because synthesis shares the four sums of the
        reservation update back into one adder behind the enables, so the
-       late enable still meets a ripple carry chain.
+       late enable still meets a ripple carry chain. The select was then
+       written as an AND-OR to keep the sums apart, which has not been
+       timed.
    * - Not measured
      - Frame builder of tmb_spec_tx not timed on the current RTL
      - Its two paths without a register (``abort_ctx`` to ``can_load``,

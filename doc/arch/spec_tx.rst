@@ -231,8 +231,8 @@ them, so every entry counts the committed bytes exactly once. Both
 differences are formed from flops, and commit_wb passes only that adder and
 the saturation, with the session compare beside the adder.
 
-reserved_q of each session is updated by a 4:1 select of four sums formed
-ahead of it: the entry less a released length, the same with the admission's
+reserved_q of each session is updated by an AND-OR of four sums formed
+ahead of it, written so that synthesis does not share them into one adder: the entry less a released length, the same with the admission's
 length added, with the write-back's length taken off, and with both. The
 admission enable (after the checks of cycle 1 and pause_prio) and the
 write-back's session compare drive only the select, so neither meets an

@@ -172,6 +172,7 @@ module tmb_spec_sess
         logic [RES_W-1:0] with_add;
         logic [RES_W-1:0] with_wb;
         logic [RES_W-1:0] with_both;
+        logic             add_hit;
         // Every combination of admission and write-back is summed ahead of
         // the enables, because both enables come late: the admission through
         // its checks and pause_prio, the write-back from the port. The
@@ -183,14 +184,13 @@ module tmb_spec_sess
         with_add  = base + unsigned'(RES_W'(res_add_delta));
         with_wb   = base - RES_W'(commit_wb.len);
         with_both = with_add - RES_W'(commit_wb.len);
-        case ({
-          res_add_valid && q_sel[s], wb_hit[s]
-        })
-          2'b10:   reserved_q[s] <= with_add;
-          2'b01:   reserved_q[s] <= with_wb;
-          2'b11:   reserved_q[s] <= with_both;
-          default: reserved_q[s] <= base;
-        endcase
+        // An AND-OR rather than a mux, so synthesis does not share the four
+        // sums back into one adder behind the enables
+        add_hit = res_add_valid && q_sel[s];
+        reserved_q[s] <= (base & {RES_W{!add_hit && !wb_hit[s]}}) |
+                         (with_add & {RES_W{add_hit && !wb_hit[s]}}) |
+                         (with_wb & {RES_W{!add_hit && wb_hit[s]}}) |
+                         (with_both & {RES_W{add_hit && wb_hit[s]}});
 
         case ({
           out_valid && (out_session == SESSION_W'(unsigned'(s))), wb_hit[s]
