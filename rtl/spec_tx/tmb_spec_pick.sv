@@ -92,7 +92,7 @@ module tmb_spec_pick
   // AND-OR per context against the decoded priority, the compare against the
   // older ready contexts and the one-hot AND-OR of the load sources, which
   // carry their frame lengths and beat positions already formed.
-  logic [CONTEXTS-1:0][7:0]          prio_oh;
+  logic [CONTEXTS-1:0][         7:0] prio_oh;
   logic [CONTEXTS-1:0][CONTEXTS-1:0] ready_older;
   logic [CONTEXTS-1:0]               paused;
   logic [CONTEXTS-1:0]               ready;
@@ -208,11 +208,11 @@ module tmb_spec_pick
   // meets, so the builder's selects wait for no admission or abort result.
   // The select is one flat AND-OR of the five sources.
   always_comb begin
-    load         = new_load & {$bits(tmb_spec_load_t){!pick_any}};
+    load         = new_load & {$bits(tmb_spec_load_t) {!pick_any}};
     load_dec_pos = new_dec_pos & {POS_W{!pick_any}};
     load_oh      = pick_any ? pick_oh : CONTEXTS'(1'b1) << a1_alloc;
     for (int c = 0; c < CONTEXTS; c++) begin
-      load         = load | (ctx_load[c] & {$bits(tmb_spec_load_t){pick_oh[c]}});
+      load         = load | (ctx_load[c] & {$bits(tmb_spec_load_t) {pick_oh[c]}});
       load_dec_pos = load_dec_pos | (ctx_dec_pos[c] & {POS_W{pick_oh[c]}});
     end
   end

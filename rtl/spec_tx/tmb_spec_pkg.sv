@@ -199,17 +199,17 @@ package tmb_spec_pkg;
 
   function automatic tmb_spec_geom_t spec_geom(input logic ts, input logic [PLD_W-1:0] plen,
                                                input logic [OFF_W-1:0] comp_off);
-    tmb_spec_geom_t         out;
-    logic [FRAME_LEN_W-1:0] pld_end;
-    logic [FRAME_LEN_W-1:0] comp_byte;
-    out.hlen      = FRAME_LEN_W'(tmb_hdr_pkg::hdr_bytes(ts));
-    pld_end       = out.hlen + plen;
+    tmb_spec_geom_t                   out;
+    logic           [FRAME_LEN_W-1:0] pld_end;
+    logic           [FRAME_LEN_W-1:0] comp_byte;
+    out.hlen = FRAME_LEN_W'(tmb_hdr_pkg::hdr_bytes(ts));
+    pld_end = out.hlen + plen;
     out.len       = (pld_end < FRAME_LEN_W'(unsigned'(MIN_LEN))) ? FRAME_LEN_W'(unsigned'(MIN_LEN)) : pld_end;
-    comp_byte     = out.hlen + FRAME_LEN_W'(comp_off);
+    comp_byte = out.hlen + FRAME_LEN_W'(comp_off);
     out.last_beat = FRAME_BEAT_W'((out.len - 8'd1) >> 3);
     out.last_keep = 8'hFF >> (3'd7 - 3'(out.len - 8'd1));
     out.first_pld = FRAME_BEAT_W'(out.hlen >> 3);
-    out.last_pld  = FRAME_BEAT_W'((pld_end - 8'd1) >> 3);
+    out.last_pld = FRAME_BEAT_W'((pld_end - 8'd1) >> 3);
     out.comp_beat = FRAME_BEAT_W'(comp_byte >> 3);
     out.comp_lane = comp_byte[2:1];
     out.last_word = 2'((plen - 8'd1) >> 5);

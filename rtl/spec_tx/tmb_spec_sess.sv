@@ -186,7 +186,7 @@ module tmb_spec_sess
         with_both = with_add - RES_W'(commit_wb.len);
         // An AND-OR rather than a mux, so synthesis does not share the four
         // sums back into one adder behind the enables
-        add_hit = res_add_valid && q_sel[s];
+        add_hit   = res_add_valid && q_sel[s];
         reserved_q[s] <= (base & {RES_W{!add_hit && !wb_hit[s]}}) |
                          (with_add & {RES_W{add_hit && !wb_hit[s]}}) |
                          (with_wb & {RES_W{!add_hit && wb_hit[s]}}) |
