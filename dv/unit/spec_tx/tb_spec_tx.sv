@@ -1418,10 +1418,11 @@ module tb_spec_tx;
       expect_end(a, END_COMMITTED, "pause at pick: frame ahead");
       expect_end(b, END_COMMITTED, "pause at pick: older order");
       expect_end(c, END_COMMITTED, "pause at pick: younger order");
-      if (late == 0)
-        expect_eq("pause in the pick cycle holds the older order", start_cycle[c] < start_cycle[b], 1);
-      else
+      if (late == 0) begin
+        expect_eq("pause in the pick cycle", start_cycle[c] < start_cycle[b], 1);
+      end else begin
         expect_eq("pause after the pick cycle", start_cycle[b] < start_cycle[c], 1);
+      end
       wait_idle();
     end
     $display("pause at pick: done");
