@@ -300,10 +300,11 @@ includes the macros.
      - 38
      - 023aa79, by ``make synth-unit UNIT=tmb_retx_buf`` (section 7.2)
    * - tmb_spec_tx
-     - 281,670
-     - 51,016.3
-     - 6
-     - Not measured on the current RTL (figures of 85236bc)
+     - 174,647
+     - 39,944.3
+     - 10
+     - 6187f79, from ``make synth-unit UNIT=tmb_spec_tx`` (168,595 cells
+       and 39,333.3 um2 on fea18ee). Not measured on the current RTL
    * - tmb_tcp_state
      - 134,908
      - 24,933.1
@@ -337,6 +338,9 @@ UNIT=u``. The cell count is the count after ``repair_design``. tmb_spec_tx
 and tmb_retx_buf have no whole-unit figure and are given by submodule in
 and tmb_tcp_state have no whole-unit figure and are given by submodule in
 section 7.3.
+UNIT=u``. The cell count is the count after ``repair_design``. tmb_retx_buf
+and tmb_tcp_state have no whole-unit figure and are given by submodule in
+section 7.3, where tmb_spec_tx is also given by submodule.
 
 .. list-table::
    :header-rows: 1
@@ -477,6 +481,15 @@ the timing model. In the run on 023aa79 the summary was written about 40 seconds
 after the placed design, and ``timing.lib`` about 30 seconds after the
 summary, and the whole run took 66 minutes on a loaded
 machine.
+   * - tmb_spec_tx
+     - 194,664
+     - -1,576.0
+     - -2,276,593.7
+     - -746.4
+     - -1,084.1
+     - -1,292.9
+     - -1,576.0
+     - 6187f79. Not measured on the current RTL (see section 7.3)
 
 The RTL of tmb_tag has changed since 938581f only in its type parameters
 and in one one's-complement function taken from ``tmb_pkg``, which
@@ -542,6 +555,25 @@ neighbours, and holds the register-file copies of the session tables that
 its submodule reads with their macros, so a path that crosses from one
 wrapper into another is timed only up to those flops. The wrappers are
 listed below.
+tmb_retx_buf and tmb_tcp_state have no whole-unit figure. With its flop
+tables, tmb_spec_tx stopped in the power grid step with PDN-0179 at 257,085
+instances. With its session copies in register files it passes that step
+with the same config, and since the unit timing script writes its summary
+ahead of the timing model, its whole-unit run finishes in about 80 minutes
+on a loaded build machine (section 7.2). On fea18ee the run gave 188,910
+cells after ``repair_design``, WNS -1,715.2 ps, TNS -3,222,850.0 ps,
+reg2reg -975.0 ps, in2reg -1,384.4 ps, reg2out -1,487.5 ps and in2out
+-1,715.2 ps. Its summary was written 3 minutes into the timing step and
+the timing model (``timing.lib``) 6 minutes after that. Earlier runs of
+tmb_spec_tx and tmb_retx_buf were stopped in the first timing update, whose time grows with
+the square of the input port count (11,000 to 25,600 bits), and that of
+tmb_tcp_state in macro placement. The three units are timed submodule by
+submodule with ``make synth-unit UNIT=<wrapper>``, through the wrappers of
+``syn/wrap``. A wrapper holds in
+flops what its submodule reads from the registers of its neighbours, and
+holds the register-file copies of the session tables that its submodule
+reads with their macros, so a path that crosses from one wrapper into
+another is timed only up to those flops. The wrappers are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -612,14 +644,16 @@ The results of the wrappers are listed below.
      - -813.6
      - 74eaef3. Its two failing paths were removed since, and it was not run again
    * - tmb_spec_ctx_wrap
-     - 134,991
-     - -1,520.4
-     - -1,072,648.1
-     - -231.3
-     - -803.3
-     - -499.9
-     - -1,520.4
-     - 66893fb, the first register-file commit of the unit
+     - 128,804
+     - -1,432.2
+     - -650,863.6
+     - -390.7
+     - -895.6
+     - -152.7
+     - -1,432.2
+     - d3ef4fe, with the load taken into registers. On 6187f79, before the
+       reservation change: 127,431 cells, WNS -1,444.7, TNS -512,320.8,
+       reg2reg -455.2, in2reg -857.7, reg2out -147.6
    * - tmb_retx_send_wrap
      - 85,118
      - +226.7
@@ -675,7 +709,7 @@ The results of the wrappers are listed below.
      - none
      - a3b985c, before the hold through the reset sweep and the bypass change
 
-The worst path of the failing wrapper is listed below.
+The worst paths of the failing runs are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -684,13 +718,37 @@ The worst path of the failing wrapper is listed below.
    * - Wrapper
      - Worst path
    * - tmb_spec_ctx_wrap
-     - ``pause_prio`` through the one-hot pick to the builder load
-       (-1,520.4 ps), an input-to-output path of the wrapper with about
-       958 ps of logic, about 330 ps of it the buffer tree of the pick. The
-       worst register path runs from ``res_add_session`` into
-       ``reserved_q``, which a later commit drives from the one-hot
-       admission session. The decoded request session of the later commits
-       has not been timed.
+     - ``ord_dec_tdata`` to ``adm_rd`` (-1,444.7 ps), the change of template
+       into the descriptor RAM address, an input-to-output path by design
+       (``doc/arch/spec_tx.rst`` section 8). The worst input-to-register
+       path runs from ``commit_wb`` into ``reserved_q`` (-857.7 ps), the
+       worst register path from the one-hot query session through the
+       admission checks into ``reserved_q`` (-455.2 ps), and ``pause_prio``
+       reaches ``reserved_q`` with -741.1 ps and the load registers with
+       -419.8 ps, where ``repair_design`` drives the one-hot pick through a
+       chain of about 20 buffers. Up to 66893fb the wrapper brought the
+       load out on a port, and the path from ``pause_prio`` through the pick
+       to that port failed by -1,520.4 ps. These paths are of 6187f79. On
+       d3ef4fe, with the reservation sums formed ahead of the enables, the
+       register paths improve to -390.7 ps, but the input-to-register paths
+       reach -895.6 ps and TNS grows. That path runs from ``pause_prio``
+       through the admission enable into a ripple carry chain of
+       ``reserved_q``, so synthesis has shared the four sums back into one
+       adder behind the select
+   * - tmb_spec_tx (whole unit, 6187f79)
+     - ``ord_fld_tdata`` through the late-field compare to ``spec_abort``
+       (-1,576.0 ps), an input-to-output path by design. The decision port
+       reaches ``spec_commit`` with -1,372.8 ps, and the field merge of the
+       builder reaches ``spec_beat`` from the pending field register with
+       -1,292.9 ps. The worst input-to-register and register paths run
+       from ``pause_prio`` and the template store state through the
+       admission checks into the reservation adders of ``reserved_q``
+       (-1,084.1 ps and -746.4 ps), and the next group through the
+       field-map select of tmb_spec_fld into ``fld_value`` (-889.7 ps). On
+       fea18ee the ``fld_value`` group was the worst (-1,384.4 ps and
+       -975.0 ps). The reservation update (d3ef4fe) and the field-map
+       select (f657302) were taken off the admission checks after this run
+       and have not been timed whole
 
 7.4 Paths between units
 -----------------------

@@ -231,6 +231,13 @@ them, so every entry counts the committed bytes exactly once. Both
 differences are formed from flops, and commit_wb passes only that adder and
 the saturation, with the session compare beside the adder.
 
+reserved_q of each session is updated by an AND-OR of four sums formed
+ahead of it, written so that synthesis does not share them into one adder: the entry less a released length, the same with the admission's
+length added, with the write-back's length taken off, and with both. The
+admission enable (after the checks of cycle 1 and pause_prio) and the
+write-back's session compare drive only the select, so neither meets an
+adder.
+
 The admission query is answered in cycle 1 from a copy of the table one cycle
 old (1,152 flops), selected by the registered one-hot session of a1, so the
 answer is exactly the entry of cycle 0 and the two recent admissions still
@@ -352,8 +359,11 @@ class not paused). A pass replaces the context's
 template and descriptor, adds the difference in length to the reservation,
 and loads the new field map into tmb_spec_fld, which clears the stored
 fields and the delta accumulator. A failure aborts the context (TEMPLATE).
-A field in the load cycle is checked against the new map and takes its byte
-enables and word order from it. A field that names a context whose change is
+A field in cycle 1 of a change is checked against the new map and takes its
+byte enables and word order from it. The map is chosen by the change alone,
+not by the outcome of its checks, because that outcome comes late through
+pause_prio. A change that fails ends its order in the same cycle, so a
+field stored for it there is never used. A field that names a context whose change is
 still pending cannot be mapped, so it aborts the context (TEMPLATE) whatever
 its index, through the tag match fld_hit of tmb_spec_fld. Only a decision
 abort in the same cycle takes precedence. The pending change is cleared
@@ -455,7 +465,9 @@ builder are listed below.
    * - ``hdr_beat``
      - The 8 header bytes of one beat, by the beat index
    * - ``hdr_bytes``
-     - H for the timestamp setting, at load
+     - H for the timestamp setting, taken by ``spec_geom`` of tmb_spec_pkg,
+       which forms the frame length and beat positions of every load source
+       ahead of the start-order select
    * - ``hdr_doff``, ``TCP_PSH_ACK``
      - Data offset and flags, also a term of the TCP sum
    * - ``IP_FIXED_SUM``, ``hdr_ip_bytes``
@@ -803,9 +815,9 @@ drops the valid bit of the second entry. All cases pass.
 8 Timing
 ========
 
-The unit is timed submodule by submodule, through the wrappers of
-``syn/wrap`` (``doc/timing.rst`` section 7.3), because a run of the
-whole unit does not finish on the build machines. A path between two
+The unit is timed whole with ``make synth-unit UNIT=tmb_spec_tx``
+(``doc/timing.rst`` section 7.2), and submodule by submodule through the
+wrappers of ``syn/wrap`` (section 7.3), which run faster. A path between two
 submodules is given the budget of a path between two units (40% of the
 period on each side) unless it is registered on one side or listed with a
 budget of its own. The paths that cross submodule boundaries are listed
@@ -820,11 +832,12 @@ below.
      - Registered side or budget
    * - tmb_spec_pick to tmb_spec_build
      - load (context, session, template, urgency, timestamp flag,
-       descriptor, session fields)
-     - 40% on each side. Every source and its decision deadline are formed
-       from registers and the cycle-1 reads, and the one-hot pick selects
-       among them with one AND-OR. The builder takes the load into its frame
-       registers
+       descriptor, frame lengths and beat positions, session fields)
+     - Every source, with its frame lengths, beat positions and decision
+       deadline, is formed from registers and the cycle-1 reads, and the
+       one-hot pick selects among them with one flat AND-OR. The builder
+       takes the load straight into its frame registers, so the context
+       wrapper times the load into registers that stand for them
    * - tmb_spec_pick to tmb_spec_build
      - load_valid
      - Within the unit's input budget from ord_dec, ord_fld, spec_ready and
@@ -899,8 +912,9 @@ The paths that cross the budget by design are listed below.
        a pause rising in the cycle of the pick holds it
    * - pause_prio to the load data
      - The pick follows the pause of its own cycle, so the load select
-       waits for it. The port meets one 8:1 select per context, the age
-       compare and the one-hot AND-OR
+       waits for it. The port meets one AND-OR per context against the
+       decoded priority of its class, the compare against the older ready
+       contexts and the one-hot AND-OR of the load sources
    * - ord_dec to the descriptor RAM address
      - A change of template enters the admission pipeline in its own cycle,
        so the fields that follow it meet the new field map. The decision
@@ -925,10 +939,14 @@ of them. The 64:1 selects of rcv_nxt and of the credit table moved to
 admission cycle 1, behind the registered decode.
 
 The pick follows pause_prio of its own cycle, and the load select follows
-the pick, so the port reaches the load data through one 8:1 select per
-context, the age compare and the buffer tree of the one-hot pick. In the
-context wrapper this in-to-out path has about 958 ps of logic and fails by
--1,520.4 ps on 66893fb (``make synth-unit UNIT=tmb_spec_ctx_wrap``, ``doc/timing.rst``
-section 7.3). Taking the pause from a register would let an order be offered
-in the cycle after its priority is paused, which changes a cycle of the
-order's start, so it was not done.
+the pick, so the port reaches the builder's frame registers through one
+AND-OR per context against the decoded priority, the compare against the
+older ready contexts and the buffer tree of the one-hot pick. The frame
+lengths and beat positions of every source are formed ahead of the select,
+so no adder follows it. The context wrapper takes the load into registers
+that stand for the frame registers, and the path is given in
+``doc/timing.rst`` section 7.3. Taking the pause from a register would let an
+order be offered in the cycle after its priority is paused, which changes a
+cycle of the order's start, so it was not done. The spec_tx testbench checks
+that a pause rising in the pick cycle holds the older order and one rising a
+cycle later does not.
