@@ -14,8 +14,6 @@ export DESIGN_NICKNAME    = $(UNIT)
 
 export VERILOG_FILES      = $(addprefix $(TMB_ROOT)/,$(shell cd $(TMB_ROOT) && scripts/flatten_f.sh rtl/tmb.f))
 
-# A timing wrapper in syn/wrap is added when UNIT names it
-export VERILOG_FILES     += $(wildcard $(TMB_ROOT)/syn/wrap/$(UNIT).sv)
 export SDC_FILE           = $(TMB_ROOT)/syn/constraint.sdc
 
 # Reduced size

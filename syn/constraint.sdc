@@ -49,14 +49,20 @@ foreach port [get_ports -quiet glb_cfg*] {
 }
 
 # Checksum patch
-# The patch of an order beat is formed from the field registers and applied
-# by tmb_tx_sched with one lane mux ahead of its output register. The path is
-# split 60% in tmb_spec_tx and 40% for the wiring and that mux. A unit timing
-# wrapper brings the patch out on the port spec_patch.
+# The patch of an order beat (spec_beat bits 15:0) is formed from the field
+# registers of tmb_spec_tx and applied by tmb_tx_sched with one lane mux
+# ahead of its output register. The path is split 60% in tmb_spec_tx, 20% in
+# the wiring and 20% for that mux, so the output delay of tmb_spec_tx and the
+# input delay of tmb_tx_sched are set to match.
 set patch_share 0.4
-foreach port [get_ports -quiet spec_patch*] {
+foreach port [get_ports -quiet spec_beat*] {
+  if { ![regexp {\[([0-9]+)\]$} [get_name $port] -> bit] || $bit > 15 } {
+    continue
+  }
   if { [get_property $port direction] == "output" } {
     set_output_delay -max [expr {$patch_share * $clk_period}] -clock core_clock $port
+  } else {
+    set_input_delay -max [expr {(1.0 - $patch_share / 2) * $clk_period}] -clock core_clock $port
   }
 }
 

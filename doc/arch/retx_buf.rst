@@ -428,28 +428,6 @@ next request taken in the cycle of the drop. The next range then starts while
 the dropped range's first-pass reads are still in the sum pipeline, and its
 checksum must not include them. The run ends with ``PASS``.
 
-The submodules were timed through the wrappers of ``doc/timing.rst``
-(tmb_retx_buf section). The one-stage sum of the eight bank sums keeps about
-1 ns of slack at WC, and the offer path from the capture busy flags through
-``offer_ok`` and ``pop`` to the FIFO pointers about 0.5 ns.
-
-The session copies were timed in ``tmb_retx_tables_wrap`` with ``make
-synth-unit UNIT=tmb_retx_tables_wrap`` on the register-file copies. The
-wrapper holds tmb_retx_tables with its six macros, the request index and
-read enable from ports, and the pin from flops. It has 20,590 cells after
-repair_design (143,715 with the flop copies) and meets timing at WC with
-+131.1 ps. The worst path runs from the session of an ``rxm_wr`` lane into
-the write enables of the rcv_nxt flops. No path from ``req.session`` is
-among the worst ten, where the flop copies failed by 1,347.5 ps.
-
-The whole unit was timed with ``make synth-unit UNIT=tmb_retx_buf`` (figures
-and the paths fixed on the way in ``doc/timing.rst`` section 7.2). The
-tables wrapper figure below is of earlier RTL.
-
-``tmb_retx_send_wrap`` holds the reader, the builder and tmb_retx_tables as
-the unit does, so the register file data (218 ps after the clock) reach the
-clip, the pin compare, the offer and ``pop`` at their own time. ``make
-synth-unit UNIT=tmb_retx_send_wrap`` on 66fe3be gives 85,118 cells and
-+226.7 ps at WC. The worst path runs from the session of an ``rxm_wr`` lane
-into the rcv_nxt flops, between registers the worst slack is +646.6 ps, and
-into outputs +549.2 ps.
+The whole unit is timed with ``make synth-unit UNIT=tmb_retx_buf``. Its
+figures and the paths fixed on the way are given in ``doc/timing.rst``
+sections 7.2 and 7.3.

@@ -816,8 +816,7 @@ drops the valid bit of the second entry. All cases pass.
 ========
 
 The unit is timed whole with ``make synth-unit UNIT=tmb_spec_tx``
-(``doc/timing.rst`` section 7.2), and submodule by submodule through the
-wrappers of ``syn/wrap`` (section 7.3), which run faster. A path between two
+(``doc/timing.rst`` section 7.2). A path between two
 submodules is given the budget of a path between two units (40% of the
 period on each side) unless it is registered on one side or listed with a
 budget of its own. The paths that cross submodule boundaries are listed
@@ -836,8 +835,7 @@ below.
      - Every source, with its frame lengths, beat positions and decision
        deadline, is formed from registers and the cycle-1 reads, and the
        one-hot pick selects among them with one flat AND-OR. The builder
-       takes the load straight into its frame registers, so the context
-       wrapper times the load into registers that stand for them
+       takes the load straight into its frame registers
    * - tmb_spec_pick to tmb_spec_build
      - load_valid
      - Within the unit's input budget from ord_dec, ord_fld, spec_ready and
@@ -870,8 +868,7 @@ below.
      - bind_session, bind_seq
      - From the builder's session register through the 64:1 selects of the
        next sequence number and snd_max (flops) to the header of beat 4 and
-       seq_q, a register-to-register path that neither wrapper times whole
-       (the builder's wrapper takes bind_seq at the port budget)
+       seq_q, a register-to-register path
    * - tmb_spec_adm to tmb_spec_tpl and back
      - adm_addr, adm_desc, adm_fsum
      - The address comes from the request port, or for a change of template
@@ -903,8 +900,8 @@ The paths that cross the budget by design are listed below.
      - A field taken one cycle before the checksum beat is counted in it, and
        the scheduler applies the patch with one lane mux before its output
        register. The patch is given 60% of the period in the unit and 40%
-       for the wiring and that mux (output delay 1,024 ps on the port
-       spec_patch of the builder's wrapper)
+       for the wiring and that mux (output delay 1,024 ps on spec_beat bits
+       15:0, ``doc/timing.rst`` section 2)
    * - ord_dec, ord_fld, spec_ready and pause_prio to the builder's state
        registers and the context state
      - A decision or abort for the picked context holds the offer in the same
@@ -943,9 +940,8 @@ the pick, so the port reaches the builder's frame registers through one
 AND-OR per context against the decoded priority, the compare against the
 older ready contexts and the buffer tree of the one-hot pick. The frame
 lengths and beat positions of every source are formed ahead of the select,
-so no adder follows it. The context wrapper takes the load into registers
-that stand for the frame registers, and the path is given in
-``doc/timing.rst`` section 7.3. Taking the pause from a register would let an
+so no adder follows it. The path is listed in ``doc/timing.rst`` section
+7.3. Taking the pause from a register would let an
 order be offered in the cycle after its priority is paused, which changes a
 cycle of the order's start, so it was not done. The spec_tx testbench checks
 that a pause rising in the pick cycle holds the older order and one rising a
