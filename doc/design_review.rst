@@ -482,7 +482,7 @@ The faults that the designers found in their own changes are listed below.
        the last stage 7 cycles after its pick, in the cycle in which an
        8-beat frame ends, so control frames still leave back to back.
      - tb_tcp_state, a_one_frame, a_sel_hot, a_pick_idle, tcp.list,
-       soak.list, ``make synth-unit UNIT=tmb_tcp_ctrl_wrap``
+       soak.list, ``make synth-unit UNIT=tmb_tcp_state``
    * - TS-22
      - ``retx_pin`` reached the open event's issue combinationally through
        ``retx_busy``, and from there the session-table read ports and the
@@ -787,16 +787,17 @@ the plan of each unit, and worked the cases below through them.
        bits takes one macro with its upper words unused.
      - ``make lint``, ``make elab`` and reduced_orders_retx at 8 sessions,
        and the tmb_retx_buf testbench at 8 sessions
-       (``make test-unit-retx-reduced``)
+       (``make test-unit-reduced``)
    * - RF-5
      - The builder, send and pipeline wrappers fed the table reads from
        stand-in flops, about 170 ps earlier than a macro output behind the
        bypass mux, so their slack read too good.
      - Low
-     - The send, pipeline, issue, control and context wrappers hold the
-       register-file copies with their macros.
-     - ``make synth-unit`` of tmb_retx_send_wrap (+140.0 ps) and
-       tmb_tcp_pipe_wrap (+183.5 ps)
+     - The send, pipeline, issue, control and context wrappers held the
+       register-file copies with their macros. The wrappers were removed
+       once the units were timed whole, with the macros in place.
+     - ``make synth-unit UNIT=tmb_retx_buf`` and ``make synth-unit
+       UNIT=tmb_tcp_state`` (``doc/timing.rst`` section 7.2)
    * - RF-6
      - An order request or APB access in the first cycle after reset was to
        be taken by the architecture and interface section 8, and is now held

@@ -46,82 +46,58 @@ weakness of the design is listed below, with its reason or effect.
        F + 24 + d or F + 25 + d.
    * - Missed target
      - tmb_spec_tx misses setup by 1,576.0 ps
-     - Measured on the whole unit at 6187f79 (``make synth-unit
-       UNIT=tmb_spec_tx``, TNS -2,276,593.7 ps). The worst paths are the
-       direct abort and commit paths from ``ord_fld`` and ``ord_dec`` to
-       the MAC, which cross the port budget by design, and the field merge
-       of the builder into ``spec_beat`` (-1,292.9 ps). In the context
-       wrapper ``pause_prio`` reaches the builder's load registers with
-       -419.8 ps, through a chain of about 20 buffers that ``repair_design``
-       puts on the one-hot pick, and the table of credit less reservations
-       takes ``commit_wb`` with -301.0 ps (the write-back length through a
-       ripple adder). The reservation update (d3ef4fe) and the field-map
-       select of tmb_spec_fld (f657302) were changed after the run to take
-       the late admission enable off their adders. The whole unit was not
-       run again. The context wrapper on d3ef4fe improves its register
-       paths to -390.7 ps, but its input-to-register paths reach -895.6 ps
-       (from -857.7 ps), because synthesis shares the four sums of the
-       reservation update back into one adder behind the enables, so the
-       late enable still meets a ripple carry chain. The select was then
-       written as an AND-OR to keep the sums apart, which has not been
-       timed.
-   * - Not measured
-     - Frame builder of tmb_spec_tx not timed on the current RTL
-     - Its two paths without a register (``abort_ctx`` to ``can_load``,
-       ``spec_ready`` to the grant, -813.6 ps on 74eaef3) were removed,
-       because the builder now exports registered state and the contexts form
-       the load and grant. The builder and template store wrappers were not
-       run again.
-   * - Not measured
-     - Issue stage of tmb_tcp_state not timed on the current RTL
-     - With the mirror in register files the issue wrapper met with +5.3 ps
-       (``make synth-unit UNIT=tmb_tcp_issue_wrap``, a3b985c). The hold
-       through the reset sweep and the bypass register loaded on every write
-       came later and were not timed. The control-segment wrapper meets with
-       +16.4 ps.
+     - Whole unit at 6187f79 (``make synth-unit UNIT=tmb_spec_tx``, TNS
+       -2,268,401.7 ps, ``doc/timing.rst`` sections 7.2 and 7.3). The worst
+       paths are the direct abort and commit paths from ``ord_fld`` and
+       ``ord_dec`` to the MAC, which fail by construction under the port
+       budget, because registering them costs the abort within 1 beat.
+       ``pause_prio`` and the template store reach ``reserved_q`` with
+       -1,084.1 ps, and the field merge reaches ``spec_beat`` with
+       -780.9 ps. Three later changes (1fbeb6b, d3ef4fe and f657302) take
+       the late admission enables off two of these paths and were not run
+       through the whole unit. Two attempts at the unit's timing have been
+       made, and this is the best figure.
    * - Missed target
-     - tmb_retx_buf fails timing by 30.4 ps at WC on 023aa79
-     - ``make synth-unit UNIT=tmb_retx_buf`` gives -30.4 ps (TNS -33.0 ps),
-       from ``retx_ready`` to the prefetch FIFO count and from a sweep flag
-       to ``req_ready`` (``doc/timing.rst`` section 7.2). Both paths were
-       changed in 66fe3be, which was timed only through
-       ``tmb_retx_send_wrap`` (+226.7 ps), not as a whole unit.
-   * - Not measured
-     - No whole-unit timing of tmb_spec_tx and tmb_tcp_state
-     - No whole-unit timing of tmb_retx_buf and tmb_tcp_state
-     - The two units are timed through the wrappers of ``syn/wrap``, each
-       holding its register-file copies, so a path that crosses from one
-       wrapper into another is timed only to the flops that stand in for the
-       other side. tmb_spec_tx has a whole-unit figure (``doc/timing.rst``
-       section 7.2), on 6187f79 and not on the current RTL.
-   * - Not measured
-     - Paths between units not timed on the current RTL
-     - The last top-level run was on an RTL before the table write-back
-       change, with timing models of six units only. The step fails until
-       every unit has a timing model.
-   * - Not measured
-     - Timing steps of ``make synth`` not run on the current RTL
-     - Only the synthesis steps were run, on 85236bc (1,133,840 cells in one
-       run of tmb_top). The unit and top-level timing were not started, for
-       lack of time.
+     - tmb_retx_buf misses setup by 30.4 ps
+     - Whole unit at 023aa79 (``make synth-unit UNIT=tmb_retx_buf``, TNS
+       -33.0 ps), from ``retx_ready`` to the prefetch FIFO count and from a
+       sweep flag to ``req_ready``. Both paths were changed in 66fe3be, which
+       was not timed as a whole unit.
    * - Missed target
-     - ``make pnr`` passed by tmb_tag, tmb_tx_sched, tmb_mac and tmb_timer only
-     - tmb_timer passed on the RTL before the hold point of its expiries, and
-       was not laid out again. The layout of tmb_ctl_proto did not finish,
-       and the six units past 40,000 cells are not laid out, because units
-       past about 60,000 cells do not place and route on the build machines.
-   * - Missed target
-     - No unit is laid out at the reduced size
-     - The build at 8 sessions (``TMB_SESSIONS``) passes ``make lint``, ``make
-       elab`` and its top-level test in ``make test``, and ``make synth-unit``
-       and ``make pnr`` take ``SESSIONS=8``, but no reduced layout was run.
+     - Paths between units fail by 999.8 ps
+     - The top level with the model of every unit (``make synth`` glue step,
+       ``doc/timing.rst`` section 7.4). The worst path runs from the reset
+       synchronizer through the ``rst_n`` input of tmb_spec_tx to
+       ``ord_req_tready``, and the next from the reset synchronizer through
+       tmb_tcp_state's ``commit_ready`` (-688.6 ps). Both readies are formed
+       with ``rst_n`` through the reset tree of their unit. The other failing
+       paths start or end in tmb_spec_tx.
    * - Not measured
-     - ``make gate`` has not passed a top-level test on a netlist
-     - The reduced netlist (529,344 cells, before the tables moved into
-       register files) passed the 143 reset checks from X in Icarus. Its
-       Verilator build for ``reduced_orders_retx`` was stopped after 45
-       minutes, still in Verilator's own passes, and ``make gate`` has not
-       been run from an empty folder.
+     - Unit figures of earlier RTL
+     - The unit timing and synthesis figures of tmb_host are of f8d085d,
+       before the bypass register of ``tmb_sess_ram`` was loaded in every
+       cycle, and ``make synth`` was not run as one target. tmb_top was not
+       synthesized in one run on the register-file RTL.
+LAYOUT_ROWS
+   * - Missed target
+     - ``make gate`` not run as one command, and its netlist is of fea18ee
+     - The steps of ``make gate`` passed one by one on the 8-session netlist
+       of fea18ee (``doc/timing.rst`` section 7.6): reduced_orders_retx
+       seeds 1 to 3 on the flattened netlist in Verilator, and 143 of 143
+       reset checks from X in Icarus. The target was not run from an empty
+       folder, and the netlist is of the RTL before the timing changes of
+       tmb_spec_tx, tmb_tcp_state, tmb_retx_buf and ``tmb_sess_ram``. Its
+       flatten and Verilator steps need about 12 GB and 14 GB of free
+       memory.
+   * - Weakness
+     - Hold buffers at unit inputs
+     - An input that enters a flop directly is given 80 ps after the ideal
+       clock edge as its earliest arrival, against the insertion delay of
+       the unit's own clock tree, so the layout adds a chain of hold buffers
+       to nearly every such input (9,092 in tmb_tcp_rx at 8 sessions, 728 in
+       tmb_timer). Between units on one clock tree these paths would not
+       need them. A minimum input delay taken from the clock tree's
+       insertion would remove them.
    * - Not proved
      - Progress of the reorder slots of tmb_tcp_rx
      - ``make formal`` proves that no slot is lost or handed out twice, but
@@ -309,7 +285,8 @@ weakness of the design is listed below, with its reason or effect.
        consecutive counts.
    * - Weakness
      - Echo route logic is large
-     - tmb_ctl_proto has 70,565 cells after ``repair_design`` on 1c2e3e1,
+     - tmb_ctl_proto has 70,468 cells after ``repair_design`` on f8d085d
+       (70,565 on 1c2e3e1),
        against 63,299 before the options were edited in the reply slots,
        because the Record Route and Timestamp updates (about 11,300 of the
        30,100 gates of tmb_icmp_route in a generic synthesis) and the
@@ -343,11 +320,6 @@ weakness of the design is listed below, with its reason or effect.
      - ``make test-unit-reduced`` runs the benches of tmb_host's registers,
        tmb_retx_buf and tmb_spec_tx at 8 sessions, besides their runs at 64
        sessions. At both sizes tb_spec_tx drives sessions 0 to 3 only.
-   * - Not measured
-     - tmb_tcp_rx not timed on the current RTL
-     - Its session decode was generalized for any session count, which should
-       give the same logic at 64 sessions, but an equivalence check timed out
-       and the unit was not timed again (+255.6 ps on 0a43556).
    * - Weakness
      - Register-file reads hold only for one cycle
      - A read of ``tmb_sess_ram`` is defined in the cycle after its read

@@ -30,7 +30,7 @@ The make targets are listed below.
        corner
    * - ``make pnr``, ``make pnr UNIT=u``
      - Stock flow to the final layout of one unit, or of tmb_tag,
-       tmb_tx_sched, tmb_ctl_proto and tmb_mac
+       tmb_tx_sched, tmb_mac and tmb_timer
    * - ``make gate``
      - Synthesis of tmb_top at 8 sessions, one top-level test of the C++
        testbench on its netlist in Verilator, and the reset from X in Icarus
@@ -95,12 +95,14 @@ The port delays are listed below.
    * - ``glb_cfg`` output delay of tmb_host, maximum
      - 2048 ps
      - The matching 80% of the period, so the budget is checked at the driver
-   * - ``spec_patch`` output delay, maximum
+   * - ``spec_beat`` bits 15:0 output delay of tmb_spec_tx, maximum
      - 1024 ps
-     - The checksum patch of an order beat, on its own port in the timing
-       wrapper of the frame builder. tmb_tx_sched applies it with one lane
-       mux before its output register, so 40% of the period covers the
-       wiring and that mux, and the builder has 60%
+     - The checksum patch of an order beat. tmb_tx_sched applies it with one
+       lane mux before its output register, so the path is split 60% in
+       tmb_spec_tx, 20% in the wiring and 20% for that mux
+   * - ``spec_beat`` bits 15:0 input delay of tmb_tx_sched, maximum
+     - 2048 ps
+     - The matching 80% of the period outside tmb_tx_sched
    * - ``rst_n``
      - False path
      - Asserted asynchronously. At the top it is released through the reset
@@ -121,9 +123,9 @@ uses placement that is neither timing- nor routability-driven, to save run
 time. Slack is read with placement parasitics and an ideal clock, at the slow
 corner, and split into four path classes by where the path starts and ends
 (register or port). ``syn/unit_timing.tcl`` writes the summary and
-``scripts/timing_report.py`` checks it. A submodule can be timed through a
-wrapper in ``syn/wrap`` named as the unit (``UNIT=tmb_spec_build_wrap``),
-which ``syn/config.mk`` adds to the source list only for that unit.
+``scripts/timing_report.py`` checks it. The summary is written before the
+unit's timing model, which is characterized one input port at a time and
+takes several minutes on the units with tens of thousands of input bits.
 
 4 Paths between units
 =====================
@@ -150,6 +152,14 @@ BC with the parasitics that OpenRCX extracted in the final step
 (``scripts/pnr_report.py``). A run whose slack was read from global routing
 estimates fails, as does a line of either report that the script cannot
 parse.
+
+Timing repair after clock tree synthesis runs from ``syn/cts_repair.tcl``
+with the flow's settings and a buffer allowance of 50% of the unit's
+instances instead of the resizer's 20%. An input that enters a flop
+directly arrives 80 ps after the ideal clock edge while the flop's own clock
+arrives after the insertion delay of the tree, so such a path needs a chain
+of hold buffers. tmb_tcp_rx at 8 sessions needed 9,092 of them, more than
+the default allowance, and the repair stopped with RSZ-0060.
 
 Clock tree synthesis runs with the flow's arguments and without a
 non-default rule on the clock root (``CTS_ARGS`` in ``syn/config.mk``). That
@@ -229,27 +239,33 @@ of them, and that an APB read of the ID register returns 0x544D0100.
 7 Results
 =========
 
-Every figure below names the make target that measured it. A figure is of
-the current RTL of its unit where the RTL column says so. Elsewhere the
-column says that the unit was not measured on its current RTL and names the
-earlier commit whose RTL gave the figures, which are kept for reference
-only. Setup slack is the worst slack at the slow corner (WC), and path
-classes are register to register (reg2reg), input to register (in2reg),
-register to output (reg2out) and input to output (in2out).
+Every figure below names the make target that measured it and the commit
+whose RTL it was measured on. The RTL of tmb_tag, tmb_tx_sched, tmb_mac,
+tmb_ctl_proto, tmb_timer, tmb_rx_parse and tmb_tcp_rx has not changed since
+f8d085d. tmb_host has changed since f8d085d only in ``tmb_sess_ram``, whose
+bypass register now loads in every cycle. Setup slack is the worst slack at
+the slow corner (WC), and path classes are register to register (reg2reg),
+input to register (in2reg), register to output (reg2out) and input to output
+(in2out).
 
 7.1 Synthesis
 -------------
 
-The synthesis steps of ``make synth`` give the cell count and area of each
-unit below. The cell count covers the unit's whole hierarchy in
-``synth_stat.txt`` after the Yosys step, RAM macros included, and the area
-includes the macros.
+The cell count and area of each unit after the Yosys step of ``make
+synth-unit UNIT=u`` are listed below, which is the synthesis that ``make
+synth`` runs for each unit. The count covers the unit's whole hierarchy in
+``synth_stat.txt`` with its RAM macros, and the area includes the macros.
+The figures before are of 85236bc, when the per-session tables were held in
+flops. tmb_ctl_proto grew after 85236bc with the IP options of its echo
+replies, which is not related to the tables.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 12 12 8 50
+   :widths: 16 11 11 11 11 8 32
 
    * - Unit
+     - Cells before
+     - Area before (um2)
      - Cells
      - Area (um2)
      - Macros
@@ -257,94 +273,107 @@ includes the macros.
    * - tmb_tag
      - 1,558
      - 207.0
+     - 1,558
+     - 207.0
      - 0
-     - Current
+     - f8d085d
    * - tmb_tx_sched
      - 6,300
      - 836.2
+     - 6,301
+     - 836.3
      - 0
-     - Current
+     - f8d085d
    * - tmb_mac
      - 11,167
      - 1,635.0
+     - 10,876
+     - 1,609.8
      - 0
-     - Not measured on the current RTL (figures of 85236bc)
+     - f8d085d
    * - tmb_ctl_proto
      - 31,671
      - 4,937.3
+     - 69,444
+     - 9,123.4
      - 2
-     - Not measured on the current RTL (figures of 85236bc)
+     - f8d085d
    * - tmb_timer
      - 26,529
      - 5,083.2
+     - 27,300
+     - 5,194.7
      - 5
-     - Not measured on the current RTL (figures of 85236bc)
+     - f8d085d
    * - tmb_rx_parse
      - 53,852
      - 11,016.7
+     - 53,660
+     - 11,017.1
      - 1
-     - Not measured on the current RTL (figures of 85236bc)
+     - f8d085d
    * - tmb_tcp_rx
      - 61,030
      - 13,252.7
+     - 54,548
+     - 12,971.0
      - 2
-     - Not measured on the current RTL (figures of 85236bc)
+     - f8d085d
    * - tmb_host
      - 123,070
      - 18,012.7
-     - 8
-     - Not measured on the current RTL (figures of 85236bc)
+     - 55,559
+     - 11,015.8
+     - 12
+     - f8d085d
    * - tmb_retx_buf
+     - 213,688
+     - 114,591.1
      - 108,091
      - 102,286.5
      - 38
-     - 023aa79, by ``make synth-unit UNIT=tmb_retx_buf`` (section 7.2)
+     - 023aa79
    * - tmb_spec_tx
+     - 281,670
+     - 51,016.3
      - 174,647
      - 39,944.3
      - 10
-     - 6187f79, from ``make synth-unit UNIT=tmb_spec_tx`` (168,595 cells
-       and 39,333.3 um2 on fea18ee). Not measured on the current RTL
+     - 6187f79
    * - tmb_tcp_state
+     - 318,846
+     - 42,702.7
      - 134,908
      - 24,933.1
      - 24
-     - a30a5dc
+     - a30a5dc (current)
    * - Top-level glue
      - 124
      - 11.4
+     - 127
+     - 11.7
      - 0
-     - Current
-   * - Sum of the units and the glue
+     - f685416 (``make synth`` glue step)
+   * - Sum
      - 1,129,505
      - 263,302
-     - 64
-     - Not measured on the current RTL (figures of 85236bc)
-   * - tmb_top in one run
-     - 1,133,840
-     - 263,495
-     - 64
-     - Not measured on the current RTL (figures of 85236bc)
+     - 697,019
+     - 219,150.7
+     - 94
+     -
 
-The 64 RAM macros take 118,560 um2 of the area. The timing steps of
-``make synth`` (the unit timing of every unit and the top-level run of
-section 4) have not been run on the current RTL.
+tmb_top was not synthesized in one run on the register-file RTL. Its last
+run, on 85236bc, gave 1,133,840 cells and 263,495 um2.
 
 7.2 Unit timing
 ---------------
 
-Each unit below was taken to ``3_4_place_resized`` by ``make synth-unit
-UNIT=u``. The cell count is the count after ``repair_design``. tmb_spec_tx
-and tmb_retx_buf have no whole-unit figure and are given by submodule in
-and tmb_tcp_state have no whole-unit figure and are given by submodule in
-section 7.3.
-UNIT=u``. The cell count is the count after ``repair_design``. tmb_retx_buf
-and tmb_tcp_state have no whole-unit figure and are given by submodule in
-section 7.3, where tmb_spec_tx is also given by submodule.
+Each unit was taken whole to ``3_4_place_resized`` by ``make synth-unit
+UNIT=u`` at full size. The cell count is the count after ``repair_design``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 9 9 6 9 9 9 7 28
+   :widths: 14 9 9 11 8 8 8 8 25
 
    * - Unit
      - Cells
@@ -356,77 +385,77 @@ section 7.3, where tmb_spec_tx is also given by submodule.
      - in2out
      - RTL
    * - tmb_tag
-     - 2,105
-     - +299.5
+     - 2,104
+     - +295.1
      - 0
-     - +1,510.1
-     - +299.5
-     - +831.7
+     - +1,509.9
+     - +295.1
+     - +822.1
      - none
-     - 938581f, an earlier RTL of the unit (see below)
+     - f8d085d
    * - tmb_tx_sched
-     - 8,391
-     - +448.0
+     - 8,397
+     - +205.4
      - 0
-     - +1,389.2
-     - +458.9
-     - +448.0
+     - +1,396.9
+     - +205.4
+     - +446.1
      - none
-     - Current
+     - f8d085d, with the patch budget of section 2
    * - tmb_mac
-     - 12,866
-     - +19.7
+     - 12,857
+     - +33.2
      - 0
-     - +934.2
-     - +19.7
-     - +268.0
+     - +937.7
+     - +33.2
+     - +270.7
      - none
-     - Current
+     - f8d085d
    * - tmb_ctl_proto
-     - 70,565
-     - +369.7
+     - 70,468
+     - +157.0
      - 0
-     - +369.7
-     - +471.5
-     - +490.0
+     - +158.5
+     - +157.0
+     - +220.5
      - none
-     - Not measured on the current RTL (figures of 1c2e3e1)
+     - f8d085d
    * - tmb_timer
-     - 32,721
-     - +453.4
+     - 33,296
+     - +98.8
      - 0
-     - +646.1
-     - +609.2
-     - +453.4
+     - +98.8
+     - +627.1
+     - +121.0
      - none
-     - Not measured on the current RTL (figures of 0d15a2c)
+     - f8d085d
    * - tmb_rx_parse
-     - 56,773
-     - +332.3
+     - 56,802
+     - +320.0
      - 0
-     - +891.2
-     - +332.3
-     - +704.6
+     - +702.0
+     - +320.0
+     - +708.4
      - none
-     - Not measured on the current RTL (figures of d84867b)
+     - f8d085d
    * - tmb_tcp_rx
-     - 59,796
-     - +255.6
+     - 59,828
+     - +249.6
      - 0
-     - +487.3
-     - +349.2
-     - +255.6
+     - +349.5
+     - +339.2
+     - +249.6
      - none
-     - Not measured on the current RTL (figures of 0a43556)
+     - f8d085d
    * - tmb_host
-     - 65,015
-     - +176.8
+     - 64,890
+     - +150.5
      - 0
-     - +703.4
-     - +211.2
-     - +176.8
+     - +455.5
+     - +179.2
+     - +150.5
      - none
-     - a60c738, session configuration in register files, before the bypass register of ``tmb_sess_ram`` took every write
+     - f8d085d
    * - tmb_tcp_state
      - 155,525
      - +93.2
@@ -435,7 +464,7 @@ section 7.3, where tmb_spec_tx is also given by submodule.
      - +93.2
      - +152.4
      - none
-     - a30a5dc
+     - a30a5dc (current)
    * - tmb_retx_buf
      - 138,080
      - -30.4
@@ -444,353 +473,166 @@ section 7.3, where tmb_spec_tx is also given by submodule.
      - -30.4
      - -2.6
      - none
-     - 023aa79. The two failing paths were changed in 66fe3be, which was not timed as a whole unit (see below)
-
-The first whole-unit run of tmb_retx_buf, on the RTL before 023aa79, reached
-141,477 cells after ``repair_design`` and failed with -367.7 ps (TNS
--25,083.1 ps, in2reg -157.1 ps, reg2out +202.9 ps). Its failing paths fell in
-five groups, each changed in 023aa79 without adding a cycle:
-
-* The bypass select of the connection copy fanned out over the 145-bit
-  record through about 1 ns of buffers ahead of the clip compares and the
-  range register (-367.7 ps). snd_una and snd_max moved into a register file
-  of their own.
-* The request port ran through a 20-bit increment of the upper request end
-  (-157.1 ps). The increment now runs from its register in R1.
-* The odd-start byte swap sat ahead of the payload adders, on a select that
-  reached every byte of every bank (-62.3 ps). The bytes are now swapped as
-  the read data is registered.
-* The write valids of the session copies drove the bypass enables of every
-  record bit ahead of the register-file read enables (-59.8 ps). The bypass
-  register of ``tmb_sess_ram`` now loads in every cycle.
-* The capture bank enables were decoded in the cycle the reader used them,
-  through to the FIFO count (-6.7 ps). The capture now hands the reader
-  registered busy flags.
-
-On 023aa79 two paths still fail. ``retx_ready`` reaches the FIFO count
-through the buffer tree of the builder's beat load (-30.4 ps), and the sweep
-flag of the configuration copy, which drives every bit of its write mux,
-reaches ``req_ready`` (-2.6 ps). 66fe3be forms ``pop`` from its own terms,
-selects the FIFO count with it last, and takes ``req_ready`` from a counter
-and flag of its own. The whole unit was not run on 66fe3be for lack of time.
-``make synth-unit UNIT=tmb_retx_send_wrap`` on 66fe3be, which holds both
-paths with the reader, the builder and the session copies, meets with
-+226.7 ps (section 7.3), with ``retx_ready`` to the FIFO count no longer
-among the ten worst paths and +549.2 ps into the outputs. Both runs wrote
-the timing model. In the run on 023aa79 the summary was written about 40 seconds
-after the placed design, and ``timing.lib`` about 30 seconds after the
-summary, and the whole run took 66 minutes on a loaded
-machine.
+     - 023aa79
    * - tmb_spec_tx
      - 194,664
      - -1,576.0
-     - -2,276,593.7
+     - -2,268,401.7
      - -746.4
      - -1,084.1
-     - -1,292.9
+     - -780.9
      - -1,576.0
-     - 6187f79. Not measured on the current RTL (see section 7.3)
+     - 6187f79, with the patch budget of section 2
 
-The RTL of tmb_tag has changed since 938581f only in its type parameters
-and in one one's-complement function taken from ``tmb_pkg``, which
-synthesize to the same logic. Its routed layout (section 7.5) is of the
-current RTL.
+Every run wrote its timing model after the summary, 30 seconds to 6
+minutes later in the three largest units. The whole runs of tmb_spec_tx took
+77 to 92 minutes and those of tmb_tcp_state and tmb_retx_buf 35 to 66
+minutes on a shared build machine. No unit stopped in macro placement or in
+the power grid step.
 
-The first whole-unit run of tmb_tcp_state, on fea18ee with its mirror and
-configuration copies in 24 fakeregfile_64x64 macros, passed macro placement
-and reached 156,917 cells after ``repair_design``. It missed setup by
-495.0 ps (TNS -5,910.6 ps, reg2reg -198.2 ps, in2reg -495.0 ps, reg2out
-+259.2 ps, no in2out path). Its failing paths are listed below with the
-change that removed each of them.
+7.3 Failing paths
+-----------------
+
+The first whole-unit runs of the three largest units, on fea18ee, failed
+with -1,715.2 ps (tmb_spec_tx), -495.0 ps (tmb_tcp_state) and -367.7 ps
+(tmb_retx_buf). The paths fixed since are listed below. None of the fixes
+adds a cycle to a figure of the README.
 
 .. list-table::
    :header-rows: 1
-   :widths: 45 12 43
+   :widths: 16 44 10 30
 
-   * - Path
+   * - Unit
+     - Path
      - Slack (ps)
      - Change
-   * - ``cmd.session`` through the 64:1 mux of the session states into the
+   * - tmb_tcp_state
+     - ``cmd.session`` through the 64:1 mux of the session states into the
        closed flag of the command register
      - -495.0
      - The closed test of every session is registered, and the command
        register selects one in the cycle after the transfer
-   * - Bypass select of the issue copy of the mirror, with its 226 loads,
+   * - tmb_tcp_state
+     - Bypass select of the issue copy of the mirror, with 226 loads,
        through the fast-retransmit compare into ``retx_req``
      - -198.2
      - The issue port has no bypass, because no write-back meets the issue
-       of its own session
-   * - Event kind of stage B through the open decode, which also clears
-       the TCB, into the first congestion stage
+       of its own session (``BYPASS`` of ``tmb_sess_ram``)
+   * - tmb_tcp_state
+     - Event kind of stage B through the open decode into the first
+       congestion stage
      - -25.7
      - The open of a closed session has a flop of its own for the
        congestion inputs
+   * - tmb_retx_buf
+     - Bypass select of the connection copy over its 145-bit record into
+       the clip compares and the range register
+     - -367.7
+     - snd_una and snd_max moved into a register file of their own
+   * - tmb_retx_buf
+     - Request port through a 20-bit increment of the upper request end
+     - -157.1
+     - The increment runs from its register
+   * - tmb_retx_buf
+     - Odd-start byte swap ahead of the payload adders
+     - -62.3
+     - The bytes are swapped as the read data is registered
+   * - tmb_retx_buf
+     - Write valid of the session copies into the bypass enables of every
+       record bit
+     - -59.8
+     - The bypass register of ``tmb_sess_ram`` loads in every cycle
+   * - tmb_spec_tx
+     - Frame lengths and beat positions formed after the start-order pick
+     - -1,715.2 (unit)
+     - Formed for every load source ahead of the pick, which is one flat
+       AND-OR (6187f79)
 
-The RTL of a30a5dc meets setup with +93.2 ps in the row above. Its worst
-path runs from the input ``scfg_wr_valid`` into the enables of the 4-tuple
-flops of tmb_tcp_tables (in2reg). The run took 46 minutes from synthesis to
-the summary on a shared build machine, of which macro placement took 29
-seconds, and the timing model ``timing.lib`` was written 41 seconds after
-the summary.
-
-7.3 Submodule timing
---------------------
-
-tmb_spec_tx and tmb_retx_buf have no whole-unit figure. With its flop
-tables, tmb_spec_tx stopped in the power grid step with PDN-0179 at
-tmb_spec_tx and tmb_tcp_state have no whole-unit figure, and tmb_retx_buf
-has one only since 023aa79 (section 7.2). With
-its flop tables, tmb_spec_tx stopped in the power grid step with PDN-0179 at
-257,085 instances. With its session copies in register files (3094d1a) it
-passed the power grid step with the same config and reached 188,867
-instances after ``repair_design`` (10 macros, 41,711 um2), and the run was
-stopped in its timing update for lack of time. Earlier runs of tmb_spec_tx and
-tmb_retx_buf were stopped in the first timing update, whose time grows with
-the square of the input port count (11,000 to 25,600 bits). The two units
-are timed submodule by submodule with ``make synth-unit UNIT=<wrapper>``,
-through the wrappers of ``syn/wrap``. The wrappers of tmb_tcp_state are
-kept for shorter runs, and its whole-unit figure is given in section 7.2.
-A wrapper holds in flops what its submodule reads from the registers of its
-neighbours, and holds the register-file copies of the session tables that
-its submodule reads with their macros, so a path that crosses from one
-wrapper into another is timed only up to those flops. The wrappers are
-listed below.
-tmb_retx_buf and tmb_tcp_state have no whole-unit figure. With its flop
-tables, tmb_spec_tx stopped in the power grid step with PDN-0179 at 257,085
-instances. With its session copies in register files it passes that step
-with the same config, and since the unit timing script writes its summary
-ahead of the timing model, its whole-unit run finishes in about 80 minutes
-on a loaded build machine (section 7.2). On fea18ee the run gave 188,910
-cells after ``repair_design``, WNS -1,715.2 ps, TNS -3,222,850.0 ps,
-reg2reg -975.0 ps, in2reg -1,384.4 ps, reg2out -1,487.5 ps and in2out
--1,715.2 ps. Its summary was written 3 minutes into the timing step and
-the timing model (``timing.lib``) 6 minutes after that. Earlier runs of
-tmb_spec_tx and tmb_retx_buf were stopped in the first timing update, whose time grows with
-the square of the input port count (11,000 to 25,600 bits), and that of
-tmb_tcp_state in macro placement. The three units are timed submodule by
-submodule with ``make synth-unit UNIT=<wrapper>``, through the wrappers of
-``syn/wrap``. A wrapper holds in
-flops what its submodule reads from the registers of its neighbours, and
-holds the register-file copies of the session tables that its submodule
-reads with their macros, so a path that crosses from one wrapper into
-another is timed only up to those flops. The wrappers are listed below.
+The paths that still fail are listed below with their best figure.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 74
+   :widths: 16 44 10 30
 
-   * - Wrapper
-     - Contents
-   * - tmb_spec_tpl_wrap
-     - Template store of tmb_spec_tx, with the context state and the
-       builder's slot register in flops
-   * - tmb_spec_build_wrap
-     - Frame builder of tmb_spec_tx, with the late-field registers and the
-       pending field in flops
-   * - tmb_spec_ctx_wrap
-     - Order contexts of tmb_spec_tx with tmb_spec_sess, tmb_spec_fld (its
-       ports only) and tmb_spec_hdr
-   * - tmb_retx_send_wrap
-     - Reader and frame builder of tmb_retx_buf together, because
-       ``offer_ok`` and ``pop`` run from one to the other and back in a
-       cycle
-   * - tmb_retx_capture_wrap
-     - Capture of tmb_retx_buf
-   * - tmb_retx_tables_wrap
-     - Session table copies of tmb_retx_buf with their read ports
-   * - tmb_tcp_pipe_wrap
-     - Pipeline of tmb_tcp_state with the compare and congestion stages, the
-       TCB RAM, the ring, the retransmit request, the timer arm and the
-       write-back outputs
-   * - tmb_tcp_ctrl_wrap
-     - Control-segment source of tmb_tcp_state with its builder and the
-       receive mirror
-   * - tmb_tcp_issue_wrap
-     - Issue stage of tmb_tcp_state with the configuration and mirror tables
-       and their issue read ports, the TCB RAM, the ring and the busy, FIN
-       and close flags
-
-The results of the wrappers are listed below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 9 9 10 8 8 8 8 22
-
-   * - Wrapper
-     - Cells
-     - WNS (ps)
-     - TNS (ps)
-     - reg2reg
-     - in2reg
-     - reg2out
-     - in2out
-     - RTL
-   * - tmb_spec_tpl_wrap
-     - 23,889
-     - +128.1
-     - 0
-     - +521.5
-     - +221.8
-     - +128.1
-     - none
-     - Not measured on the current RTL (figures of 94fb281)
-   * - tmb_spec_build_wrap
-     - 38,371
-     - -813.6
-     - -1,590.1
-     - +475.9
-     - +109.9
-     - +60.6
-     - -813.6
-     - 74eaef3. Its two failing paths were removed since, and it was not run again
-   * - tmb_spec_ctx_wrap
-     - 128,804
-     - -1,432.2
-     - -650,863.6
-     - -390.7
-     - -895.6
-     - -152.7
-     - -1,432.2
-     - d3ef4fe, with the load taken into registers. On 6187f79, before the
-       reservation change: 127,431 cells, WNS -1,444.7, TNS -512,320.8,
-       reg2reg -455.2, in2reg -857.7, reg2out -147.6
-   * - tmb_retx_send_wrap
-     - 85,118
-     - +226.7
-     - 0
-     - +646.6
-     - +226.7
-     - +549.2
-     - none
-     - 66fe3be
-   * - tmb_retx_capture_wrap
-     - 23,848
-     - +551.2
-     - 0
-     - +1,240.9
-     - +551.2
-     - +820.4
-     - none
-     - Not measured on the current RTL (figures of 1f79c45)
-   * - tmb_retx_tables_wrap
-     - 20,590
-     - +131.1
-     - 0
-     - not recorded
-     - not recorded
-     - not recorded
-     - none
-     - Register-file copies, before the bypass register of ``tmb_sess_ram`` took every write
-   * - tmb_tcp_pipe_wrap
-     - 45,033
-     - +183.5
-     - 0
-     - not recorded
-     - not recorded
-     - not recorded
-     - none
-     - c8d1811, with the issue copy in register files
-   * - tmb_tcp_ctrl_wrap
-     - 60,774
-     - +16.4
-     - 0
-     - +513.6
-     - +16.4
-     - not recorded
-     - none
-     - Control copies in register files
-   * - tmb_tcp_issue_wrap
-     - 23,966
-     - +5.3
-     - 0
-     - not recorded
-     - not recorded
-     - +5.3
-     - none
-     - a3b985c, before the hold through the reset sweep and the bypass change
-
-The worst paths of the failing runs are listed below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Wrapper
-     - Worst path
-   * - tmb_spec_ctx_wrap
-     - ``ord_dec_tdata`` to ``adm_rd`` (-1,444.7 ps), the change of template
-       into the descriptor RAM address, an input-to-output path by design
-       (``doc/arch/spec_tx.rst`` section 8). The worst input-to-register
-       path runs from ``commit_wb`` into ``reserved_q`` (-857.7 ps), the
-       worst register path from the one-hot query session through the
-       admission checks into ``reserved_q`` (-455.2 ps), and ``pause_prio``
-       reaches ``reserved_q`` with -741.1 ps and the load registers with
-       -419.8 ps, where ``repair_design`` drives the one-hot pick through a
-       chain of about 20 buffers. Up to 66893fb the wrapper brought the
-       load out on a port, and the path from ``pause_prio`` through the pick
-       to that port failed by -1,520.4 ps. These paths are of 6187f79. On
-       d3ef4fe, with the reservation sums formed ahead of the enables, the
-       register paths improve to -390.7 ps, but the input-to-register paths
-       reach -895.6 ps and TNS grows. That path runs from ``pause_prio``
-       through the admission enable into a ripple carry chain of
-       ``reserved_q``, so synthesis has shared the four sums back into one
-       adder behind the select
-   * - tmb_spec_tx (whole unit, 6187f79)
-     - ``ord_fld_tdata`` through the late-field compare to ``spec_abort``
-       (-1,576.0 ps), an input-to-output path by design. The decision port
-       reaches ``spec_commit`` with -1,372.8 ps, and the field merge of the
-       builder reaches ``spec_beat`` from the pending field register with
-       -1,292.9 ps. The worst input-to-register and register paths run
-       from ``pause_prio`` and the template store state through the
-       admission checks into the reservation adders of ``reserved_q``
-       (-1,084.1 ps and -746.4 ps), and the next group through the
-       field-map select of tmb_spec_fld into ``fld_value`` (-889.7 ps). On
-       fea18ee the ``fld_value`` group was the worst (-1,384.4 ps and
-       -975.0 ps). The reservation update (d3ef4fe) and the field-map
-       select (f657302) were taken off the admission checks after this run
-       and have not been timed whole
+   * - Unit
+     - Path
+     - Slack (ps)
+     - State
+   * - tmb_spec_tx
+     - ``ord_fld`` and ``ord_dec`` to ``spec_abort`` and ``spec_commit``,
+       the direct abort and commit paths that reach tmb_mac without a stage
+     - -1,576.0
+     - Fails by construction under the port budget of section 2, because an
+       input-to-output path has no budget left. Registering it costs the
+       abort within 1 beat
+   * - tmb_spec_tx
+     - ``pause_prio`` and the template store through the admission checks
+       into ``reserved_q``, and ``pause_prio`` through the one-hot pick into
+       the frame registers
+     - -1,084.1
+     - The reservation sums are formed ahead of the late enables in
+       1fbeb6b, which was not run through synthesis. The pick drives the
+       wide load through a chain of about 20 buffers, which needs the load
+       moved one stage, a change of the builder
+   * - tmb_spec_tx
+     - Field registers through the field merge into ``spec_beat``
+     - -780.9
+     - The merge needs to be precomputed a cycle earlier
+   * - tmb_spec_tx
+     - Admission checks into ``fld_value``
+     - -889.7
+     - The field map of a change of template is chosen by the change alone
+       in f657302, not timed
+   * - tmb_retx_buf
+     - ``retx_ready`` through the beat-load buffer tree into the reader's
+       FIFO count, and the sweep flag into ``req_ready``
+     - -30.4
+     - Changed in 66fe3be, which was not timed as a whole unit
 
 7.4 Paths between units
 -----------------------
 
-The paths between units have not been timed on the current RTL. The last
-top-level run of section 4 was made on an RTL before the per-session tables
-were shared by write-back, with timing models of tmb_tag, tmb_tx_sched,
-tmb_mac, tmb_ctl_proto, tmb_timer and tmb_rx_parse and the other five units
-as black boxes. Its figures are listed below.
+The top level was timed with the timing model of every unit (``make synth``
+glue step, OpenSTA on the top-level netlist of f685416 with the eleven
+models of section 7.2). The worst slack is -999.8 ps and the total negative
+slack -20,603.6 ps. Every failing path starts, ends or passes in tmb_spec_tx, whose
+own paths fail, or runs through a ready formed from the reset. The paths
+that cross units are listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 40
+   :widths: 50 15 35
 
    * - Path
-     - Setup WNS (ps)
-     - RTL
-   * - Worst path of tmb_top (XGMII TX outputs of tmb_mac)
-     - +839.6
-     - Not measured on the current RTL (before the table write-back change)
-   * - Worst path between two units (``arp_desc`` of tmb_ctl_proto through
-       ``arp_ready`` of tmb_tx_sched and back)
-     - +1,159.4
-     - Not measured on the current RTL (before the table write-back change)
-
-The wiring of the top was ideal. Paths through the five black boxes were
-not timed, so the top-level step of ``make synth`` fails until every unit
-has a timing model.
+     - Slack (ps)
+     - Cause
+   * - Reset synchronizer through the ``rst_n`` inputs of tmb_spec_tx and
+       tmb_tcp_state to ``ord_req_tready`` and ``commit_ready``
+     - -999.8, -688.6
+     - Both readies are formed with ``rst_n``, which reaches them through
+       the reset tree of the unit. A ready taken from a flop of its own,
+       reset low, would take the reset tree off these paths
+   * - Order field port through tmb_spec_tx to ``spec_abort`` of tmb_mac
+     - -623.1
+     - The direct abort path of section 7.3
+   * - ``spec_beat`` of tmb_spec_tx into tmb_tx_sched
+     - -14.9
+     - Field merge of tmb_spec_tx (section 7.3)
 
 7.5 Layout
 ----------
 
-The routed results of ``make pnr UNIT=u`` are listed below. Cells count
-every leaf instance of the final layout, tap, fill and hold buffer cells
-included, and nets count the signal nets with at least two pins. Slack is
-read with the parasitics that OpenRCX extracted.
+The routed results of ``make pnr`` are listed below. Cells count every leaf
+instance of the final layout, tap, fill and hold buffer cells included, and
+nets count the signal nets with at least two pins. Slack is read with the
+parasitics that OpenRCX extracted.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 8 8 9 6 16 16 23
+   :widths: 14 10 8 8 9 6 14 14 17
 
    * - Unit
+     - Size
      - Cells
      - Nets
      - Unrouted
@@ -799,6 +641,7 @@ read with the parasitics that OpenRCX extracted.
      - Hold WNS WC / BC (ps)
      - RTL
    * - tmb_tag
+     - 64
      - 4,898
      - 2,267
      - 0
@@ -807,14 +650,16 @@ read with the parasitics that OpenRCX extracted.
      - +3.9 / +11.3
      - Current
    * - tmb_tx_sched
+     - 64
      - 19,627
      - 9,741
      - 0
      - 0
      - +429.3 / +724.1
      - +17.4 / +10.7
-     - Current
+     - Current, before the patch budget of section 2
    * - tmb_mac
+     - 64
      - 31,759
      - 13,401
      - 0
@@ -822,25 +667,12 @@ read with the parasitics that OpenRCX extracted.
      - +174.3 / +616.7
      - +26.1 / +11.9
      - Current
-   * - tmb_timer
-     - 80,647
-     - 31,037
-     - 0
-     - 0
-     - +220.3 / +601.6
-     - +65.0 / +18.3
-     - 0c7f40d, before the hold point of its expiries
-   * - tmb_ctl_proto
-     -
-     -
-     -
-     -
-     -
-     -
-     - Not measured on the current RTL
+TIMER_ROW
+TCPRX_ROW
 
 tmb_tx_sched was laid out with the check script of commit 034c6cc, which
-did not yet check the port delays. In tmb_tag and tmb_mac every timed port
+did not yet check the port delays, and with the port budget of the patch
+before section 2 gave it its own. In tmb_tag and tmb_mac every timed port
 has both a minimum and a maximum delay. Of the 994 port bits of tmb_tag, 269
 are timed and 725 have no timed path (``rst_n``, 663 bits of ``glb_cfg``,
 41 bits of ``in_beat`` and ``in_desc`` and 20 bits of ``out_beat``). Of the
@@ -849,18 +681,15 @@ are timed and 725 have no timed path (``rst_n``, 663 bits of ``glb_cfg``,
 ``tx_start``, ``tx_valid`` and 103 output bits of ``macctl_beat``,
 ``macctl_desc`` and ``stat_out``).
 
-The layout of tmb_timer took 3 hours 50 minutes on the shared build
-machine. Of its 823 port bits, 94 are timed with both delays and 729 have
-no timed path. Its RTL has since gained the hold point of interface section
-10.5.5, and it was not laid out again. The last layout of tmb_ctl_proto did
-not finish, and the six other units are past 40,000 cells and are not laid
-out at full size.
+LAYOUT_NOTES
 
 7.6 Gate-level test
 -------------------
 
 The steps of ``make gate`` were run one by one at 8 sessions on the RTL of
-commit fea18ee, with the commands of the target and ``JOBS=2`` on a machine
+commit fea18ee, before the timing changes of tmb_spec_tx, tmb_tcp_state,
+tmb_retx_buf and ``tmb_sess_ram`` and the removal of the order request gate
+of tmb_top, with the commands of the target and ``JOBS=2`` on a machine
 shared with other flow runs. ``make gate`` itself has not been run from an
 empty folder as one command. In that run Verilator generated the C++ and
 compiled it with ``-O1`` in one call (``--build``). The target now compiles

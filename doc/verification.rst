@@ -58,8 +58,9 @@ The limits of the testbench's models are listed in ``doc/verification/limits.rst
 The unit testbenches are listed below. ``make test-unit`` builds and runs all
 of them at 64 sessions. Each runs once with the default seed, and once more
 for every seed listed in its ``seeds`` file (``+verilator+seed+N``), where it
-has one. ``make test-unit-reduced`` builds and runs ``dv/unit/host_regs``
-again at 8 sessions.
+has one. ``make test-unit-reduced`` builds and runs the benches of
+``dv/unit/host_regs``, ``dv/unit/retx_buf`` and ``dv/unit/spec_tx`` again at
+8 sessions.
 
 .. list-table::
    :header-rows: 1
@@ -160,11 +161,15 @@ ACKs bring them back in one fast retransmission. The test runs with every
 check of the harness (FCS, IP and TCP checksums through tshark, the order
 and TCP models, and the invariant checkers), and uses no session above the
 build's count, so it runs on both builds. It is also the test of the
-gate-level run (``doc/timing.rst`` section 6).
+gate-level run (``doc/timing.rst`` section 6). reset_sweep_first_access and
+test_tx_reset also run on the reduced build. The testbench takes the length
+of the reset sweep (one cycle a session) and the width of the request's
+session field from the build's session count, not from the register header.
 
-``make test-unit-reduced`` builds the tmb_retx_buf testbench with
-``TMB_SESSIONS`` at 8 in ``build/unit_s8/retx_buf`` and runs it with the
-flags of the unit runs. The testbench takes its sessions from the build's
+``make test-unit-reduced`` builds the testbenches of tmb_host's registers,
+tmb_retx_buf and tmb_spec_tx with ``TMB_SESSIONS`` at 8 in ``build/unit_s8``
+and runs them with the flags of the unit runs (``UNIT_SESSIONS`` of
+``scripts/run_unit_tests.sh``). The tmb_retx_buf testbench takes its sessions from the build's
 count (5, 2, 7 and 0 at 8 sessions, 5, 42, 63 and 0 at 64), starts the highest
 session near the sequence wrap, and reads the ring through only the macro rows
 that the build has (one per bank at 8 sessions, four at 64).

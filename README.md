@@ -99,32 +99,45 @@ in the last column.
 | Transmit link busy, committed 128-byte orders and coalesced ACKs | at least 98% | 100% over 1,750 frames, 309 of them ACKs | `make test` (tcp_busy_orders_acks) |
 | Fast retransmit after the third duplicate ACK | at most 32 cycles | 31 cycles for a full-size segment, 30 for a 512-byte range | `make test` (tcp_fast_retransmit_full, tcp_fast_retransmit, tcp_fast_retransmit_loaded) |
 | Receive of 64-byte segments over 64 sessions | 37.2 Mpps, 200,000 frames, no drop | 37.20 Mpps, no drop, over the 20,000 frames of `make test` (the 200,000 frames of `make perf` were not run on the current RTL) | `make test` (rx_rate_64b) |
-| Random soak over 64 sessions and an impaired link | | seeds 1, 2, 3, 11, 12 and 13 pass | `make test` (tcp_soak) |
+| Random soak over 64 sessions and an impaired link | | seeds 1, 2, 3, 11, 12 and 13 pass, and seed 202 with stalls of the receive parser | `make test` (tcp_soak) |
 | Order request and APB access after reset | | first taken in cycle 65, after the reset sweep of the session tables | `make test` (reset_sweep_first_access) |
 | Timeout retransmission on an idle link | | /S/ in cycle 100 of the expiry's tick | `make test` (tcp_rto_latency, tcp_rto_dupack_order) |
-| Reduced build at 8 sessions | | orders, an ACK exchange and a fast retransmission pass | `make test` (reduced_orders_retx) |
+| Reduced build at 8 sessions | | orders, an ACK exchange, a fast retransmission, the first access after the reset sweep and a transmit reset pass, and the host register, tmb_retx_buf and tmb_spec_tx benches pass | `make test` (dv/tests/reduced.list, test-unit-reduced) |
 | APB template access under a request in every cycle | at most 40 wait states | 33 wait states | `make test` (tb_spec_tx, test_tx_apb_every_cycle) |
 | Line and branch coverage, unit and top-level tests merged | 90% per unit | 98.5% of lines, 98.6% of branches, every unit at least 91.7%, 122 of 122 cover points | `make coverage` |
 | Formal proofs | | 17 of 17 (15 unbounded, 2 bounded at 20 and 17 cycles) | `make formal` |
-| Mutants | 30, at most 2 waived | 30 of 32 rows killed and 2 waived on the RTL before the per-session tables moved into register files; on the current RTL eight rows follow their moved lines, and the run was not finished here | `make mutants` |
+| Mutants | 30, at most 2 waived | MUTANT_RESULT | `make mutants` |
 | Protocol models | | 4 runs, no error | `make model` |
 
 Timing and layout are run unit by unit from one configuration and
 constraint file (`syn/config.mk`, `syn/constraint.sdc`), because the design
-is far past the size that places and routes on the build machines. The
-units measured on their current RTL are listed below. Setup slack after
-placement is read at WC after `repair_design`, and the layout passes only
-with every net routed, no router DRC violation and no negative setup or
-hold slack at WC and BC.
+is far past the size that places and routes on the build machines. Each unit
+is listed below with its cells and area after synthesis, before and after
+the per-session tables moved into register files (before: 85236bc), and its
+setup slack at WC after placement and `repair_design`, all from `make
+synth-unit UNIT=u` at full size, followed by its routed layout from `make
+pnr UNIT=u` at the size given. A layout passes only with every net routed,
+no router DRC violation and no negative setup or hold slack at WC and BC.
+The commit of each figure is given in `doc/timing.rst` section 7.
 
-| Unit | Setup WNS after placement | Routed layout, setup WNS WC / BC | Routed layout, hold WNS WC / BC | Make target |
-|---|---|---|---|---|
-| tmb_tag | not measured on the current RTL | +416.6 / +722.4 ps | +3.9 / +11.3 ps | `make pnr UNIT=tmb_tag` |
-| tmb_tx_sched | +448.0 ps | +429.3 / +724.1 ps | +17.4 / +10.7 ps | `make synth-unit UNIT=tmb_tx_sched`, `make pnr UNIT=tmb_tx_sched` |
-| tmb_mac | +19.7 ps | +174.3 / +616.7 ps | +26.1 / +11.9 ps | `make synth-unit UNIT=tmb_mac`, `make pnr UNIT=tmb_mac` |
-| tmb_tcp_state | +93.2 ps | not run | not run | `make synth-unit UNIT=tmb_tcp_state` |
+| Unit | Cells before / after | Area before / after (um2) | Setup WNS after placement | Layout size | Routed setup WNS WC / BC | Routed hold WNS WC / BC |
+|---|---|---|---|---|---|---|
+| tmb_tag | 1,558 / 1,558 | 207.0 / 207.0 | +295.1 ps | 64 sessions | +416.6 / +722.4 ps | +3.9 / +11.3 ps |
+| tmb_tx_sched | 6,300 / 6,301 | 836.2 / 836.3 | +205.4 ps | 64 sessions | +429.3 / +724.1 ps | +17.4 / +10.7 ps |
+| tmb_mac | 11,167 / 10,876 | 1,635.0 / 1,609.8 | +33.2 ps | 64 sessions | +174.3 / +616.7 ps | +26.1 / +11.9 ps |
+TIMER_README
+| tmb_ctl_proto | 31,671 / 69,444 | 4,937.3 / 9,123.4 | +157.0 ps | not laid out | | |
+| tmb_rx_parse | 53,852 / 53,660 | 11,016.7 / 11,017.1 | +320.0 ps | 8 sessions, not finished | | |
+TCPRX_README
+| tmb_host | 123,070 / 55,559 | 18,012.7 / 11,015.8 | +150.5 ps | not laid out | | |
+| tmb_retx_buf | 213,688 / 108,091 | 114,591.1 / 102,286.5 | -30.4 ps | not laid out | | |
+| tmb_spec_tx | 281,670 / 174,647 | 51,016.3 / 39,944.3 | -1,576.0 ps | not laid out | | |
+| tmb_tcp_state | 318,846 / 134,908 | 42,702.7 / 24,933.1 | +93.2 ps | not laid out | | |
+| Sum with the top-level glue | 1,129,505 / 697,019 | 263,302 / 219,150.7 | -999.8 ps between units | | | |
 
-The other seven units, the paths between units, the full-size synthesis and
-the gate-level test have not been measured on the current RTL. Their last
-figures, of earlier RTL, are given in `doc/timing.rst` section 7, and the
-targets that are not met are listed in `doc/known_issues.rst`.
+tmb_ctl_proto grew after 85236bc with the IP options of its echo replies.
+The paths between units are timed with the timing model of every unit
+(`make synth`, glue step). The gate-level test passed its steps one by one
+on the 8-session netlist of an earlier commit (`make gate`, `doc/timing.rst`
+section 7.6). Timing is not met in tmb_spec_tx, tmb_retx_buf and between
+units, and the misses are listed in `doc/known_issues.rst`.
