@@ -78,7 +78,16 @@ weakness of the design is listed below, with its reason or effect.
        before the bypass register of ``tmb_sess_ram`` was loaded in every
        cycle, and ``make synth`` was not run as one target. tmb_top was not
        synthesized in one run on the register-file RTL.
-LAYOUT_ROWS
+   * - Missed target
+     - ``make pnr`` not passed by six units and the top-level glue
+     - tmb_tag, tmb_tx_sched, tmb_mac and tmb_timer pass at full size and
+       tmb_tcp_rx at 8 sessions (``doc/timing.rst`` section 7.5).
+       tmb_rx_parse at 8 sessions passed clock tree synthesis and was
+       stopped in detailed routing. tmb_ctl_proto, tmb_host, tmb_retx_buf,
+       tmb_spec_tx, tmb_tcp_state and the top-level glue were not laid out
+       at any size. Two attempts at the layouts have been made. The layout
+       of tmb_tx_sched is of the constraints before the checksum patch got
+       its split budget.
    * - Missed target
      - ``make gate`` not run as one command, and its netlist is of fea18ee
      - The steps of ``make gate`` passed one by one on the 8-session netlist

@@ -667,8 +667,24 @@ parasitics that OpenRCX extracted.
      - +174.3 / +616.7
      - +26.1 / +11.9
      - Current
-TIMER_ROW
-TCPRX_ROW
+   * - tmb_timer
+     - 64
+     - 81,791
+     - 31,473
+     - 0
+     - 0
+     - +78.0 / +520.4
+     - +82.7 / +1.2
+     - f8d085d (current)
+   * - tmb_tcp_rx
+     - 8
+     - 132,195
+     - 47,852
+     - 0
+     - 0
+     - +88.3 / +520.1
+     - +61.4 / +15.8
+     - f8d085d (current)
 
 tmb_tx_sched was laid out with the check script of commit 034c6cc, which
 did not yet check the port delays, and with the port budget of the patch
@@ -681,7 +697,23 @@ are timed and 725 have no timed path (``rst_n``, 663 bits of ``glb_cfg``,
 ``tx_start``, ``tx_valid`` and 103 output bits of ``macctl_beat``,
 ``macctl_desc`` and ``stat_out``).
 
-LAYOUT_NOTES
+The layout of tmb_timer took 2 hours 36 minutes and that of tmb_tcp_rx at 8
+sessions 2 hours 23 minutes on a shared build machine. Of the 827 port bits
+of tmb_timer, 94 are timed with both delays and 733 have no timed path. Of
+the 1,717 port bits of tmb_tcp_rx at 8 sessions, 955 are timed with both
+delays and 762 have no timed path. tmb_timer was laid out with the
+configuration before ``syn/cts_repair.tcl``, and its repair after the clock
+tree inserted 728 hold buffers within the resizer's default allowance.
+tmb_tcp_rx shrinks only from 54,548 to 38,065 cells at 8 sessions, because
+its reorder buffer does not depend on the session count. Its repair after
+the clock tree inserted 9,092 hold buffers (section 5), and a first run with
+the resizer's default allowance stopped there with RSZ-0060.
+
+tmb_rx_parse at 8 sessions (35,448 cells after synthesis) passed clock tree
+synthesis and was stopped in the second iteration of detailed routing, with
+9,974 violations left after the first, to free the build machine.
+tmb_ctl_proto, tmb_host, tmb_retx_buf, tmb_spec_tx, tmb_tcp_state and the
+top-level glue were not laid out at any size.
 
 7.6 Gate-level test
 -------------------

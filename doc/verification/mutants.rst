@@ -212,10 +212,14 @@ With the per-session tables of tmb_tcp_state in register files,
 M010. With ``retx_pend_q`` reset to all ones, the retransmit stage reads its
 copy of the mirror during the reset sweep, and the assertion
 ``a_no_read_in_sweep`` of ``tmb_sess_ram`` stops the run. Its waiver was
-removed, so M011 is the only row waived.
+removed, so M011 is the only row waived. The timing changes of tmb_spec_tx,
+tmb_retx_buf and tmb_tcp_state then moved the lines of M001, M005, M009,
+M015, M018, M028 and M032, which were followed, and the byte swap of the
+reader's read register took the statement of M021 into
+``swap_mask(range.first_mask, range.odd)``, whose old text now carries it.
 
 ``make mutants`` on the merged design printed
-``mutants: 30 passed, 0 failed (2 waived, 0 not run)``. Every unchanged copy
+``mutants: 31 passed, 0 failed (1 waived, 0 not run)``. Every unchanged copy
 passed its test first. The results per row are listed below.
 
 .. list-table::

@@ -106,7 +106,7 @@ in the last column.
 | APB template access under a request in every cycle | at most 40 wait states | 33 wait states | `make test` (tb_spec_tx, test_tx_apb_every_cycle) |
 | Line and branch coverage, unit and top-level tests merged | 90% per unit | 98.5% of lines, 98.6% of branches, every unit at least 91.7%, 122 of 122 cover points | `make coverage` |
 | Formal proofs | | 17 of 17 (15 unbounded, 2 bounded at 20 and 17 cycles) | `make formal` |
-| Mutants | 30, at most 2 waived | MUTANT_RESULT | `make mutants` |
+| Mutants | 30, at most 2 waived | 31 of 32 rows killed and 1 waived (M011) | `make mutants` |
 | Protocol models | | 4 runs, no error | `make model` |
 
 Timing and layout are run unit by unit from one configuration and
@@ -116,7 +116,7 @@ is listed below with its cells and area after synthesis, before and after
 the per-session tables moved into register files (before: 85236bc), and its
 setup slack at WC after placement and `repair_design`, all from `make
 synth-unit UNIT=u` at full size, followed by its routed layout from `make
-pnr UNIT=u` at the size given. A layout passes only with every net routed,
+pnr UNIT=u` at the size given (`SESSIONS=8` for 8 sessions). A layout passes only with every net routed,
 no router DRC violation and no negative setup or hold slack at WC and BC.
 The commit of each figure is given in `doc/timing.rst` section 7.
 
@@ -125,10 +125,10 @@ The commit of each figure is given in `doc/timing.rst` section 7.
 | tmb_tag | 1,558 / 1,558 | 207.0 / 207.0 | +295.1 ps | 64 sessions | +416.6 / +722.4 ps | +3.9 / +11.3 ps |
 | tmb_tx_sched | 6,300 / 6,301 | 836.2 / 836.3 | +205.4 ps | 64 sessions | +429.3 / +724.1 ps | +17.4 / +10.7 ps |
 | tmb_mac | 11,167 / 10,876 | 1,635.0 / 1,609.8 | +33.2 ps | 64 sessions | +174.3 / +616.7 ps | +26.1 / +11.9 ps |
-TIMER_README
+| tmb_timer | 26,529 / 27,300 | 5,083.2 / 5,194.7 | +98.8 ps | 64 sessions | +78.0 / +520.4 ps | +82.7 / +1.2 ps |
 | tmb_ctl_proto | 31,671 / 69,444 | 4,937.3 / 9,123.4 | +157.0 ps | not laid out | | |
-| tmb_rx_parse | 53,852 / 53,660 | 11,016.7 / 11,017.1 | +320.0 ps | 8 sessions, not finished | | |
-TCPRX_README
+| tmb_rx_parse | 53,852 / 53,660 | 11,016.7 / 11,017.1 | +320.0 ps | 8 sessions, stopped in detailed routing | | |
+| tmb_tcp_rx | 61,030 / 54,548 | 13,252.7 / 12,971.0 | +249.6 ps | 8 sessions | +88.3 / +520.1 ps | +61.4 / +15.8 ps |
 | tmb_host | 123,070 / 55,559 | 18,012.7 / 11,015.8 | +150.5 ps | not laid out | | |
 | tmb_retx_buf | 213,688 / 108,091 | 114,591.1 / 102,286.5 | -30.4 ps | not laid out | | |
 | tmb_spec_tx | 281,670 / 174,647 | 51,016.3 / 39,944.3 | -1,576.0 ps | not laid out | | |
