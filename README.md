@@ -75,9 +75,11 @@ make lint test elab formal coverage mutants
 
 They need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, g++,
 zlib and tshark. `make lint`, `make elab` and `make test` also check the
-reduced build at 8 sessions (`dv/tests/reduced.list`), and `SESSIONS=8` on
-`make synth`, `make synth-unit` or `make pnr` runs the flow at that size. `make model` runs the Murphi models with rumur, and
-`make perf` runs the full-length receive-rate measurement and the long soak.
+reduced build at 8 sessions (`dv/tests/reduced.list` and three unit
+benches), and `SESSIONS=8` on `make synth`, `make synth-unit` or `make pnr`
+runs the flow at that size. `make model` runs the Murphi models with rumur,
+and `make perf` runs the full-length receive-rate measurement and the long
+soak.
 `make synth`, `make synth-unit UNIT=u`, `make pnr UNIT=u` and `make gate`
 run synthesis, unit timing, layout and the gate-level test with the
 OpenROAD flow named by `FLOW_HOME` (`doc/timing.rst`).
@@ -116,9 +118,12 @@ is listed below with its cells and area after synthesis, before and after
 the per-session tables moved into register files (before: 85236bc), and its
 setup slack at WC after placement and `repair_design`, all from `make
 synth-unit UNIT=u` at full size, followed by its routed layout from `make
-pnr UNIT=u` at the size given (`SESSIONS=8` for 8 sessions). A layout passes only with every net routed,
-no router DRC violation and no negative setup or hold slack at WC and BC.
-The commit of each figure is given in `doc/timing.rst` section 7.
+pnr UNIT=u` at the size given (`SESSIONS=8` for 8 sessions). A layout
+passes only with every net routed, no router DRC violation and no negative
+setup or hold slack at WC and BC.
+The commit of each figure is given in `doc/timing.rst` section 7. The
+figures of tmb_spec_tx and tmb_retx_buf are of commits before their last
+timing changes, which were not run through the whole unit again.
 
 | Unit | Cells before / after | Area before / after (um2) | Setup WNS after placement | Layout size | Routed setup WNS WC / BC | Routed hold WNS WC / BC |
 |---|---|---|---|---|---|---|
