@@ -104,7 +104,7 @@ module tmb_tcp_tables
   tmb_mirror_t [      1:0]  mir_rdata;
 
   // The issue port has no bypass, because no write-back meets the issue of
-  // its own session (a_issue_no_bypass)
+  // its own session (a_read_no_write of tmb_sess_ram)
   tmb_sess_ram #(
       .T     (tmb_mirror_t),
       .READS (2),
@@ -226,11 +226,6 @@ module tmb_tcp_tables
   assert property (@(posedge clk) disable iff (!rst_n)
                    ctrl_valid |-> ctrl_hot == (SESSIONS'(1'b1) << ctrl_session))
   else $error("tmb_tcp_tables: control index and one-hot select differ");
-
-  a_issue_no_bypass :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   issue_valid && mirror_wr_valid |-> mirror_wr.session != issue_session)
-  else $error("tmb_tcp_tables: write-back met the issue of its session");
 `endif
 
 endmodule
