@@ -133,6 +133,9 @@ module tmb_tcp_pipe
     cc_in.rto_min   = glb_cfg.rto_min;
     cc_in.rto_max   = glb_cfg.rto_max;
     cc_in.rtt       = f.rtt_ts_ok ? f.rtt_ts : f.rtt_tm;
+
+    // The open of a closed session starts the congestion state afresh. The
+    // SMSS is the peer MSS that this event leaves in the mirror.
     if (b_open_q) begin
       cc_in.srtt8     = '0;
       cc_in.rttvar4   = '0;
@@ -140,11 +143,7 @@ module tmb_tcp_pipe
       cc_in.ssthresh  = SSTHRESH_INIT;
       cc_in.ca_acked  = '0;
       cc_in.rtt_valid = 1'b0;
-    end
-
-    // The SMSS is the peer MSS that this event leaves in the mirror
-    if (b_open_q) begin
-      cc_in.smss = (glb_cfg.mss < 16'(unsigned'(DEFAULT_MSS))) ? 32'(glb_cfg.mss) :
+      cc_in.smss      = (glb_cfg.mss < 16'(unsigned'(DEFAULT_MSS))) ? 32'(glb_cfg.mss) :
           32'(unsigned'(DEFAULT_MSS));
     end else if (x.ev.kind == EV_SEG && st == TCP_SYN_SENT && !f.rst_ok_syn_sent && f.synack) begin
       cc_in.smss = 32'(f.peer_mss);
