@@ -52,6 +52,38 @@ RxSeen send_frame(TcpEnv& t, const Bytes& frame) {
   return seen;
 }
 
+// Opens session s with timestamps on both sides, tagged by +tag_mode, for a
+// test that judges ACK, TSecr and admission itself
+SessionSetup open_latency_session(TcpEnv& t, TbEnv& env, int s) {
+  SessionSetup setup  = order_setup(env, s);
+  setup.offer_ts      = true;
+  setup.peer.offer_ts = true;
+  setup.tag_mode      = unsigned(env.plusarg_int("tag_mode", TMB_TAG_NONE));
+  setup.vid           = 0xDAA;
+  setup.svid          = 0x123;
+  t.open(s, setup);
+  t.orders->header_slack    = [](int, uint64_t, uint32_t, uint32_t, bool) { return true; };
+  t.orders->admission_slack = [](const tmb_tb::OrderRecord&, uint8_t) { return true; };
+  t.check_acks              = false;
+  env.step(2000);
+  return setup;
+}
+
+// Keeps the TSval of the peer's latest segment on XGMII RX in last_ts, and
+// returns the handler it chains to, for the test to restore
+auto track_peer_tsval(TcpEnv& t, const PeerSession& peer, uint32_t& last_ts) {
+  auto chained  = t.on_rx_frame;
+  t.on_rx_frame = [chained, &peer, &last_ts](const tmb_tb::RxSent& sent) {
+    if (chained) chained(sent);
+    if (sent.bad || sent.bytes.size() < 64) return;
+    Bytes                 body(sent.bytes.begin(), sent.bytes.end() - 4);
+    tmb_tb::ParsedSegment parsed = tmb_tb::parse_segment(body);
+    if (parsed.ok && parsed.segment.src_port == peer.config.port && parsed.segment.options.ts_valid)
+      last_ts = parsed.segment.options.tsval;
+  };
+  return chained;
+}
+
 struct HeaderFields {
   bool     ok    = false;
   uint32_t ack   = 0;
@@ -90,32 +122,13 @@ TB_TEST(tcp_rx_latency) {
   t.start();
   const int s = 5;
   t.write_template(s, 0, order_template(64, 0x21));
-  SessionSetup setup  = order_setup(env, s);
-  setup.offer_ts      = true;
-  setup.peer.offer_ts = true;
-  setup.tag_mode      = unsigned(env.plusarg_int("tag_mode", TMB_TAG_NONE));
-  setup.vid           = 0xDAA;
-  setup.svid          = 0x123;
-  t.open(s, setup);
-  // The test judges ACK, TSecr and admission itself
-  t.orders->header_slack    = [](int, uint64_t, uint32_t, uint32_t, bool) { return true; };
-  t.orders->admission_slack = [](const tmb_tb::OrderRecord&, uint8_t) { return true; };
-  t.check_acks              = false;
-  env.step(2000);
+  open_latency_session(t, env, s);
 
   PeerSession& peer    = t.peer.session(s);
   uint8_t      tag     = 1;
   int          bad     = 0;
   uint32_t     last_ts = 0;
-  auto         chained = t.on_rx_frame;
-  t.on_rx_frame        = [&](const tmb_tb::RxSent& sent) {
-    if (chained) chained(sent);
-    if (sent.bad || sent.bytes.size() < 64) return;
-    Bytes                 body(sent.bytes.begin(), sent.bytes.end() - 4);
-    tmb_tb::ParsedSegment parsed = tmb_tb::parse_segment(body);
-    if (parsed.ok && parsed.segment.src_port == peer.config.port && parsed.segment.options.ts_valid)
-      last_ts = parsed.segment.options.tsval;
-  };
+  auto         chained = track_peer_tsval(t, peer, last_ts);
   // Each k meets one step d, so +length_parity=1 runs the other half of the
   // grid (k even with d = 0, k odd with d = 1)
   int parity    = int(env.plusarg_int("length_parity", 0) & 1);
@@ -244,18 +257,8 @@ TB_TEST(tcp_rx_latency_change) {
   const int s = 5;
   t.write_template(s, 0, order_template(128, 0x21));
   t.write_template(s, 1, order_template(64, 0x35));
-  SessionSetup setup  = order_setup(env, s);
-  setup.offer_ts      = true;
-  setup.peer.offer_ts = true;
-  setup.tag_mode      = unsigned(env.plusarg_int("tag_mode", TMB_TAG_NONE));
-  setup.vid           = 0xDAA;
-  setup.svid          = 0x123;
-  t.open(s, setup);
-  size_t tags = setup.tag_mode == TMB_TAG_STAG ? 8 : setup.tag_mode == TMB_TAG_CTAG ? 4 : 0;
-  t.orders->header_slack    = [](int, uint64_t, uint32_t, uint32_t, bool) { return true; };
-  t.orders->admission_slack = [](const tmb_tb::OrderRecord&, uint8_t) { return true; };
-  t.check_acks              = false;
-  env.step(2000);
+  SessionSetup setup = open_latency_session(t, env, s);
+  size_t       tags  = setup.tag_mode == TMB_TAG_STAG ? 8 : setup.tag_mode == TMB_TAG_CTAG ? 4 : 0;
 
   int64_t      change_at = env.plusarg_int("change_at", 12);
   PeerSession& peer      = t.peer.session(s);
@@ -263,15 +266,7 @@ TB_TEST(tcp_rx_latency_change) {
   int          bad       = 0;
   int          checked   = 0;
   uint32_t     last_ts   = 0;
-  auto         chained   = t.on_rx_frame;
-  t.on_rx_frame          = [&](const tmb_tb::RxSent& sent) {
-    if (chained) chained(sent);
-    if (sent.bad || sent.bytes.size() < 64) return;
-    Bytes                 body(sent.bytes.begin(), sent.bytes.end() - 4);
-    tmb_tb::ParsedSegment parsed = tmb_tb::parse_segment(body);
-    if (parsed.ok && parsed.segment.src_port == peer.config.port && parsed.segment.options.ts_valid)
-      last_ts = parsed.segment.options.tsval;
-  };
+  auto         chained   = track_peer_tsval(t, peer, last_ts);
   for (int k = 6; k <= 40; k++) {
     for (int step = 0; step < 2; step++) {
       t.run_until_quiet(20000, "quiet before the segment");
