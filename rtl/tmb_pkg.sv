@@ -504,10 +504,12 @@ package tmb_pkg;
 
   // Segment event from the header stage of tmb_tcp_rx to tmb_tcp_state.
   // accepted is clear for a segment that failed acceptability, whose ACK
-  // field and flags must be ignored.
+  // field and flags must be ignored. fin_take is set when tmb_tcp_rx took
+  // the segment's FIN in order.
   typedef struct packed {
     logic [SESSION_W-1:0] session;
     logic                 accepted;
+    logic                 fin_take;
     logic [SEQ_W-1:0]     seq;
     logic [SEQ_W-1:0]     ack;
     logic [7:0]           flags;

@@ -441,6 +441,7 @@ module tmb_tcp_rx_hdr
     if (stage_q[3] && ev4_q == EV_DESC) begin
       seg.session     <= d4_q.session;
       seg.accepted    <= dec4_q.accepted;
+      seg.fin_take    <= dec4_q.fin_take;
       seg.seq         <= d4_q.seq;
       seg.ack         <= d4_q.ack;
       seg.flags       <= d4_q.flags;
