@@ -43,6 +43,14 @@ weakness of the design is listed below, with its reason or effect.
        whose held request was dropped when an ACK left flight 0, which
        interface sections 10.4.4 and 11.1 allow, while the model takes no
        expiry that leaves no frame. Seed 107 was not analysed.
+   * - Failing run
+     - tb_tcp_rx, so ``make coverage`` fails
+     - The segment event carries ``fin_take``, which the RTL sets for a FIN
+       taken in order and the bench's model leaves clear, so the compare of
+       the event fails (all three seeds of the unit test run, and the coverage
+       build). ``make coverage`` stops before its merge. Its figures, merged
+       by hand from the other runs, leave out tb_tcp_rx and its two cover
+       points (``doc/verification/coverage.rst`` section 3).
    * - Weakness of the tests
      - The receive path is queued by stored segments only
      - rx_effect_load checks every effect against the bound E_j of interface

@@ -2,7 +2,8 @@
 # =============================================================================
 # coverage_report.py : coverage figures per unit against the target
 # =============================================================================
-"""Usage: coverage_report.py <merged.dat> <exclusions.txt>"""
+"""Usage: coverage_report.py <merged.dat> <exclusions.txt>
+       coverage_report.py --check <exclusions.txt>"""
 
 import re
 import sys
@@ -11,23 +12,55 @@ from collections import defaultdict
 TARGET = 90.0
 
 
-def main(merged, exclusion_file):
-    errors = []
+def find_span(path, kind, name):
+    """First and last line of the one function or task of that name in path."""
+    try:
+        text = open(path, encoding="utf-8").read()
+    except OSError as error:
+        return f"{path}: {error.strerror}"
 
-    # Exclusions: "<file>:<first>[-<last>] <reason>" or "cover <name> <reason>"
-    excluded, known_misses = [], {}
+    # Comments blanked, line breaks kept
+    text = re.sub(r"/\*.*?\*/", lambda block: "\n" * block[0].count("\n"), text, flags=re.S)
+    lines = [re.sub(r"//.*", "", line) for line in text.split("\n")]
+
+    heads = [index for index, line in enumerate(lines)
+             if re.search(rf"\b{kind}\b.*\b{name}\s*[(;]", line)]
+    if len(heads) != 1:
+        return f"{kind} {name} found {len(heads)} times in {path}, not once"
+    for index in range(heads[0] + 1, len(lines)):
+        if re.search(rf"\bend{kind}\b", lines[index]):
+            return heads[0] + 1, index + 1
+        if re.search(rf"\b{kind}\b", lines[index]):
+            break
+    return f"{kind} {name} in {path} has no end{kind}"
+
+
+def read_exclusions(exclusion_file):
+    """Excluded line ranges, known misses and errors of the exclusion file."""
+    errors, excluded, known_misses = [], [], {}
+
+    # "<file> function|task <name> <reason>" or "cover <name> <reason>"
     for number, text in enumerate(open(exclusion_file), 1):
         text = text.strip()
         if not text or text.startswith("#"):
             continue
         cover = re.fullmatch(r"cover\s+(\S+)\s+(\S.*)", text)
-        lines = re.fullmatch(r"(rtl/\S+):(\d+)(?:-(\d+))?\s+(\S.*)", text)
+        code = re.fullmatch(r"(rtl/\S+)\s+(function|task)\s+(\w+)\s+(\S.*)", text)
         if cover:
             known_misses[cover[1]] = cover[2]
-        elif lines:
-            excluded.append((lines[1], int(lines[2]), int(lines[3] or lines[2])))
+        elif code:
+            span = find_span(code[1], code[2], code[3])
+            if isinstance(span, str):
+                errors.append(f"{exclusion_file}:{number}: {span}")
+            else:
+                excluded.append([code[1], span[0], span[1], f"{code[2]} {code[3]}", set()])
         else:
             errors.append(f"{exclusion_file}:{number}: no reason or unparsed: {text}")
+    return excluded, known_misses, errors
+
+
+def main(merged, exclusion_file):
+    excluded, known_misses, errors = read_exclusions(exclusion_file)
 
     # Points, with every instance of a line counted once
     points = defaultdict(int)
@@ -50,9 +83,14 @@ def main(merged, exclusion_file):
             continue
         if not path.startswith("rtl/") or path.startswith("rtl/macros/"):
             continue
-        span = [int(value) for value in re.findall(r"\d+", fields.get("S", fields["l"]))]
-        first, last = min(span), max(span)
-        if any(path == name and first <= stop and last >= start for name, start, stop in excluded):
+        line_number = int(fields["l"])
+        hits = [entry for entry in excluded if path == entry[0] and entry[1] <= line_number <= entry[2]]
+        if hits:
+            for entry in hits:
+                entry[4].add((kind, fields["l"], fields.get("n", ""), fields.get("o", "")))
+            if int(record[2]):
+                errors.append(f"excluded point hit: {path}:{fields['l']} {fields.get('o', '')} "
+                              f"({int(record[2])} times)")
             continue
         points[(kind, path, fields["l"], fields.get("n", ""), fields.get("o", ""))] += int(record[2])
 
@@ -94,10 +132,20 @@ def main(merged, exclusion_file):
         print(f"{name:<60} {covers[name]:>8}{note}")
     for name in sorted(set(known_misses) - set(covers)):
         errors.append(f"known miss {name} names no cover point")
+    for name in sorted(set(known_misses) & set(covers)):
+        if covers[name]:
+            errors.append(f"known miss {name} is hit")
     hit = sum(count > 0 for count in covers.values())
     print(f"cover points: {hit} of {len(covers)} hit, {len(excluded)} exclusions")
     if not covers:
         errors.append("no cover points in the data")
+
+    # Exclusions in force
+    print(f"\n{'exclusion':<60} {'lines':>9} {'points':>7}")
+    for path, start, stop, name, removed in excluded:
+        print(f"{path + ' ' + name:<60} {start:>4}-{stop:<4} {len(removed):>7}")
+        if not removed:
+            errors.append(f"exclusion {path} {name} excludes no point")
 
     for error in errors:
         print(f"coverage: {error}")
@@ -108,4 +156,9 @@ def main(merged, exclusion_file):
 if __name__ == "__main__":
     if len(sys.argv) != 3:
         sys.exit(__doc__)
+    if sys.argv[1] == "--check":
+        problems = read_exclusions(sys.argv[2])[2]
+        for message in problems:
+            print(f"coverage: {message}")
+        sys.exit(1 if problems else 0)
     sys.exit(main(sys.argv[1], sys.argv[2]))

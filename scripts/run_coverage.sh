@@ -16,6 +16,7 @@ done
 for file in rtl/tmb.f rtl/macros/macros.f dv/coverage/cover.f dv/coverage/exclusions.txt; do
   [ -f "$file" ] || fail "$file not found"
 done
+python3 scripts/coverage_report.py --check dv/coverage/exclusions.txt || fail "exclusion file"
 rm -rf "$build" && mkdir -p "$build/unit" "$build/top/data"
 export build sessions
 export VFLAGS="--assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM

@@ -32,21 +32,30 @@ file or of the exclusion file cannot be parsed. A test named in
 ``dv/tests/known_failures.list`` may fail without failing the run.
 
 Excluded points and known misses are listed in ``dv/coverage/exclusions.txt``,
-one to a line with its reason. An excluded point is named by file and line
-range, a known miss by ``cover`` and the cover point name. A line without a
-reason fails the report. The exclusions in force are listed below.
+one to a line with its reason. An excluded point is named by file and by the
+function or task that holds it, and a known miss by ``cover`` and the cover
+point name. The report finds the function or task in the file from its
+header line to its end line on every run, so an exclusion follows its code
+when lines move. The report fails on a line without a reason, on a name
+found in its file other than exactly once, on an exclusion that removes no
+point, and on an excluded point or a known miss that was hit. It prints the
+line range and the number of points that each exclusion removed. The
+exclusions in force are listed below.
 
 .. list-table::
    :header-rows: 1
    :widths: 35 65
 
-   * - Lines
+   * - Code
      - Reason
-   * - ``rtl/mac/tmb_crc32_step.sv`` 27-53
-     - Constant functions that build the CRC tables. They run only at
-       elaboration, so simulation never enters them
-   * - ``rtl/mac/tmb_crc32_step.sv`` 86-96
-     - Constant function of the elaboration-time table check
+   * - ``rtl/mac/tmb_crc32_step.sv`` function ``crc_bits``
+     - Called only by ``make_table``, so it runs only at elaboration
+   * - ``rtl/mac/tmb_crc32_step.sv`` function ``make_table``
+     - Builds the CRC tables of the ``TABLE`` parameter at elaboration, so
+       simulation never enters it
+   * - ``rtl/mac/tmb_crc32_step.sv`` function ``check_value``
+     - Check value of the elaboration-time table check (``g_table_check``),
+       never run in simulation
 
 The top-level testbench owns its own simulation context and destroys it
 before the program exits, so the cover module writes the data file from its
@@ -150,10 +159,14 @@ causes. The eight cover points of the formal property modules
 3 Results
 =========
 
-The figures below were measured by ``make coverage`` with eight jobs in a
-clean checkout of the final design. The run merged the twelve unit
-testbenches and the top-level runs of every list in ``dv/tests``, and its
-tests took 267 seconds.
+The figures below were measured by ``make coverage`` with three jobs on the
+RTL of 959c01d. Its tests took 1,007 seconds. Twelve of the thirteen unit
+testbenches and all 159 top-level runs of the lists in ``dv/tests`` passed.
+tb_tcp_rx failed, because its model leaves clear the ``fin_take`` field of
+the segment event, which the RTL sets for a FIN taken in order, so the run
+stopped before the merge. The data of the passing runs was merged and
+reported with the commands of ``scripts/run_coverage.sh``, and tb_tcp_rx is
+not part of the figures.
 
 .. list-table::
    :header-rows: 1
@@ -164,24 +177,24 @@ tests took 267 seconds.
      - Branch points
      - Branches
    * - common
-     - 18 of 18
+     - 26 of 26
      - 100.0%
-     - 34 of 34
+     - 54 of 54
      - 100.0%
    * - ctl_proto
-     - 137 of 137
+     - 145 of 145
      - 100.0%
-     - 242 of 242
+     - 246 of 246
      - 100.0%
    * - host
-     - 251 of 254
+     - 254 of 257
      - 98.8%
-     - 226 of 226
-     - 100.0%
+     - 236 of 240
+     - 98.3%
    * - mac
-     - 66 of 70
-     - 94.3%
-     - 146 of 146
+     - 69 of 70
+     - 98.6%
+     - 150 of 150
      - 100.0%
    * - mem
      - 10 of 10
@@ -194,59 +207,61 @@ tests took 267 seconds.
      - 2 of 2
      - 100.0%
    * - retx_buf
-     - 129 of 129
+     - 145 of 145
      - 100.0%
-     - 161 of 162
-     - 99.4%
+     - 185 of 186
+     - 99.5%
    * - rx_parse
-     - 98 of 98
+     - 99 of 99
      - 100.0%
-     - 186 of 190
-     - 97.9%
+     - 191 of 192
+     - 99.5%
    * - spec_tx
-     - 225 of 227
-     - 99.1%
-     - 334 of 336
-     - 99.4%
+     - 263 of 265
+     - 99.2%
+     - 368 of 370
+     - 99.5%
    * - tag
      - 11 of 12
      - 91.7%
      - 34 of 34
      - 100.0%
    * - tcp_rx
-     - 54 of 55
+     - 55 of 56
      - 98.2%
-     - 129 of 130
-     - 99.2%
+     - 125 of 132
+     - 94.7%
    * - tcp_state
-     - 199 of 208
-     - 95.7%
-     - 383 of 398
-     - 96.2%
+     - 216 of 226
+     - 95.6%
+     - 459 of 474
+     - 96.8%
    * - timer
      - 26 of 26
      - 100.0%
      - 44 of 44
      - 100.0%
    * - tx_sched
-     - 41 of 41
+     - 40 of 40
      - 100.0%
-     - 36 of 36
+     - 34 of 34
      - 100.0%
    * - Total
-     - 1,276 of 1,297
-     - 98.4%
-     - 1,965 of 1,988
-     - 98.8%
+     - 1,370 of 1,389
+     - 98.6%
+     - 2,136 of 2,166
+     - 98.6%
 
-Every unit and the total meet the target. In an earlier run without the
-top-level tests the branches of ``tcp_state`` were 87.2%. The lines of
-``mac`` meet the target because the constant functions of
-``tmb_crc32_step`` are excluded.
+Every unit and the total meet the target. The three exclusions removed 9
+line points and 2 branch points of ``tmb_crc32_step``, none of which was hit
+in either of its instances.
 
-All 122 cover points were hit. tcp_rto_bank_sweep (seed 1) alone hits
-``c_rto_order_overlap`` and ``c_rto_bank_contention`` 200 and 17 times. No
-cover point is excluded.
+119 of the 120 cover points in the data were hit. The other is the known
+miss ``c_order_waits`` of the scheduler props. The two cover points of the
+reorder slot props of tmb_tcp_rx (``c_drained``, ``c_reset_owned``) are
+bound in tb_tcp_rx only, so they have no data from this run.
+tcp_rto_bank_sweep (seed 1) alone hits ``c_rto_order_overlap`` and
+``c_rto_bank_contention`` 183 and 16 times.
 
 4 Running
 =========
