@@ -92,20 +92,26 @@ weakness of the design is listed below, with its reason or effect.
        because it needs the whole-unit timing of all eleven units.
    * - Not measured
      - Unit figures of earlier RTL
-     - The unit timing and synthesis figures of tmb_host are of f8d085d,
-       before the bypass register of ``tmb_sess_ram`` was loaded in every
-       cycle, and ``make synth`` was not run as one target. tmb_top was not
-       synthesized in one run on the register-file RTL.
+     - The synthesis and unit timing figures of every unit but tmb_timer and
+       tmb_rx_parse are of commits after which the unit's RTL changed
+       (``doc/timing.rst`` section 7 gives the commit of each figure), and
+       ``make synth`` was not run as one target. tmb_top was not synthesized
+       in one run on the register-file RTL.
    * - Missed target
-     - ``make pnr`` not passed by six units and the top-level glue
-     - tmb_tag, tmb_tx_sched, tmb_mac and tmb_timer pass at full size and
-       tmb_tcp_rx at 8 sessions (``doc/timing.rst`` section 7.5).
-       tmb_rx_parse at 8 sessions was stopped in detailed routing once,
-       and its second layout routed with no DRC violation but fails hold at
-       BC by 2.5 ps (TNS -5.2 ps, ``doc/timing.rst`` section 7.5). tmb_ctl_proto, tmb_host, tmb_retx_buf, tmb_spec_tx,
-       tmb_tcp_state and the top-level glue were not laid out at any size. Two attempts at the layouts have been made. The layout
-       of tmb_tx_sched is of the constraints before the checksum patch got
-       its split budget.
+     - ``make pnr`` not passed on the current RTL by ten units and the
+       top-level glue
+     - Only tmb_timer has a passing layout of its current RTL, at full size
+       on f8d085d (``doc/timing.rst`` section 7.5). tmb_rx_parse at 8
+       sessions was laid out on its current RTL at 40da236 and routed with
+       no DRC violation, but fails hold at BC by 2.5 ps (TNS -5.2 ps).
+       tmb_tag (5adce71), tmb_tx_sched (034c6cc) and tmb_mac (0d15a2c)
+       passed at full size and tmb_tcp_rx (f8d085d) at 8 sessions on the
+       commits given, and each has changed since, so none of these layouts
+       is of the current RTL.
+       The layout of tmb_tx_sched is also of the constraints before the
+       checksum patch got its split budget. tmb_ctl_proto, tmb_host,
+       tmb_retx_buf, tmb_spec_tx, tmb_tcp_state and the top-level glue were
+       not laid out at any size.
    * - Missed target
      - ``make gate`` not run as one command, and its netlist is of fea18ee
      - The steps of ``make gate`` passed one by one on the 8-session netlist

@@ -304,15 +304,85 @@ of them, and that an APB read of the ID register returns 0x544D0100.
 =========
 
 Every figure below names the make target that measured it and the commit
-whose RTL it was measured on. The RTL of tmb_ctl_proto, tmb_timer,
-tmb_rx_parse and tmb_tcp_rx has not changed since f8d085d. tmb_tag,
-tmb_tx_sched and tmb_mac have changed since f8d085d in the order path (the
-one-hot abort, the checksum patch moved into tmb_tag, and start_ok and
-src_ready taken from registers), and their figures below are of f8d085d. tmb_host has changed since f8d085d only in ``tmb_sess_ram``, whose
-bypass register now loads in every cycle. Setup slack is the worst slack at
-the slow corner (WC), and path classes are register to register (reg2reg),
-input to register (in2reg), register to output (reg2out) and input to output
-(in2out).
+whose RTL it was measured on, and it holds for that RTL only. The commits of
+each unit's figures are listed below. The last column says whether the
+unit's RTL changed after the latest of them, counting its own files and the
+package types and common modules that it uses. A layout of RTL that changed after it is
+not counted as a pass of ``make pnr`` on the current RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 17 17 28 20
+
+   * - Unit
+     - Synthesis
+     - Unit timing
+     - Layout
+     - RTL changed after
+   * - tmb_tag
+     - f8d085d
+     - f8d085d
+     - 5adce71
+     - Yes
+   * - tmb_tx_sched
+     - f8d085d
+     - f8d085d
+     - 034c6cc
+     - Yes
+   * - tmb_mac
+     - f8d085d
+     - f8d085d
+     - 0d15a2c
+     - Yes
+   * - tmb_ctl_proto
+     - f8d085d
+     - f8d085d
+     - Not laid out
+     - Yes
+   * - tmb_timer
+     - f8d085d
+     - f8d085d
+     - f8d085d
+     - No
+   * - tmb_rx_parse
+     - f8d085d
+     - f8d085d
+     - 40da236 (8 sessions)
+     - No
+   * - tmb_tcp_rx
+     - f8d085d
+     - f8d085d
+     - f8d085d (8 sessions)
+     - Yes
+   * - tmb_host
+     - f8d085d
+     - f8d085d
+     - Not laid out
+     - Yes
+   * - tmb_retx_buf
+     - 023aa79
+     - 5dd79ae
+     - Not laid out
+     - Yes
+   * - tmb_spec_tx
+     - 6187f79
+     - cd2430f
+     - Not laid out
+     - Yes
+   * - tmb_tcp_state
+     - a30a5dc
+     - a30a5dc
+     - Not laid out
+     - Yes
+   * - Top-level glue
+     - f685416
+     - f685416
+     - Not laid out
+     - Yes
+
+Setup slack is the worst slack at the slow corner (WC), and path classes are
+register to register (reg2reg), input to register (in2reg), register to
+output (reg2out) and input to output (in2out).
 
 7.1 Synthesis
 -------------
@@ -412,7 +482,7 @@ replies, which is not related to the tables.
      - 134,908
      - 24,933.1
      - 24
-     - a30a5dc (current)
+     - a30a5dc
    * - Top-level glue
      - 124
      - 11.4
@@ -530,7 +600,7 @@ UNIT=u`` at full size. The cell count is the count after ``repair_design``.
      - +93.2
      - +152.4
      - none
-     - a30a5dc (current)
+     - a30a5dc
    * - tmb_retx_buf
      - 140,048
      - -60.8
@@ -728,7 +798,11 @@ fed logic, was removed. The table above is of f685416 and was not run again.
 The routed results of ``make pnr`` are listed below. Cells count every leaf
 instance of the final layout, tap, fill and hold buffer cells included, and
 nets count the signal nets with at least two pins. Slack is read with the
-parasitics that OpenRCX extracted.
+parasitics that OpenRCX extracted. The RTL column gives the commit each
+layout was made on. Of these, only the layout of tmb_timer is of its unit's
+current RTL. tmb_tag, tmb_tx_sched, tmb_mac and tmb_tcp_rx passed on the
+commit given and have changed since, so their layouts are not of the current
+RTL.
 
 .. list-table::
    :header-rows: 1
@@ -751,7 +825,7 @@ parasitics that OpenRCX extracted.
      - 0
      - +298.9 / +659.8
      - +28.9 / +4.6
-     - Current
+     - 5adce71
    * - tmb_tx_sched
      - 64
      - 19,627
@@ -760,7 +834,7 @@ parasitics that OpenRCX extracted.
      - 0
      - +429.3 / +724.1
      - +17.4 / +10.7
-     - f8d085d, before the checksum patch budget
+     - 034c6cc, before the checksum patch budget
    * - tmb_mac
      - 64
      - 31,759
@@ -769,7 +843,7 @@ parasitics that OpenRCX extracted.
      - 0
      - +174.3 / +616.7
      - +26.1 / +11.9
-     - Current
+     - 0d15a2c
    * - tmb_timer
      - 64
      - 81,791
@@ -778,7 +852,7 @@ parasitics that OpenRCX extracted.
      - 0
      - +78.0 / +520.4
      - +82.7 / +1.2
-     - f8d085d (current)
+     - f8d085d
    * - tmb_tcp_rx
      - 8
      - 132,195
@@ -787,7 +861,7 @@ parasitics that OpenRCX extracted.
      - 0
      - +88.3 / +520.1
      - +61.4 / +15.8
-     - f8d085d (current)
+     - f8d085d
 
 tmb_tag was laid out on the constraints of section 2 at 5adce71, whose
 choice of reference pin differs from the current one only in units with
