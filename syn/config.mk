@@ -33,9 +33,11 @@ TMB_MACROS                = fakeram7_256x256 fakeram_256x128 fakeram_256x64 \
                             fakeregfile_128x64 fakeregfile_64x64
 export ADDITIONAL_LEFS    = $(foreach m,$(TMB_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS    = $(foreach m,$(TMB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
-# Two macros are kept 10 um apart, so the rows of a channel between them
-# always lie under an M5 strap of the power grid (PDN-0179 otherwise).
-export MACRO_PLACE_HALO   = 2 2
+# A 5 um halo per macro keeps neighbours about 10 um apart, so the rows
+# between them (about 6 um wide inside the 2 um row halo) always hold an M5
+# strap pair of the 5.4 um grid pitch. A narrower channel stops the grid with
+# PDN-0179.
+export MACRO_PLACE_HALO   = 5 5
 export GDS_ALLOW_EMPTY    = fake.*
 export ADDER_MAP_FILE    :=
 
