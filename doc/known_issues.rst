@@ -63,16 +63,13 @@ weakness of the design is listed below, with its reason or effect.
        into the field registers (-644.6 ps). This is the first attempt on
        the new pipeline. The fix of the pause rule of a new order offer
        (6886df3) was made after the run.
-   * - Missed target
-     - tmb_retx_buf misses setup by 60.8 ps
-     - Whole unit at 5dd79ae (``make synth-unit UNIT=tmb_retx_buf``, TNS
-       -404.4 ps), from the bypass hit of the request's connection copy
-       through the clip compares into the range register. The compares were
-       moved ahead of the bypass select in 1962a2e. The run on bd61385, which
-       holds that change, stopped in the power grid step with PDN-0179 (a
-       channel between macros left without a strap), so the change has no
-       figure. These are the second and third whole-unit runs of the unit,
-       and -30.4 ps at 023aa79 stays its best figure.
+   * - Not measured
+     - Unit figures of the earlier macro halo
+     - Macros are now placed with a halo of 5 um (``doc/timing.rst`` section
+       7.2). Only tmb_retx_buf was run with it, on 39738c6 (``make synth-unit
+       UNIT=tmb_retx_buf``, +49.5 ps). The unit timing of the other units with
+       macros and the layouts of tmb_timer, tmb_rx_parse and tmb_tcp_rx were
+       run with a halo of 2 um and not run again.
    * - Missed target
      - Paths between units fail by 999.8 ps
      - The top level with the model of every unit (``make synth`` glue step,

@@ -395,10 +395,10 @@ replies, which is not related to the tables.
    * - tmb_retx_buf
      - 213,688
      - 114,591.1
-     - 108,091
-     - 102,286.5
+     - 108,148
+     - 102,291.4
      - 38
-     - 023aa79
+     - 39738c6
    * - tmb_spec_tx
      - 281,670
      - 51,016.3
@@ -423,8 +423,8 @@ replies, which is not related to the tables.
    * - Sum
      - 1,129,505
      - 263,302
-     - 697,019
-     - 219,150.7
+     - 697,076
+     - 219,155.6
      - 94
      -
 
@@ -532,14 +532,14 @@ UNIT=u`` at full size. The cell count is the count after ``repair_design``.
      - none
      - a30a5dc (current)
    * - tmb_retx_buf
-     - 140,048
-     - -60.8
-     - -404.4
-     - -60.8
-     - +58.2
-     - +545.6
+     - 161,186
+     - +49.5
+     - 0
+     - +196.0
+     - +49.5
+     - +582.8
      - none
-     - 5dd79ae
+     - 39738c6
    * - tmb_spec_tx
      - 202,318
      - -1,297.6
@@ -553,8 +553,25 @@ UNIT=u`` at full size. The cell count is the count after ``repair_design``.
 Every run wrote its timing model after the summary, 30 seconds to 6
 minutes later in the three largest units. The whole runs of tmb_spec_tx took
 77 to 92 minutes and those of tmb_tcp_state and tmb_retx_buf 35 to 88
-minutes on a shared build machine. No unit stopped in macro placement or in
-the power grid step.
+minutes on a shared build machine. The run of tmb_retx_buf on 39738c6 took
+20 minutes, with a peak of 1.2 GB in the resizer step. Its worst path runs
+from ``req_valid`` through the accept of the builder and its buffer tree
+into the load select of ``range`` (+49.5 ps). Its worst register path runs
+from a word register of the reader (104 loads) through the reader's checks
+and the builder's handshake into the reader's FIFO count (+196.0 ps), and
+its worst output is ``pin`` (+582.8 ps).
+
+Macros are placed with a halo of 5 um each (``MACRO_PLACE_HALO``), so two
+neighbours are about 10 um apart (9.96 um at the least in tmb_retx_buf). The
+power grid cuts its M5 straps and the standard cell rows 2 um from a macro,
+so the rows of a channel between two macros are about 6 um wide, and a strap
+pair at the grid's pitch of 5.4 um always crosses them. tmb_retx_buf passed
+macro placement and the power grid step with this halo. The other units of
+the table were run with a halo of 2 um, and none of them stopped in either
+step. With that halo the run of tmb_retx_buf on bd61385 stopped in the power
+grid step with PDN-0179, which the grid reports when the rows of a channel
+between macros have no M5 strap above them and no repair strap fits in the
+channel.
 
 7.3 Failing paths
 -----------------
@@ -615,6 +632,15 @@ adds a cycle to a figure of the README.
      - The FIFO count is selected by a pop formed from its own terms
        (66fe3be), and ``req_ready`` is the AND of two flops (5dd79ae). Both
        classes pass on 5dd79ae (in2reg +58.2 ps, reg2out +545.6 ps)
+   * - tmb_retx_buf
+     - Bypass hit of the request's connection copy through 17 buffers,
+       the clip compares and the range enables into ``range``.
+       Synthesis merged the hit flops of the clip and connection copies,
+       which have the same inputs, so one flop drove 145 record bits
+     - -60.8
+     - The compares run on the read and on the bypass record alike, and an
+       inverted hit flag picks their results (1962a2e). The unit passes on
+       39738c6 (section 7.2)
    * - tmb_spec_tx
      - Frame lengths and beat positions formed after the start-order pick
      - -1,715.2 (unit)
@@ -670,16 +696,6 @@ figure.
      - -269.3
      - The direct commit term. It was -1,576.0 with the abort candidates of
        the late field and the pending terms on the same path
-   * - tmb_retx_buf
-     - Bypass hit of the request's connection copy through 17 buffers,
-       the clip compares and the range enables into ``range``.
-       Synthesis merged the hit flops of the clip and connection copies,
-       which have the same inputs, so one flop drove 145 record bits
-     - -60.8
-     - The compares run on the read and on the bypass record alike, and an
-       inverted hit flag picks their results (1962a2e). The whole-unit run on
-       bd61385 stopped in the power grid step with PDN-0179, so the change
-       has no figure
 
 7.4 Paths between units
 -----------------------

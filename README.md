@@ -130,8 +130,7 @@ the unit's clock tree after clock tree synthesis, so tmb_tag needs no hold
 buffers where it needed 117 before.
 The commit of each figure is given in `doc/timing.rst` section 7. The
 figure of tmb_spec_tx is of its pipelined order path before the last fix of
-its pause rule, and that of tmb_retx_buf of a commit before its last timing
-change. The cells and area columns of both are of earlier RTL.
+its pause rule, and its cells and area columns are of earlier RTL.
 
 | Unit | Cells before / after | Area before / after (um2) | Setup WNS after placement | Layout size | Routed setup WNS WC / BC | Routed hold WNS WC / BC |
 |---|---|---|---|---|---|---|
@@ -143,14 +142,14 @@ change. The cells and area columns of both are of earlier RTL.
 | tmb_rx_parse | 53,852 / 53,660 | 11,016.7 / 11,017.1 | +320.0 ps | 8 sessions, fails hold at BC | +474.6 / +712.4 ps | +10.3 / -2.5 ps |
 | tmb_tcp_rx | 61,030 / 54,548 | 13,252.7 / 12,971.0 | +249.6 ps | 8 sessions | +88.3 / +520.1 ps | +61.4 / +15.8 ps |
 | tmb_host | 123,070 / 55,559 | 18,012.7 / 11,015.8 | +150.5 ps | not laid out | | |
-| tmb_retx_buf | 213,688 / 108,091 | 114,591.1 / 102,286.5 | -60.8 ps | not laid out | | |
+| tmb_retx_buf | 213,688 / 108,148 | 114,591.1 / 102,291.4 | +49.5 ps | not laid out | | |
 | tmb_spec_tx | 281,670 / 174,647 | 51,016.3 / 39,944.3 | -1,297.6 ps | not laid out | | |
 | tmb_tcp_state | 318,846 / 134,908 | 42,702.7 / 24,933.1 | +93.2 ps | not laid out | | |
-| Sum with the top-level glue | 1,129,505 / 697,019 | 263,302 / 219,150.7 | -999.8 ps between units | | | |
+| Sum with the top-level glue | 1,129,505 / 697,076 | 263,302 / 219,155.6 | -999.8 ps between units | | | |
 
 tmb_ctl_proto grew after 85236bc with the IP options of its echo replies.
 The paths between units are timed with the timing model of every unit
 (`make synth`, glue step). The gate-level test passed its steps one by one
 on the 8-session netlist of an earlier commit (`make gate`, `doc/timing.rst`
-section 7.6). Timing is not met in tmb_spec_tx, tmb_retx_buf and between
-units, and the misses are listed in `doc/known_issues.rst`.
+section 7.6). Timing is not met in tmb_spec_tx and between units, and the
+misses are listed in `doc/known_issues.rst`.
