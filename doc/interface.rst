@@ -267,7 +267,9 @@ is refused with the first code in the table that applies, and no wire activity
 follows. An order's context and tag are free for a request transferred in the
 cycle of the order's end event or later, and so is its reservation when the
 order ends without a commit. A request transferred before that cycle still
-counts them.
+counts them. The checks of a request transferred in cycle 0 see the contexts
+and tags live in cycle 1, so a request in the cycle after an accepted request
+for the same tag is refused with TAG_BUSY.
 
 .. list-table::
    :header-rows: 1
@@ -415,7 +417,8 @@ XGMII within two cycles. A late field accepted in cycle t puts /E/ on XGMII TX
 in cycle t+2. A field accepted in cycle D or later is ignored, because the
 MAC samples the commit of a frame that starts in lane 0 in cycle D. When
 the abort is accepted in cycle S or S+1, /S/ never reaches the wire and the
-frame leaves no trace. An order whose frame has not been granted is ended
+frame leaves no trace. The start is still reported in S+1. An order whose
+frame has not been granted is ended
 with no wire activity when it waits past the stale bound (STALE), when its
 window no longer covers it (WINDOW), or when its session leaves ESTABLISHED
 (CLOSED). Section 3.6 gives the cycles.
@@ -562,9 +565,9 @@ the cycle of the change is discarded, and a field in the cycle of the change
 is ignored. From the cycle after the change enters the pipeline, fields are
 checked against the new template's field map and deadlines, with S the grant
 of the new frame. A field accepted for the order while its change waits
-(cycle t+1 of a change that enters in t+1) is not lost. It ends the order
-with end code TEMPLATE. When the change enters the pipeline in its own
-cycle, no field can meet this case. The
+(cycle t+1 of a change that enters in t+1), whatever its index, is not
+lost. It ends the order with end code TEMPLATE. When the change enters the
+pipeline in its own cycle, no field can meet this case. The
 end event of an order ended by its change has no fixed cycle, as for every
 other end event without wire activity.
 
@@ -634,8 +637,13 @@ FCS. ``htx_tuser`` must be constant over the frame and is taken with its last
 beat. Its tag_mode, vid and svid select the tags that tmb_tag inserts, and its
 urgency selects the PCP, DEI and DSCP from the urgency table (section 6.3).
 
-Frames are kept in a FIFO of 4,096 bytes and 32 frames, and ``htx_tready`` is
-low while either is full. A frame is offered to the scheduler only once its
+Frames are kept in a FIFO of 4,096 bytes and 32 frames. Once the FIFO has
+started to read the frame at its head, that frame is no longer counted among
+the 32, and up to four of its beats wait at the output outside the 4,096
+bytes. ``htx_tready`` is low from the cycle after a beat is taken that fills
+either count. With the output stalled, the last beat taken is therefore the
+last beat of the 33rd frame of 64 bytes, or the 516th beat of 1,512-byte
+frames. A frame is offered to the scheduler only once its
 last beat is in the FIFO, in the HOST class below every other class, and then
 leaves at one beat per cycle. Frames leave in the order they arrived. A frame
 shorter than 60 bytes is sent padded with zero bytes to 60 bytes. Bytes in
