@@ -1230,7 +1230,10 @@ RO is RW.
      - 4
      - DSCP_EN
      - 0
-     - 1 rewrites the DSCP of transmitted IPv4 frames from the urgency table
+     - 1 rewrites the DSCP of transmitted IPv4 frames from the urgency
+       table. A frame is IPv4 when the EtherType after the tags that tmb_tag
+       inserts (bytes 12 and 13 of the frame as built) is 0x0800, whatever
+       follows
    * - CTRL
      - 10:8
      - CTRL_URGENCY
@@ -1338,12 +1341,14 @@ RO is RW.
      - 12:0
      - XOFF
      - 160
-     - Ingress buffer use, in units of 32 bytes, above which XOFF is sent
+     - Ingress buffer use, in units of 32 bytes, at or above which XOFF is
+       sent
    * - PAUSE_MARKS
      - 28:16
      - XON
      - 96
-     - Ingress buffer use, in units of 32 bytes, below which XON is sent
+     - Ingress buffer use, in units of 32 bytes, at or below which XON is
+       sent
    * - URGENCY[c]
      - 2:0
      - PCP
@@ -1436,6 +1441,12 @@ cycle of the transfer, which is the setup cycle (``psel`` high, ``penable``
 low). Bits 63:32 of the same cycle's state are latched and returned by every
 later read of LFSR_HI, until the next read of LFSR_LO. The latch is 0 after
 reset.
+
+A class whose bucket has a RATE other than 0 starts a frame while the bucket
+holds more than 0 tokens. One cycle after the grant the bucket is charged the
+frame's length after tagging, without FCS, which can take the count below 0.
+The count gains RATE every cycle and saturates at BURST. The tokens are 0
+after reset, so with BURST 0 and a non-zero RATE the class never starts.
 
 6.4 Statistics counters
 -----------------------
@@ -1923,8 +1934,9 @@ at any time. Orders already admitted keep the descriptor latched at their
 admission, and later requests for the template are refused (TEMPLATE).
 Writing 1 to VALID of a valid template checks and sums again and leaves it
 valid. Writes to SUM and IN_USE return PSLVERR. VALID resets to 0 and IN_USE
-to 0. The other words and the payload keep their contents through reset and
-are undefined after power-up.
+to 0. The other words and the payload keep their contents through reset.
+After power-up every bit of them, reserved bits included, is undefined until
+it is written (SUM until the template is published).
 
 Every template access, to a descriptor word or a payload word and publishing
 included, completes with at most 40 wait states. ``pready`` is therefore high
