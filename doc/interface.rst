@@ -1813,7 +1813,8 @@ grant the frame can wait for a frame of another class or for a pause, and
 writes in that time do not reach it. An order whose frame was withdrawn by a
 change of template uses the values in force when its new frame is offered.
 A retransmitted or control frame uses the values of the cycle in which
-its build starts. Every frame carries one configuration throughout. SPEC_EN is
+its build starts, which section 11.1 bounds by cycles at the ports. Every
+frame carries one configuration throughout. SPEC_EN is
 taken by an order at its admission, as it stands after the clock edge that
 ends the cycle R of the order's request transfer. A write of MODE whose last
 access cycle is R or earlier therefore decides the order, and a write whose
@@ -2113,7 +2114,9 @@ their order is free.
    * - Two events for one TCB entry
      - The later event waits until the earlier one has been written back,
        so each sees the other's result. Segments are taken before order
-       outcomes, timer expiries, host commands and ARP results
+       outcomes, timer expiries, host commands and ARP results, so a commit
+       waits for the segments of its session that reach tmb_tcp_state
+       before it (section 10.4.5)
    * - An APB write to the configuration of an open session
      - PSLVERR for PEER_IP and PORTS, applied for every other register
        (section 6.5)
@@ -2616,6 +2619,18 @@ epoch does not match it is presented with the mirror unchanged. When flight
 was 0 the RTO is restarted. Without timestamps, a commit starts RTT timing of
 its last byte when no segment is being timed.
 
+A commit enters the TCB pipeline no later than D + 8, where D is the
+decision deadline of its frame (section 3.3), when from D + 1 on no segment
+enters the pipeline, no other event of its session is in it and no earlier
+commit waits. This figure is not checked by a test of ``make test``.
+Segments are taken first (section 9), so a commit also waits 7 cycles from
+the entry of each segment of its session that reaches tmb_tcp_state before
+it, and one cycle for each segment of another session that enters in a cycle
+in which it could. A segment of the session that enters the pipeline
+before the commit finds an acknowledgment of the commit's bytes above
+snd_max (section 10.4.2), and does not count those bytes in flight for the
+duplicate-ACK test.
+
 10.4.6 Close
 ~~~~~~~~~~~~
 
@@ -2749,7 +2764,9 @@ advances snd_una and carries a timestamp gives R = ts_now + ts_offset - TSecr,
 ignored when negative. Without it one segment is timed at a time, and the ACK
 covering its last byte gives R = ts_now - start. Karn's rule applies: every
 retransmission stops the timing. The SYN-ACK gives a sample from its TSecr,
-or without timestamps from the OPEN when the SYN was not retransmitted.
+or without timestamps, when the SYN was not retransmitted, from ts_now of the
+cycle in which the OPEN enters the TCB pipeline, six cycles before the
+``mirror_wr`` that first shows SYN_SENT.
 
 10.5.3 Retransmission timeout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2956,14 +2973,20 @@ listed below. H is 54 bytes, or 66 when the session negotiated timestamps.
      - Ring bytes of sequence numbers U to U+P-1, as captured
 
 rcv_nxt, the window, the timestamps and the addresses are the values in the
-cycle after the request is accepted. The frame length is H + P, padded with
-zero bytes to 60. Both checksums are correct. The descriptor carries the
-session's urgency class, tag mode and VLAN IDs, so the frame is tagged like
-the session's order frames.
+cycle after the request is accepted, in which the build of the frame starts.
+The build of a control frame starts two cycles after its session is picked
+(section 10.3.2). Either build starts no earlier than the cycle of the
+segment's last FCS byte on XGMII RX, the expiry or the CMD write that raises
+the request, and at least 9 cycles before the frame's /S/ on XGMII TX. On an
+idle port a control frame starts exactly 9 cycles after its build starts. The
+frame length is H + P, padded with zero bytes to 60. Both checksums are
+correct. The descriptor carries the session's urgency class, tag mode and VLAN
+IDs, so the frame is tagged like the session's order frames.
 
 A request whose range lies wholly below snd_una, or is empty after clipping,
-produces no frame. A range that snd_una passes in full after the request but
-before the frame is offered to the scheduler is also dropped. A frame that
+produces no frame. A range that snd_una, as it stands in the cycle before the
+frame is offered, has passed in full is also dropped. On an idle port a
+retransmission is offered three cycles before its /S/. A frame that
 has been offered is always sent. Bytes above snd_max are never sent.
 
 From the cycle after the request is accepted until the cycle after the
@@ -3583,6 +3606,11 @@ The terms used in the rules are defined below.
        port the source port and local port the destination port. The index of
        the entry is the session
 
+``glb_cfg.local_mac``, ``glb_cfg.local_ip`` and the CAM are read once per
+frame, in a cycle between the arrival of the frame's headers and its last FCS
+byte. A frame that meets a change of one of them in that span may be judged
+by the old or the new value.
+
 12.3.2 Destination of a frame
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -3652,10 +3680,14 @@ A segment with a session hit is dropped and counts RX_INGRESS_DROP when any
 of the following holds when its last beat has been checked: the descriptor
 queue to tmb_tcp_rx holds 8 descriptors, or the segment has payload and
 either the ingress buffer cannot hold its words or 32 descriptors with
-payload are waiting to be freed. A segment without payload needs no ingress
-space. A segment that occupies the ingress buffer uses
-ceil((p mod 8 + L) / 32) words of 32 bytes, where p is the frame offset of
-its first payload byte less 2 and L is the payload length.
+payload are waiting to be freed. A descriptor waits until the payload mover
+has taken the last of its bytes, which can be before they leave on ``rxp``,
+because up to two beats wait at the output. With ``rxp`` stalled, 32 to 34
+segments with payload are therefore taken before the first is dropped for
+this limit, 34 when each of the first two delivers at most 8 bytes. A segment
+without payload needs no ingress space. A segment that occupies the ingress
+buffer uses ceil((p mod 8 + L) / 32) words of 32 bytes, where p is the frame
+offset of its first payload byte less 2 and L is the payload length.
 
 ``ingress_used`` is the larger of the words in use (including a frame being
 written) and eight times the payload descriptors waiting to be freed, so the
@@ -3835,11 +3867,13 @@ after it arrives, the apply cycle, and its write of ``rx_mirror`` is seen from
 the cycle after that. OPEN sets R of the session to ``rx_ctl.rcv_nxt``, clears
 ``fin_rcvd`` and discards the session's stored segments. CLOSE clears
 ``fin_rcvd`` and discards the stored segments, and R keeps its value in the
-apply cycle. A descriptor of the same session taken in the apply cycle is
-judged against the new state. One taken in the four cycles before the apply
-cycle still produces its event, but changes no state and its payload is
-discarded. One taken earlier is complete and its changes stand until the
-change overwrites them.
+apply cycle. A drain of stored segments still running in the apply cycle of
+a CLOSE stops after the slot in progress, with R at the end of the last slot
+drained. A descriptor of the same session taken in the apply cycle is judged
+against the new state. One taken in the four cycles before the apply cycle
+still produces its event, but changes no state, counts no RX_PAYLOAD_DROP or
+RX_OUT_OF_ORDER, and its payload is discarded. One taken earlier is complete
+and its changes stand until the change overwrites them.
 
 tmb_tcp_state drives ``rx_ctl`` in the cycle of the write-back that causes
 it (section 10), together with ``mirror_wr``. The apply cycle is therefore
