@@ -142,9 +142,11 @@ no ``cap_done`` and changes no byte outside its range.
 Three per-session tables are read outside their owners. The owner sends every
 write as a valid bit, the session and the session's whole new record, in the
 cycle its own entry takes the value. Each consumer keeps a copy of just the
-fields it uses in a tmb_sess_table (flops), loaded on the same edge and reset
-to the owner's reset value, so the copy equals the owner's table in every
-cycle and every select is local. The tables are listed below.
+fields it uses, loaded on the same edge and holding the owner's reset value
+after reset, so the copy equals the owner's table in every cycle and every
+select is local. A copy is held in flops of the consumer or in register
+files behind tmb_sess_ram (below), and each unit document lists which. The
+tables are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -299,6 +301,9 @@ The ICMP echo buffer has a read and a write port because a reply streams out
 on every cycle while the next request may arrive, and the receive stream
 cannot be held.
 
-The per-session table copies of section 2.6 are flops in tmb_sess_table, not
-RAM, because each consumer selects from them in the cycle its session index
-is known. The copies of tmb_retx_buf are listed in its own document.
+The per-session tables and copies of section 2.6 are not in the table above.
+They are held in register files behind tmb_sess_ram or in flops of their
+unit, as section 2.6 and the unit documents give. tmb_sess_table, a flop
+table loaded from a write-back, is used only by the unit testbenches of
+tmb_tcp_rx and tmb_tcp_state, which keep their own copies of the broadcasts
+in it.
