@@ -267,7 +267,9 @@ is refused with the first code in the table that applies, and no wire activity
 follows. An order's context and tag are free for a request transferred in the
 cycle of the order's end event or later, and so is its reservation when the
 order ends without a commit. A request transferred before that cycle still
-counts them.
+counts them. The checks of a request transferred in cycle 0 see the contexts
+and tags live in cycle 1, so a request in the cycle after an accepted request
+for the same tag is refused with TAG_BUSY.
 
 .. list-table::
    :header-rows: 1
@@ -415,7 +417,8 @@ XGMII within two cycles. A late field accepted in cycle t puts /E/ on XGMII TX
 in cycle t+2. A field accepted in cycle D or later is ignored, because the
 MAC samples the commit of a frame that starts in lane 0 in cycle D. When
 the abort is accepted in cycle S or S+1, /S/ never reaches the wire and the
-frame leaves no trace. An order whose frame has not been granted is ended
+frame leaves no trace. The start is still reported in S+1. An order whose
+frame has not been granted is ended
 with no wire activity when it waits past the stale bound (STALE), when its
 window no longer covers it (WINDOW), or when its session leaves ESTABLISHED
 (CLOSED). Section 3.6 gives the cycles.
@@ -562,9 +565,9 @@ the cycle of the change is discarded, and a field in the cycle of the change
 is ignored. From the cycle after the change enters the pipeline, fields are
 checked against the new template's field map and deadlines, with S the grant
 of the new frame. A field accepted for the order while its change waits
-(cycle t+1 of a change that enters in t+1) is not lost. It ends the order
-with end code TEMPLATE. When the change enters the pipeline in its own
-cycle, no field can meet this case. The
+(cycle t+1 of a change that enters in t+1), whatever its index, is not
+lost. It ends the order with end code TEMPLATE. When the change enters the
+pipeline in its own cycle, no field can meet this case. The
 end event of an order ended by its change has no fixed cycle, as for every
 other end event without wire activity.
 
@@ -634,8 +637,13 @@ FCS. ``htx_tuser`` must be constant over the frame and is taken with its last
 beat. Its tag_mode, vid and svid select the tags that tmb_tag inserts, and its
 urgency selects the PCP, DEI and DSCP from the urgency table (section 6.3).
 
-Frames are kept in a FIFO of 4,096 bytes and 32 frames, and ``htx_tready`` is
-low while either is full. A frame is offered to the scheduler only once its
+Frames are kept in a FIFO of 4,096 bytes and 32 frames. Once the FIFO has
+started to read the frame at its head, that frame is no longer counted among
+the 32, and up to four of its beats wait at the output outside the 4,096
+bytes. ``htx_tready`` is low from the cycle after a beat is taken that fills
+either count. With the output stalled, the last beat taken is therefore the
+last beat of the 33rd frame of 64 bytes, or the 516th beat of 1,512-byte
+frames. A frame is offered to the scheduler only once its
 last beat is in the FIFO, in the HOST class below every other class, and then
 leaves at one beat per cycle. Frames leave in the order they arrived. A frame
 shorter than 60 bytes is sent padded with zero bytes to 60 bytes. Bytes in
@@ -1222,7 +1230,10 @@ RO is RW.
      - 4
      - DSCP_EN
      - 0
-     - 1 rewrites the DSCP of transmitted IPv4 frames from the urgency table
+     - 1 rewrites the DSCP of transmitted IPv4 frames from the urgency
+       table. A frame is IPv4 when the EtherType after the tags that tmb_tag
+       inserts (bytes 12 and 13 of the frame as built) is 0x0800, whatever
+       follows
    * - CTRL
      - 10:8
      - CTRL_URGENCY
@@ -1330,12 +1341,14 @@ RO is RW.
      - 12:0
      - XOFF
      - 160
-     - Ingress buffer use, in units of 32 bytes, above which XOFF is sent
+     - Ingress buffer use, in units of 32 bytes, at or above which XOFF is
+       sent
    * - PAUSE_MARKS
      - 28:16
      - XON
      - 96
-     - Ingress buffer use, in units of 32 bytes, below which XON is sent
+     - Ingress buffer use, in units of 32 bytes, at or below which XON is
+       sent
    * - URGENCY[c]
      - 2:0
      - PCP
@@ -1428,6 +1441,12 @@ cycle of the transfer, which is the setup cycle (``psel`` high, ``penable``
 low). Bits 63:32 of the same cycle's state are latched and returned by every
 later read of LFSR_HI, until the next read of LFSR_LO. The latch is 0 after
 reset.
+
+A class whose bucket has a RATE other than 0 starts a frame while the bucket
+holds more than 0 tokens. One cycle after the grant the bucket is charged the
+frame's length after tagging, without FCS, which can take the count below 0.
+The count gains RATE every cycle and saturates at BURST. The tokens are 0
+after reset, so with BURST 0 and a non-zero RATE the class never starts.
 
 6.4 Statistics counters
 -----------------------
@@ -1794,7 +1813,8 @@ grant the frame can wait for a frame of another class or for a pause, and
 writes in that time do not reach it. An order whose frame was withdrawn by a
 change of template uses the values in force when its new frame is offered.
 A retransmitted or control frame uses the values of the cycle in which
-its build starts. Every frame carries one configuration throughout. SPEC_EN is
+its build starts, which section 11.1 bounds by cycles at the ports. Every
+frame carries one configuration throughout. SPEC_EN is
 taken by an order at its admission, as it stands after the clock edge that
 ends the cycle R of the order's request transfer. A write of MODE whose last
 access cycle is R or earlier therefore decides the order, and a write whose
@@ -1915,8 +1935,9 @@ at any time. Orders already admitted keep the descriptor latched at their
 admission, and later requests for the template are refused (TEMPLATE).
 Writing 1 to VALID of a valid template checks and sums again and leaves it
 valid. Writes to SUM and IN_USE return PSLVERR. VALID resets to 0 and IN_USE
-to 0. The other words and the payload keep their contents through reset and
-are undefined after power-up.
+to 0. The other words and the payload keep their contents through reset.
+After power-up every bit of them, reserved bits included, is undefined until
+it is written (SUM until the template is published).
 
 Every template access, to a descriptor word or a payload word and publishing
 included, completes with at most 40 wait states. ``pready`` is therefore high
@@ -2093,7 +2114,9 @@ their order is free.
    * - Two events for one TCB entry
      - The later event waits until the earlier one has been written back,
        so each sees the other's result. Segments are taken before order
-       outcomes, timer expiries, host commands and ARP results
+       outcomes, timer expiries, host commands and ARP results, so a commit
+       waits for the segments of its session that reach tmb_tcp_state
+       before it (section 10.4.5)
    * - An APB write to the configuration of an open session
      - PSLVERR for PEER_IP and PORTS, applied for every other register
        (section 6.5)
@@ -2596,6 +2619,18 @@ epoch does not match it is presented with the mirror unchanged. When flight
 was 0 the RTO is restarted. Without timestamps, a commit starts RTT timing of
 its last byte when no segment is being timed.
 
+A commit enters the TCB pipeline no later than D + 8, where D is the
+decision deadline of its frame (section 3.3), when from D + 1 on no segment
+enters the pipeline, no other event of its session is in it and no earlier
+commit waits. This figure is not checked by a test of ``make test``.
+Segments are taken first (section 9), so a commit also waits 7 cycles from
+the entry of each segment of its session that reaches tmb_tcp_state before
+it, and one cycle for each segment of another session that enters in a cycle
+in which it could. A segment of the session that enters the pipeline
+before the commit finds an acknowledgment of the commit's bytes above
+snd_max (section 10.4.2), and does not count those bytes in flight for the
+duplicate-ACK test.
+
 10.4.6 Close
 ~~~~~~~~~~~~
 
@@ -2729,7 +2764,9 @@ advances snd_una and carries a timestamp gives R = ts_now + ts_offset - TSecr,
 ignored when negative. Without it one segment is timed at a time, and the ACK
 covering its last byte gives R = ts_now - start. Karn's rule applies: every
 retransmission stops the timing. The SYN-ACK gives a sample from its TSecr,
-or without timestamps from the OPEN when the SYN was not retransmitted.
+or without timestamps, when the SYN was not retransmitted, from ts_now of the
+cycle in which the OPEN enters the TCB pipeline, six cycles before the
+``mirror_wr`` that first shows SYN_SENT.
 
 10.5.3 Retransmission timeout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2936,14 +2973,20 @@ listed below. H is 54 bytes, or 66 when the session negotiated timestamps.
      - Ring bytes of sequence numbers U to U+P-1, as captured
 
 rcv_nxt, the window, the timestamps and the addresses are the values in the
-cycle after the request is accepted. The frame length is H + P, padded with
-zero bytes to 60. Both checksums are correct. The descriptor carries the
-session's urgency class, tag mode and VLAN IDs, so the frame is tagged like
-the session's order frames.
+cycle after the request is accepted, in which the build of the frame starts.
+The build of a control frame starts two cycles after its session is picked
+(section 10.3.2). Either build starts no earlier than the cycle of the
+segment's last FCS byte on XGMII RX, the expiry or the CMD write that raises
+the request, and at least 9 cycles before the frame's /S/ on XGMII TX. On an
+idle port a control frame starts exactly 9 cycles after its build starts. The
+frame length is H + P, padded with zero bytes to 60. Both checksums are
+correct. The descriptor carries the session's urgency class, tag mode and VLAN
+IDs, so the frame is tagged like the session's order frames.
 
 A request whose range lies wholly below snd_una, or is empty after clipping,
-produces no frame. A range that snd_una passes in full after the request but
-before the frame is offered to the scheduler is also dropped. A frame that
+produces no frame. A range that snd_una, as it stands in the cycle before the
+frame is offered, has passed in full is also dropped. On an idle port a
+retransmission is offered three cycles before its /S/. A frame that
 has been offered is always sent. Bytes above snd_max are never sent.
 
 From the cycle after the request is accepted until the cycle after the
@@ -3563,6 +3606,11 @@ The terms used in the rules are defined below.
        port the source port and local port the destination port. The index of
        the entry is the session
 
+``glb_cfg.local_mac``, ``glb_cfg.local_ip`` and the CAM are read once per
+frame, in a cycle between the arrival of the frame's headers and its last FCS
+byte. A frame that meets a change of one of them in that span may be judged
+by the old or the new value.
+
 12.3.2 Destination of a frame
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -3632,10 +3680,14 @@ A segment with a session hit is dropped and counts RX_INGRESS_DROP when any
 of the following holds when its last beat has been checked: the descriptor
 queue to tmb_tcp_rx holds 8 descriptors, or the segment has payload and
 either the ingress buffer cannot hold its words or 32 descriptors with
-payload are waiting to be freed. A segment without payload needs no ingress
-space. A segment that occupies the ingress buffer uses
-ceil((p mod 8 + L) / 32) words of 32 bytes, where p is the frame offset of
-its first payload byte less 2 and L is the payload length.
+payload are waiting to be freed. A descriptor waits until the payload mover
+has taken the last of its bytes, which can be before they leave on ``rxp``,
+because up to two beats wait at the output. With ``rxp`` stalled, 32 to 34
+segments with payload are therefore taken before the first is dropped for
+this limit, 34 when each of the first two delivers at most 8 bytes. A segment
+without payload needs no ingress space. A segment that occupies the ingress
+buffer uses ceil((p mod 8 + L) / 32) words of 32 bytes, where p is the frame
+offset of its first payload byte less 2 and L is the payload length.
 
 ``ingress_used`` is the larger of the words in use (including a frame being
 written) and eight times the payload descriptors waiting to be freed, so the
@@ -3815,11 +3867,13 @@ after it arrives, the apply cycle, and its write of ``rx_mirror`` is seen from
 the cycle after that. OPEN sets R of the session to ``rx_ctl.rcv_nxt``, clears
 ``fin_rcvd`` and discards the session's stored segments. CLOSE clears
 ``fin_rcvd`` and discards the stored segments, and R keeps its value in the
-apply cycle. A descriptor of the same session taken in the apply cycle is
-judged against the new state. One taken in the four cycles before the apply
-cycle still produces its event, but changes no state and its payload is
-discarded. One taken earlier is complete and its changes stand until the
-change overwrites them.
+apply cycle. A drain of stored segments still running in the apply cycle of
+a CLOSE stops after the slot in progress, with R at the end of the last slot
+drained. A descriptor of the same session taken in the apply cycle is judged
+against the new state. One taken in the four cycles before the apply cycle
+still produces its event, but changes no state, counts no RX_PAYLOAD_DROP or
+RX_OUT_OF_ORDER, and its payload is discarded. One taken earlier is complete
+and its changes stand until the change overwrites them.
 
 tmb_tcp_state drives ``rx_ctl`` in the cycle of the write-back that causes
 it (section 10), together with ``mirror_wr``. The apply cycle is therefore
