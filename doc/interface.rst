@@ -3702,8 +3702,8 @@ SL = payload_len + FIN. A segment is acceptable when:
 ~~~~~~~~~~~~~~~~~~~~~
 
 Every descriptor produces exactly one ``seg`` event, in descriptor order.
-The event carries the descriptor's fields with ``accepted`` and ``ack_req``
-chosen by the first row below that applies, where state is
+The event carries the descriptor's fields with ``accepted``, ``fin_take``
+and ``ack_req`` chosen by the first row below that applies, where state is
 ``mirror[s].state`` when the descriptor is taken.
 
 .. list-table::
@@ -3729,6 +3729,10 @@ chosen by the first row below that applies, where state is
      - 0
      - DUP
      - RX_UNACCEPTABLE
+   * - ACK not set
+     - 0
+     - NONE
+     - Payload discarded, RX_PAYLOAD_DROP when payload_len > 0
    * - seq > R, SL = 0
      - 1
      - NONE
@@ -3778,6 +3782,18 @@ that a stored segment of the session starts at or before seq and ends at or
 after the end of the part that would be stored. Bytes above a FIN that has
 been received are never delivered.
 
+``fin_take`` is 1 exactly when the event takes its FIN in an in-order row.
+It is 0 in every other row, so a FIN beyond the window, a FIN above R and a
+FIN on a stored segment are not taken, and it is 0 in an event whose
+changes a control change overrides (section 12.5.5). A segment without ACK
+changes no state, and its event has ``accepted`` and ``fin_take`` clear.
+
+A retransmission of a FIN that has been taken ends exactly at R. Its FIN
+flag is set and seq + SL = R while ``fin_rcvd`` is set, so it falls in the
+row "Not acceptable". tmb_tcp_state tells it apart by that test on the
+event's seq, payload_len and FIN flag and on ``rx_mirror[s]`` as seen with
+the event. It is the received FIN that restarts TIME_WAIT.
+
 12.5.3 Reordering
 ~~~~~~~~~~~~~~~~~
 
@@ -3786,11 +3802,17 @@ payload_len, R + W and the end of its 2 KiB slot (2048 - payload_ptr mod 32
 bytes). The eight slots are shared by all sessions. After R advances, every
 stored segment of the session with start <= R is removed, and R becomes the
 largest end among them when that is above R. This repeats until no stored
-segment starts at or below R. The ``seg`` event of the segment that caused the
-advance is presented only after R has its final value, so
+segment starts at or below R. The ``seg`` event of the segment that caused
+the advance is presented only after R has its final value, so
 ``rx_mirror[s].rcv_nxt`` seen with an event already includes every connected
 slot. A slot becomes free again once its bytes have been delivered, which can
 be later than the event when ``rxp`` is stalled.
+
+Once the FIN is taken, no stored segment connects. The event that takes the
+FIN discards every stored segment of the session in the cycle of its
+``rx_mirror`` write, and R ends one above the FIN. A discarded slot is free
+again from the next cycle, or from the cycle after its copy from the ingress
+buffer is done when that copy is still queued.
 
 12.5.4 Received payload stream
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

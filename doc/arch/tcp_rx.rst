@@ -86,8 +86,8 @@ The stages are listed below.
      - Segment length, acceptability compares, front trim, new bytes, room
        to the right edge, distance of every slot start and end from rcv_nxt
    * - H3
-     - Decision: accepted, ack_req, bytes to deliver or store, FIN, free
-       slot, covered check, hole fill, next slot check
+     - Decision: accepted, ack_req, ACK flag, bytes to deliver or store,
+       FIN, free slot, covered check, hole fill, next slot check
    * - H4
      - Write rcv_nxt, fin_rcvd and the slot table, push the mover command,
        load the segment register, pulse statistics
@@ -103,6 +103,13 @@ end, and schedules another check only when a further slot would then
 connect. The segment event that caused the advance stays in its register
 until the checks are done, so tmb_tcp_state sees the final rcv_nxt with it.
 
+A segment that takes the FIN schedules no check, because every stored byte
+lies above the FIN. Its H4 write-back clears the valid bits of all the
+session's slots (those that H2 found to be the session's own), in the cycle
+of its lane 0 write. A slot check that finds fin_rcvd set releases the slot
+instead of draining it, and an assertion in tmb_tcp_rx_decide checks that no
+drain or check is decided once the FIN is taken.
+
 2.3 Slot table
 --------------
 
@@ -110,9 +117,9 @@ Each slot holds valid, session, start and end sequence numbers and the byte
 offset of its first byte in slot word 0. Two further bits mark a copy or a
 drain still in the mover queue. A slot is allocated only when all three bits
 are clear, so its RAM region is never written while it is still being read,
-and every slot has its own fixed 2 KiB region in the reorder RAM. OPEN and
-CLOSE clear the valid bits of the session's slots at once. A copy or drain
-already queued still runs and frees the slot when done.
+and every slot has its own fixed 2 KiB region in the reorder RAM. OPEN,
+CLOSE and a FIN taken clear the valid bits of the session's slots at once.
+A copy or drain already queued still runs and frees the slot when done.
 
 2.4 Control changes
 -------------------
@@ -123,8 +130,8 @@ is the cycle after that write-back, as for the registered outputs of
 tmb_tcp_state. In the apply cycle the change leaves on lane 1, clears the
 valid bits of the session's slots and a pending slot check of the session.
 When its session is the one in H1 to H4, the event is marked and its H4
-writes are suppressed. Its segment event is still sent and its ingress words
-are still freed. An event issued in the apply cycle reads the table in its
+writes are suppressed. Its segment event is still sent, with ``fin_take``
+clear, and its ingress words are still freed. An event issued in the apply cycle reads the table in its
 H1, after the change has been written, and an event whose H4 lies before the
 apply cycle has already written its record, which a CLOSE keeps.
 
@@ -347,15 +354,32 @@ cases listed below.
    * - wrap
      - A stored segment and a hole fill across 2^32, FIN, data after FIN and a
        retransmitted FIN
+   * - FIN take
+     - A FIN on W and W + 5 in-order bytes (not taken), then taken alone, a
+       retransmission with data ending at R, a FIN alone 1, 77 and 300 above
+       R, and a FIN on a segment stored 1, 150 and 300 above a hole, which is
+       filled. ``fin_take`` is checked on every event
+   * - FIN above stored
+     - A segment stored 1 above the FIN or from the FIN's own number, and
+       one overlapping the in-order bytes, then the in-order bytes with FIN.
+       Only the in-order bytes are delivered and rcv_nxt ends one above the
+       FIN. Eight segments of another session are then stored, which needs
+       the slots freed by the FIN
+   * - no ACK
+     - Segments without ACK of 1 and 300 bytes in order, ahead, with FIN and
+       outside the window, in ESTABLISHED and CLOSE_WAIT, then the same bytes
+       with ACK, delivered once
    * - control
      - SYN_SENT, OPEN, RST inside and outside the window, CLOSE with a stored
        slot, reopen
    * - control race
-     - CLOSE, OPEN and CLOSE of a session with a stored segment, each
-       arriving from 2 cycles before to 6 cycles after the acceptance of a
-       descriptor of the session. The event, rcv_nxt with the event and
-       after it, the delivered bytes and RX_OUT_OF_ORDER are checked against
-       the rule of section 2.4 for each offset
+     - CLOSE, OPEN, CLOSE of a session with a stored segment, and CLOSE
+       against an in-order segment with FIN, each arriving from 2 cycles
+       before to 6 cycles after the acceptance of a descriptor of the
+       session. The event (with ``fin_take``), rcv_nxt with the event,
+       rcv_nxt and fin_rcvd after it, the delivered bytes and
+       RX_OUT_OF_ORDER are checked against the rule of section 2.4 for each
+       offset
    * - header rate
      - ``rxp`` held low while 32 payload and 32 header-only descriptors pass,
        worst interval 6 cycles

@@ -190,7 +190,7 @@ shared build machine. The simulation form of each runs in
      - header stage of ``tmb_tcp_rx``, full size (8 slots, 64 sessions)
      - unbounded (k = 8)
      - smtbmc bitwuzla
-     - 4 s
+     - 6 s
      - PASS
      - ``make formal``
    * - tmb_spec_ctx
@@ -472,8 +472,9 @@ set and cleared by the events below.
      - Given up by
    * - Session
      - ``MV_COPY`` command
-     - ``MV_DRAIN`` command, release by a check event, or a control change of
-       the slot's own session
+     - ``MV_DRAIN`` command, release by a check event, discard by the event
+       that takes the session's FIN, or a control change of the slot's own
+       session
    * - Mover copy
      - ``MV_COPY`` command
      - ``copy_done_valid``
@@ -485,8 +486,8 @@ The record of the slot (session, ``seq``, ``seq_end``, offset) is taken at the
 copy command. The properties are listed below.
 
 * A copy command names a slot with no owner.
-* A drain command and a release name a slot owned by the session of the
-  event.
+* A drain command, a release and a discard name slots owned by the session
+  of the event.
 * The valid, copy and drain bits of every slot equal the three reference
   owners in every cycle. A slot is therefore free exactly when it has no
   owner, and none is lost or handed out twice.
@@ -497,12 +498,12 @@ Further assertions in the proof top keep one event in the pipeline, carry
 its session through the stages, tie the decision fields of the write-back
 stage to the command it pushes, and require the slot named by the
 write-back to be free for an allocation and owned by the event's session for
-a drain or release. With them, k-induction closes at k = 3, and the proof
+a drain, release or discard. With them, k-induction closes at k = 3, and the proof
 runs at k = 8 so that a fault gives a trace.
 
 Progress is outside the proof. A slot owned by its session is given up only
-by a drain, a release or a control change, and the first two wait for the
-peer to fill the hole below it. The mover's completions are taken as given.
+by a drain, a release, a discard or a control change, and the first two wait
+for the peer to fill the hole below it. The mover's completions are taken as given.
 In simulation the completion rule is asserted against the real mover.
 
 3.11 Order contexts of tmb_spec_tx

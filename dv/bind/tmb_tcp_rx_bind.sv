@@ -16,6 +16,7 @@ bind tmb_tcp_rx_hdr tmb_tcp_rx_slots_props u_slots_props (
     .release_valid   (stage_q[3] && !kill4 && dec4_q.release_slot),
     .release_slot    (dec4_q.slot),
     .release_session (s4_q),
+    .discard         ((stage_q[3] && !kill4) ? dec4_q.discard : '0),
     .alloc_seq       (d4_q.seq),
     .alloc_seq_end   (alloc_end4_q),
     .slot_valid      (slot_valid_q),

@@ -24,6 +24,7 @@ module tmb_tcp_rx_slots_props
     input logic                        release_valid,
     input logic        [   SLOT_W-1:0] release_slot,
     input logic        [SESSION_W-1:0] release_session,
+    input logic        [    SLOTS-1:0] discard,
     input logic        [    SEQ_W-1:0] alloc_seq,
     input logic        [    SEQ_W-1:0] alloc_seq_end,
     input logic        [    SLOTS-1:0] slot_valid,
@@ -37,8 +38,8 @@ module tmb_tcp_rx_slots_props
   // ===========================================================================
 
   // A slot belongs to its session from the copy command until a drain
-  // command, a release by the header stage or a control change of that
-  // session. The copy and the drain each belong to the mover until it
+  // command, a release or discard by the header stage or a control change of
+  // that session. The copy and the drain each belong to the mover until it
   // reports them done. A slot is free only when it has no owner.
   logic      [SLOTS-1:0] own_q;
   logic      [SLOTS-1:0] copy_q;
@@ -68,6 +69,7 @@ module tmb_tcp_rx_slots_props
         if (drain_done_valid && drain_done_slot == SLOT_W'(k)) drain_q[k] <= 1'b0;
         if (rx_ctl_valid && rec_q[k].session == rx_ctl.session) own_q[k] <= 1'b0;
         if (release_valid && release_slot == SLOT_W'(k)) own_q[k] <= 1'b0;
+        if (discard[k]) own_q[k] <= 1'b0;
         if (drain_cmd && mv_cmd.slot == SLOT_W'(k)) begin
           own_q[k]   <= 1'b0;
           drain_q[k] <= 1'b1;
@@ -96,6 +98,7 @@ module tmb_tcp_rx_slots_props
   logic             alloc_free;
   logic             drain_owned;
   logic             release_owned;
+  logic             discard_owned;
   logic             copy_done_held;
   logic             drain_done_held;
 
@@ -110,8 +113,15 @@ module tmb_tcp_rx_slots_props
   assign release_owned = !release_valid ||
       (own_q[release_slot] && rec_q[release_slot].session == release_session);
 
+  always_comb begin
+    discard_owned = 1'b1;
+    for (int k = 0; k < SLOTS; k++) begin
+      if (discard[k] && !(own_q[k] && rec_q[k].session == release_session)) discard_owned = 1'b0;
+    end
+  end
+
   // Mover rule: a completion names a command the mover holds
-  assign copy_done_held = !copy_done_valid || copy_q[copy_done_slot];
+  assign copy_done_held  = !copy_done_valid || copy_q[copy_done_slot];
   assign drain_done_held = !drain_done_valid || drain_q[drain_done_slot];
 
 `ifdef FORMAL
@@ -127,6 +137,7 @@ module tmb_tcp_rx_slots_props
       assert (alloc_free);
       assert (drain_owned);
       assert (release_owned);
+      assert (discard_owned);
       if (!first_q) begin
         assert (slot_valid == own_q);
         assert (slot_copy == copy_q);
@@ -156,6 +167,10 @@ module tmb_tcp_rx_slots_props
   assert property (@(posedge clk) disable iff (!rst_n) release_owned)
   else $error("tmb_tcp_rx_slots_props: release of a slot its session does not own");
 
+  a_discard_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) discard_owned)
+  else $error("tmb_tcp_rx_slots_props: discard of a slot its session does not own");
+
   a_owners :
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_valid == own_q && slot_copy == copy_q && slot_drain == drain_q)
@@ -167,6 +182,9 @@ module tmb_tcp_rx_slots_props
 
   c_drained :
   cover property (@(posedge clk) disable iff (!rst_n) drain_done_valid);
+
+  c_discarded :
+  cover property (@(posedge clk) disable iff (!rst_n) |discard);
 
   c_reset_owned :
   cover property (@(posedge clk) disable iff (!rst_n) rx_ctl_valid && |own_q);

@@ -77,6 +77,7 @@ module tmb_tcp_rx_slots_top
       .release_valid   (u_dut.stage_q[3] && !u_dut.kill4 && u_dut.dec4_q.release_slot),
       .release_slot    (u_dut.dec4_q.slot),
       .release_session (u_dut.s4_q),
+      .discard         ((u_dut.stage_q[3] && !u_dut.kill4) ? u_dut.dec4_q.discard : '0),
       .alloc_seq       (u_dut.d4_q.seq),
       .alloc_seq_end   (u_dut.alloc_end4_q),
       .slot_valid      (u_dut.slot_valid_q),
@@ -96,6 +97,7 @@ module tmb_tcp_rx_slots_top
   logic [ SLOTS-1:0] mine_ok;
   logic              decide_ok;
   logic              target_ok;
+  logic [ SLOTS-1:0] discard_ok;
   logic [SLOT_W-1:0] slot4;
 
   assign slot4 = u_dut.dec4_q.slot;
@@ -118,7 +120,13 @@ module tmb_tcp_rx_slots_top
                                u_dut.dec4_q.mv.free_words != '0)) &&
       (!u_dut.dec4_q.drain || (u_dut.dec4_q.cmd && u_dut.dec4_q.mv.slot == slot4)) &&
       (u_dut.ev4_q == 1'b0 || u_dut.dec4_q.cmd == u_dut.dec4_q.drain) &&
-      (!u_dut.dec4_q.release_slot || (u_dut.ev4_q == 1'b1 && !u_dut.dec4_q.drain)));
+      (!u_dut.dec4_q.release_slot || (u_dut.ev4_q == 1'b1 && !u_dut.dec4_q.drain)) &&
+      (u_dut.dec4_q.discard == '0 || (u_dut.ev4_q == 1'b0 && !u_dut.dec4_q.alloc)));
+
+  for (genvar k = 0; k < SLOTS; k++) begin : g_discard
+    assign discard_ok[k] = !u_dut.stage_q[3] || u_dut.kill_q || !u_dut.dec4_q.discard[k] ||
+        (u_dut.slot_valid_q[k] && u_dut.slot_q[k].session == u_dut.s4_q);
+  end
 
   assign target_ok = !u_dut.stage_q[3] || (
       (!u_dut.dec4_q.alloc ||
@@ -136,6 +144,7 @@ module tmb_tcp_rx_slots_top
       assert (mine_ok == '1);
       assert (decide_ok);
       assert (target_ok);
+      assert (discard_ok == '1);
     end
   end
 `endif

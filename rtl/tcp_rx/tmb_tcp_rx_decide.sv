@@ -56,6 +56,7 @@ module tmb_tcp_rx_decide
   logic              syn;
   logic              rst;
   logic              fin;
+  logic              ack;
   logic [PLEN_W-1:0] plen;
   logic              synced;
   logic [ LEN_W-1:0] deliver;
@@ -72,6 +73,7 @@ module tmb_tcp_rx_decide
   assign syn = desc.flags[TCP_SYN];
   assign rst = desc.flags[TCP_RST];
   assign fin = desc.flags[TCP_FIN];
+  assign ack = desc.flags[TCP_ACK];
   assign plen = desc.payload_len;
   assign synced = (state != TCP_CLOSED) && (state != TCP_SYN_SENT);
   assign offset = desc.payload_ptr[4:0];
@@ -130,9 +132,9 @@ module tmb_tcp_rx_decide
       dec.cmd           = 1'b0;
       dec.mv.free_words = '0;
       dec.slot          = connect_slot;
-      dec.check         = (|connect) && more;
+      dec.check         = (|connect) && more && !fin_rcvd;
       if (|connect) begin
-        if ($signed(rel_end[connect_slot]) > 0) begin
+        if ($signed(rel_end[connect_slot]) > 0 && !fin_rcvd) begin
           dec.drain = 1'b1;
           dec.advance = 1'b1;
           dec.rcv_nxt = slot[connect_slot].seq_end;
@@ -157,6 +159,8 @@ module tmb_tcp_rx_decide
     end else if (!acceptable) begin
       dec.ack_req      = ACKREQ_DUP;
       dec.unacceptable = 1'b1;
+    end else if (!ack) begin
+      dec.payload_drop = (plen != '0);
     end else if (ahead) begin
       dec.accepted = 1'b1;
       if (plen == '0) begin
@@ -188,7 +192,8 @@ module tmb_tcp_rx_decide
         dec.advance      = (adv != '0);
         dec.rcv_nxt      = rcv_nxt + SEQ_W'(adv);
         dec.fin_take     = fin_take;
-        dec.check        = hole;
+        dec.check        = hole && !fin_take;
+        dec.discard      = fin_take ? mine : '0;
         dec.payload_drop = (deliver != avail);
         if (adv == '0) dec.ack_req = ACKREQ_NONE;
         else if (hole || fin_take) dec.ack_req = ACKREQ_NOW;
@@ -216,6 +221,10 @@ module tmb_tcp_rx_decide
     a_drain_connects :
     assert final (!(dec.drain || dec.release_slot) || (connect[dec.slot] && mine[dec.slot]))
     else $error("tmb_tcp_rx_decide: drain or release of a slot that does not connect");
+
+    a_no_drain_after_fin :
+    assert final (!(dec.drain || dec.check) || !dec.fin_rcvd)
+    else $error("tmb_tcp_rx_decide: drain of a stored segment above a received FIN");
 
     a_copy_in_slot :
     assert final (!dec.alloc || int'(desc.payload_ptr[4:0]) + int'(store_len) <= SLOT_BYTES)

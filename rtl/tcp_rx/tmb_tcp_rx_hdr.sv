@@ -387,6 +387,9 @@ module tmb_tcp_rx_hdr
             slot_valid_q[dec4_q.slot] <= 1'b1;
             slot_copy_q[dec4_q.slot]  <= 1'b1;
           end
+          for (int k = 0; k < SLOTS; k++) begin
+            if (dec4_q.discard[k]) slot_valid_q[k] <= 1'b0;
+          end
           if (dec4_q.drain || dec4_q.release_slot) slot_valid_q[dec4_q.slot] <= 1'b0;
           if (dec4_q.drain) slot_drain_q[dec4_q.slot] <= 1'b1;
         end
@@ -441,7 +444,7 @@ module tmb_tcp_rx_hdr
     if (stage_q[3] && ev4_q == EV_DESC) begin
       seg.session     <= d4_q.session;
       seg.accepted    <= dec4_q.accepted;
-      seg.fin_take    <= dec4_q.fin_take;
+      seg.fin_take    <= dec4_q.fin_take && !kill4;
       seg.seq         <= d4_q.seq;
       seg.ack         <= d4_q.ack;
       seg.flags       <= d4_q.flags;

@@ -111,6 +111,7 @@ package tmb_tcp_rx_pkg;
     logic              alloc;
     logic              release_slot;
     logic              drain;
+    logic [SLOTS-1:0]  discard;
     logic [SLOT_W-1:0] slot;
     logic              cmd;
     tmb_mv_cmd_t       mv;

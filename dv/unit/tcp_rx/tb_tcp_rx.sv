@@ -251,6 +251,9 @@ module tb_tcp_rx;
       e.accepted = 0;
       e.ack_req  = ACKREQ_DUP;
       exp_stat[ST_RX_UNACCEPTABLE]++;
+    end else if (!d.flags[TCP_ACK]) begin
+      e.accepted = 0;
+      if (plen != 0) exp_stat[ST_RX_PAYLOAD_DROP]++;
     end else if (off != 0 && !off[31]) begin
       e.accepted = 1;
       if (plen == 0) begin
@@ -308,7 +311,15 @@ module tb_tcp_rx;
           if (adv == 0) e.ack_req = ACKREQ_NONE;
           else if (hole || fin_take) e.ack_req = ACKREQ_NOW;
           else e.ack_req = ACKREQ_DELAYED;
-          if (fin_take) m_fin[s] = 1;
+          e.fin_take = fin_take;
+          // A FIN taken ends the stream, so the stored segments are dropped.
+          if (fin_take) begin
+            m_fin[s] = 1;
+            again = 0;
+            for (int k = m_slots.size() - 1; k >= 0; k--) begin
+              if (m_slots[k].session == s) m_slots.delete(k);
+            end
+          end
           while (again) begin
             again = 0;
             foreach (m_slots[k]) begin
@@ -619,6 +630,110 @@ module tb_tcp_rx;
     settle("wrap");
   endtask
 
+  // A FIN is taken only in order and inside the window. It is not taken when
+  // the window ends at or below it, when it lies above R, or when it rides on
+  // a stored segment, and a retransmission of a FIN taken ends exactly at R.
+  task automatic test_fin_take();
+    int s_edge = 4;
+    int s_ahead = 5;
+    int s_hole = 6;
+    int ahead[3] = '{1, 77, 300};
+    int holes[3] = '{1, 150, 300};
+    int sizes[3] = '{1, 400, 77};
+    glb_cfg.rcv_window = 16'd1000;
+    glb_cfg.wscale     = 4'd0;
+    for (int k = 0; k <= 5; k += 5) begin
+      open(s_edge, 32'h0400_0000 + 32'(k) * 32'h1_0000);
+      send(s_edge, m_rcv[s_edge], 1000 + k, 8'h19);
+      quiesce();
+      send(s_edge, m_rcv[s_edge], 0, 8'h11);
+      send(s_edge, m_rcv[s_edge], 10, 8'h18);
+      quiesce();
+      send(s_edge, m_rcv[s_edge] - 32'd21, 20, 8'h19);
+      quiesce();
+    end
+    glb_cfg.rcv_window = 16'd2048;
+    glb_cfg.wscale     = 4'd7;
+    open(s_ahead, 32'hFFFF_FF80);
+    foreach (ahead[i]) begin
+      send(s_ahead, m_rcv[s_ahead] + 32'(ahead[i]), 0, 8'h11);
+      quiesce();
+    end
+    send(s_ahead, m_rcv[s_ahead], 200, 8'h18);
+    quiesce();
+    foreach (holes[i]) begin
+      int h = holes[i];
+      int n = sizes[i];
+      open(s_hole, 32'h0600_0000 + 32'(i) * 32'h1_0000);
+      send(s_hole, m_rcv[s_hole] + 32'(h), n, 8'h19);
+      quiesce();
+      send(s_hole, m_rcv[s_hole], h, 8'h18);
+      quiesce();
+      send(s_hole, m_rcv[s_hole], 0, 8'h11);
+      quiesce();
+    end
+    settle("fin take");
+  endtask
+
+  // Bytes stored above a FIN are never delivered, and the event that takes
+  // the FIN frees the slots of its session for every other session.
+  task automatic test_fin_above_stored();
+    int s = 7;
+    int s_other = 17;
+    int fin_at[4] = '{1, 120, 300, 64};
+    int above[4] = '{300, 1, 90, 200};
+    int gaps[4] = '{1, 0, 1, 0};
+    for (int round = 0; round < 4; round++) begin
+      int L = fin_at[round];
+      int M = above[round];
+      int gap = gaps[round];
+      open(s, 32'h0700_0000 + 32'(round) * 32'h1_0000);
+      send(s, m_rcv[s] + 32'(L + gap), M, 8'h18);
+      if (round == 3) begin
+        send(s, m_rcv[s] + 32'(L - 10), 20, 8'h18);
+        send(s, m_rcv[s] + 32'(L + 600), 20, 8'h18);
+      end
+      quiesce();
+      send(s, m_rcv[s], L, 8'h19);
+      quiesce();
+      if (m_next_byte[s] != m_rcv[s] - 32'd1) begin
+        fail($sformatf("fin above stored: s%0d delivered up to %h", s, m_next_byte[s]));
+      end
+      send(s, m_rcv[s], 40, 8'h18);
+      quiesce();
+    end
+    open(s_other, 32'h1100_0000);
+    for (int k = 1; k <= 8; k++) begin
+      send(s_other, m_rcv[s_other] + 32'(k * 200), 100, 8'h18);
+    end
+    quiesce();
+    close(s_other);
+    close(s);
+    settle("fin above stored");
+  endtask
+
+  // In a synchronized state a segment without ACK is dropped after the
+  // acceptability test, and the same bytes with ACK are delivered once.
+  task automatic test_no_ack();
+    int s = 18;
+    open(s, 32'h1200_0000);
+    for (int len = 1; len <= 300; len += 299) begin
+      send(s, m_rcv[s], len, 8'h08);
+      send(s, m_rcv[s] + 32'd500, len, 8'h08);
+      send(s, m_rcv[s], len, 8'h09);
+      send(s, m_rcv[s], 0, 8'h01);
+      send(s, m_rcv[s] - 32'd4000, len, 8'h08);
+      quiesce();
+      send(s, m_rcv[s], len, 8'h18);
+      quiesce();
+    end
+    sess_state[s] = TCP_CLOSE_WAIT;
+    send(s, m_rcv[s], 30, 8'h00);
+    send(s, m_rcv[s], 30, 8'h10);
+    settle("no ack");
+    sess_state[s] = TCP_ESTABLISHED;
+  endtask
+
   task automatic test_control();
     int s = 40;
     sess_state[s] = TCP_SYN_SENT;
@@ -648,7 +763,8 @@ module tb_tcp_rx;
   typedef enum int {
     RACE_CLOSE,
     RACE_OPEN,
-    RACE_CLOSE_STORED
+    RACE_CLOSE_STORED,
+    RACE_CLOSE_FIN
   } race_e;
 
   task automatic race(int s, race_e kind, int k);
@@ -657,6 +773,7 @@ module tb_tcp_rx;
     logic         [31:0] r_event;
     logic         [31:0] r_final;
     logic         [31:0] seq;
+    bit                  fin = (kind == RACE_CLOSE_FIN);
     tmb_rx_desc_t        d;
     tmb_rx_ctl_t         c;
     tmb_seg_t            e;
@@ -667,7 +784,7 @@ module tb_tcp_rx;
     open(s, r0);
     quiesce();
     seq = (kind == RACE_CLOSE_STORED) ? r0 + 32'd200 : r0;
-    d = make_desc(s, seq, 64, 8'h18);
+    d = make_desc(s, seq, 64, fin ? 8'h19 : 8'h18);
     c = '{
         session: SESSION_W'(s),
         op: (kind == RACE_OPEN) ? RXCTL_OPEN : RXCTL_CLOSE,
@@ -693,13 +810,17 @@ module tb_tcp_rx;
       e.accepted = 1'b0;
       e.ack_req  = ACKREQ_DUP;
       exp_stat[ST_RX_UNACCEPTABLE]++;
+    end else if (fin) begin
+      // A killed event keeps its decision but takes no FIN
+      e.ack_req  = ACKREQ_NOW;
+      e.fin_take = !killed;
     end else begin
       e.ack_req = ACKREQ_DELAYED;
     end
 
     // rcv_nxt of the copy when the event leaves, four cycles after H4
     if (kind == RACE_OPEN) r_event = (k <= 3) ? r1 : r0 + 32'd64;
-    else r_event = delivered ? r0 + 32'd64 : r0;
+    else r_event = delivered ? r0 + 32'd64 + 32'(fin) : r0;
     r_final = (kind == RACE_OPEN) ? r1 : r_event;
 
     exp_seg.push_back(e);
@@ -728,7 +849,8 @@ module tb_tcp_rx;
     end
     quiesce();
 
-    if (rx_mirror[s] != '{rcv_nxt: r_final, fin_rcvd: 1'b0}) begin
+    // Only a FIN taken after the CLOSE stays received
+    if (rx_mirror[s] != '{rcv_nxt: r_final, fin_rcvd: fin && k < 0}) begin
       fail($sformatf(
            "race s%0d kind %0d k %0d: rcv_nxt %h, expected %h",
            s,
@@ -782,9 +904,9 @@ module tb_tcp_rx;
       63
     };
     int n = 0;
-    for (int kind = 0; kind < 3; kind++) begin
+    for (int kind = 0; kind < 4; kind++) begin
       for (int k = -2; k <= 6; k++) begin
-        race(sessions[n], race_e'(kind), k);
+        race(sessions[n%sessions.size()], race_e'(kind), k);
         n++;
       end
     end
@@ -1004,6 +1126,9 @@ module tb_tcp_rx;
     test_reorder_full();
     test_window_edge();
     test_wrap();
+    test_fin_take();
+    test_fin_above_stored();
+    test_no_ack();
     test_control();
     test_control_race();
     test_header_rate();
