@@ -384,11 +384,11 @@ cases listed below.
      - ``rxp`` held low while 32 payload and 32 header-only descriptors pass,
        worst interval 6 cycles
    * - connect rate
-     - A hole filled ahead of 0 to 3 stored segments, sent highest first,
-       with one more stored segment beyond a gap. The next descriptor must
-       be taken within 6 cycles plus 5 for each connected segment
-       (interface section 12.5.4), and was taken after 6, 11, 16 and 21
-       cycles
+     - A hole filled ahead of 0 to 7 stored segments, sent highest first,
+       with one more stored segment beyond a gap, so that 7 fill all eight
+       slots. The next descriptor must be taken within 6 cycles plus 5 for
+       each connected segment (interface section 12.5.4), and was taken
+       after 6, 11, 16, 21, 26, 31, 36 and 41 cycles
    * - reset
      - Reset with payload in flight, OPEN in the first cycle after release
    * - first cycle

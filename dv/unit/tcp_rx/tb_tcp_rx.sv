@@ -871,6 +871,12 @@ module tb_tcp_rx;
       sess_state[s] = TCP_CLOSED;
     end
     m_fin[s] = 0;
+
+    // A segment stored after the change holds a slot until the next CLOSE
+    if (kind == RACE_CLOSE_STORED && judged_after) begin
+      close(s);
+      quiesce();
+    end
   endtask
 
   task automatic test_control_race();
@@ -950,13 +956,17 @@ module tb_tcp_rx;
   // A descriptor whose segment connects k stored segments takes 6 cycles plus
   // 5 for each of them before the next descriptor is taken. The stored
   // segments are sent from the highest down, so slot order differs from
-  // sequence order, and one more segment beyond a gap must not count.
+  // sequence order, and one more segment beyond a gap must not count. Seven
+  // connected segments and the one beyond fill all eight slots.
   task automatic test_connect_rate();
     int s_ack = 16;
     int len = 100;
+    int sessions[8] = '{12, 13, 14, 15, 21, 22, 23, 25};
     open(s_ack, 32'h1600_0000);
-    for (int k = 0; k <= 3; k++) begin
-      int                  s = 12 + k;
+    // Slots that earlier tests left stored are freed first
+    while (m_slots.size() != 0) close(m_slots[0].session);
+    for (int k = 0; k <= 7; k++) begin
+      int                  s = sessions[k];
       int                  interval;
       int                  limit = 6 + 5 * k;
       logic         [31:0] base;
@@ -968,6 +978,9 @@ module tb_tcp_rx;
       for (int j = k; j >= 1; j--) begin
         send(s, base + 32'(j * len), len);
         quiesce();
+      end
+      if (m_slots.size() != k + 1) begin
+        fail($sformatf("connect rate: %0d segments stored, expected %0d", m_slots.size(), k + 1));
       end
       accept_cycles = {};
       d = make_desc(s, base, len, 8'h18);
