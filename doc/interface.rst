@@ -595,8 +595,8 @@ withdrawn from the scheduler when it had already been offered.
 The turn of an order is a cycle O in which the frame builder is free and the
 start order of section 3.4 names the order in O.
 
-An offered order whose class's priority is paused in ``pause_prio`` of cycle
-t-1 is withdrawn in cycle t, when ``spec_abort`` names its context, and waits
+An offered order whose frame's priority (the PCP it carries, section 6.5) is
+paused in ``pause_prio`` of cycle t-1 is withdrawn in cycle t, when ``spec_abort`` names its context, and waits
 again as in section 3.4. The scheduler reads the same pause for a grant in
 cycle t (section 5.3.2), so it never grants an offer that is being withdrawn.
 Nothing is reported for a withdrawn offer, and the STALE count goes on.
@@ -632,7 +632,8 @@ The htx stream carries Ethernet frames from the host to the wire. A frame runs
 from the destination address to the end of the payload, untagged and without
 FCS. ``htx_tuser`` must be constant over the frame and is taken with its last
 beat. Its tag_mode, vid and svid select the tags that tmb_tag inserts, and its
-urgency selects the PCP, DEI and DSCP from the urgency table (section 6.3).
+urgency selects the PCP, DEI and DSCP from the urgency table (section 6.3) of
+the cycle given in section 6.5.
 
 Frames are kept in a FIFO of 4,096 bytes and 32 frames, and ``htx_tready`` is
 low while either is full. A frame is offered to the scheduler only once its
@@ -913,7 +914,8 @@ the frame started in lane 4 and /T/ is in lanes 4 to 7. A new pause frame
 replaces the remaining time. The scheduler reads ``pause_prio`` in the cycle
 before a grant, so a frame of a paused priority can still be granted in the
 cycle in which ``pause_prio`` rises, and a frame of a released priority is
-granted from the cycle after ``pause_prio`` falls.
+granted from the cycle after ``pause_prio`` falls. The priority of a frame is
+the PCP it carries (section 6.5), also for an untagged frame.
 A quanta of 0 releases the priority at once. Setting the pause mode to off
 releases every priority.
 
@@ -1340,7 +1342,8 @@ RO is RW.
      - 2:0
      - PCP
      - c
-     - PCP of tags inserted for class c, and the priority paused for it
+     - PCP of the frames of class c, in their tags and as the priority whose
+       pause holds them (section 6.5)
    * - URGENCY[c]
      - 3
      - DEI
@@ -1801,6 +1804,45 @@ access cycle is R or earlier therefore decides the order, and a write whose
 last access cycle is R+1 or later does not. A change of template keeps the
 setting taken at admission. TS_EN and WS_EN are used when the SYN is built, so
 a change applies at the next open.
+
+The PCP, DEI and DSCP of a frame are the URGENCY entry (section 6.3) of the
+frame's class as it stands in one cycle, which depends on the source as
+listed below. The class itself (CTRL_URGENCY for ARP and ICMP frames) is taken
+in the same cycle. The frame keeps these values to the wire, so a later write
+of URGENCY or CTRL changes neither its tags, its DSCP nor the priority whose
+pause holds it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Class
+     - URGENCY entry of the cycle
+   * - Order frame
+     - urgency of the request
+     - O, the cycle in which the frame is offered. A write whose last access
+       cycle is O-1 or earlier is used, and a write whose last access cycle is
+       O or later is not
+   * - Retransmitted frame (section 11.1)
+     - MODE.URGENCY
+     - The cycle after the request is accepted, in which the range is
+       clipped and the addresses are taken
+   * - Control segment (section 10.3)
+     - MODE.URGENCY
+     - The cycle in which its build starts, in which its sequence numbers
+       and addresses are also taken
+   * - ARP request (section 11.3.6)
+     - CTRL_URGENCY
+     - The cycle in which its build starts, two cycles before it is offered to
+       the scheduler, when LOCAL_MAC and LOCAL_IP are also taken
+   * - ARP or ICMP echo reply (section 11.5)
+     - CTRL_URGENCY
+     - The cycle before it is offered to the scheduler
+   * - Host frame (section 4.2)
+     - urgency of ``htx_tuser``
+     - The cycle in which its first beat enters the four-beat output buffer
+       of the host FIFO, at least one cycle before it is offered to the
+       scheduler
 
 A write to CMD sends its command to tmb_tcp_state and completes when the
 command has been taken. The command is offered from the second access cycle
@@ -2937,9 +2979,9 @@ listed below. H is 54 bytes, or 66 when the session negotiated timestamps.
 
 rcv_nxt, the window, the timestamps and the addresses are the values in the
 cycle after the request is accepted. The frame length is H + P, padded with
-zero bytes to 60. Both checksums are correct. The descriptor carries the
-session's urgency class, tag mode and VLAN IDs, so the frame is tagged like
-the session's order frames.
+zero bytes to 60. Both checksums are correct. The frame is tagged like the
+session's order frames, with the tag mode and VLAN IDs of its build and the
+URGENCY entry of the session's class given in section 6.5.
 
 A request whose range lies wholly below snd_una, or is empty after clipping,
 produces no frame. A range that snd_una passes in full after the request but
@@ -3155,9 +3197,9 @@ each request frame is built.
 A request is a 60-byte frame whose bytes are listed below. It is sent with
 the urgency class CTRL_URGENCY. It carries the tags of the entry's VLAN
 (none, a C-tag, or an S-tag followed by a C-tag, as tmb_tag inserts them for
-a session of that VLAN), with PCP and DEI from the urgency table of
-CTRL_URGENCY. Every request of the entry, refreshes included, carries these
-tags.
+a session of that VLAN), with PCP and DEI from the urgency table entry of
+CTRL_URGENCY of the cycle given in section 6.5. Every request of the entry,
+refreshes included, carries these tags.
 
 .. list-table::
    :header-rows: 1
@@ -3464,12 +3506,13 @@ tmb_ctl_proto on ``ctl_rx``, before the request leaves its slot.
 ---------------------
 
 A reply leaves on the VLAN of its request, because the request's tags,
-including their PCP and DEI, are copied into the reply unchanged. The
-descriptor carries the urgency class CTRL_URGENCY and no tag insertion, so
-the urgency table's PCP and DEI are not applied to the tags. With DSCP_EN set,
-tmb_tag rewrites the DSCP of an untagged ICMP reply from the table entry of
-CTRL_URGENCY and updates its IP header checksum. The DSCP of a tagged ICMP
-reply is the request's.
+including their PCP and DEI, are copied into the reply unchanged. The reply
+takes the URGENCY entry of CTRL_URGENCY in the cycle before it is offered to
+the scheduler (section 6.5), and no tag is inserted, so the entry's PCP and DEI
+are not applied to the tags. The entry's PCP is the priority whose pause holds
+the reply. With DSCP_EN set, tmb_tag rewrites the DSCP of an untagged ICMP
+reply with the entry's DSCP and updates its IP header checksum. The DSCP of a
+tagged ICMP reply is the request's.
 
 11.6 Capacity, drops and latency
 --------------------------------

@@ -344,9 +344,10 @@ package tmb_pkg;
   } tmb_class_e;
 
   // Frame descriptor presented with beat 0. len counts bytes before tagging
-  // and without FCS.
+  // and without FCS. prio holds the urgency table entry of the frame's
+  // configuration cycle, which tags, DSCP and the pause gate all use.
   typedef struct packed {
-    logic [URG_W-1:0]     urgency;
+    tmb_urgency_t         prio;
     tmb_tag_mode_e        tag_mode;
     logic [11:0]          vid;
     logic [11:0]          svid;

@@ -212,8 +212,9 @@ taken in step 0.
 ------------
 
 A reply is offered when its slot is ready. The descriptor carries the frame
-length of the request, ``urgency = glb_cfg.ctrl_urgency`` and
-``tag_mode = TAG_NONE``, because any tags are already in the frame. Beats 0
+length of the request, ``prio = glb_cfg.urgency[glb_cfg.ctrl_urgency]`` of the
+offer cycle and ``tag_mode = TAG_NONE``, because any tags are already in the
+frame. Beats 0
 to 10 come from the slot. Beat k from 11 on is read from the buffer one cycle
 before it is loaded, which is safe because ready stays high once beat 0 has
 transferred. The slot and its buffer space are released, and
@@ -293,7 +294,8 @@ just been bound to is never taken as a victim.
 The request slot holds the address and tags of one request. tmb_arp_req_tx
 takes it, latches the local MAC and IP, and streams the 60-byte frame of
 interface section 11.3.6 as eight beats with descriptor length 60, the
-urgency class CTRL_URGENCY and the entry's tags for tmb_tag to insert.
+urgency table entry of CTRL_URGENCY (taken with the local MAC and IP) and the
+entry's tags for tmb_tag to insert.
 
 4.3 Output
 ----------
@@ -385,7 +387,7 @@ request right after release.
 
 The ARP part drives lookups and the in-use vector as tmb_host would and
 compares every request byte-for-byte with the frame of interface section
-11.3.6, with its descriptor (length, urgency, tags). It checks a miss with
+11.3.6, with its descriptor (length, urgency table entry, tags). It checks a miss with
 one tagged request within 56 cycles, the answer's RESOLVED event and MAC, a
 hit, two lookups of one address sharing an entry and its one request, three
 lost requests 20 to 78 cycles apart followed by FAILED and no further

@@ -461,9 +461,17 @@ pick and their AND-OR takes the complement. The offer enable compares
 pick_now with one copy and reaches only the state, beat count, phase and
 context registers of the builder and the state of the contexts.
 
-An offered context whose class is paused in pause_q is withdrawn (pause_wd):
-tmb_spec_dec names it on spec_abort in that cycle, the builder drops the
-offer, and the context returns to queued.
+The builder loads ``spec_desc.prio`` with the urgency table entry of the
+load's class in the load cycle O. It reads the table from the unit's
+``glb_cfg`` port and not from the local copy, which shows a write one cycle
+late, so a write whose last access cycle is O-1 is taken and one in O is not
+(interface section 6.5). The select is the load's class after the load
+AND-OR and meets only the 8:1 select of the table into ten flops.
+
+An offered context whose priority (``spec_desc.prio.pcp`` of the builder) is
+paused in pause_q is withdrawn (pause_wd): tmb_spec_dec names it on
+spec_abort in that cycle, the builder drops the offer, and the context
+returns to queued.
 The scheduler reads pause_prio of the cycle before its grant, which is
 pause_q of the grant cycle, so it never picks an offer that is being
 withdrawn. On an idle port it picks the order source ahead when no frame is
@@ -473,7 +481,10 @@ spec_valid low in that cycle (offer_hold), and a ready raised by the early
 pick grants nothing (a_pause_no_grant). Without the withdrawal an order admitted in the
 cycle after its pause rose, or picked in the cycle in which its pause rose,
 would hold the builder until the pause ended, and every later order of an
-unpaused class with it. pause_wd is formed from registers only.
+unpaused class with it. pause_wd is formed from registers only. The queued
+orders are picked by the PCP of their class in the table as it stands, and
+only the offer is tested against the PCP it carries, which is the one the
+scheduler gates on.
 
 The order of starts is that of an unregistered pick, but a pick that changes
 from cycle t to t+1 holds the offer in t+1. The cycles that move against the
@@ -1259,8 +1270,9 @@ returns to zero. A second run with seven orders releases the queue with ready
 asserted on 40 % of the cycles. The case fails when the shift of the queue
 drops the valid bit of the second entry.
 
-The scheduler stand-in does not grant an offer whose class was paused in the
-cycle before, as interface section 5.3.2 states for the scheduler. The pause
+The scheduler stand-in does not grant an offer whose priority (the PCP in
+spec_desc) was paused in the cycle before, as interface section 5.3.2 states
+for the scheduler. The pause
 admission case holds the pause of one class for one cycle, one cycle before,
 in and one cycle after the request's cycle 0, and only the pause in cycle 0
 must refuse the request (PAUSED). The paused-offer case raises a pause of 40
@@ -1273,6 +1285,12 @@ pause rising one cycle before the pick (the cycle of the frame's last beat),
 in it, three cycles after it (the cycle before the grant that the inter-frame
 gap allows) and four cycles after it. The younger order must start first in
 the first three runs and the older one in the last. All cases pass.
+
+The urgency-cycle case requests an order of class 3 on an idle port, so its
+load cycle O is the cycle after the request, and inverts the table entry of
+class 3 on ``glb_cfg`` from cycle O in one run and from O+1 in the other. The
+descriptor granted in O+1 must carry the new entry in the first run and the
+old one in the second.
 
 9 Timing
 ========
@@ -1356,7 +1374,7 @@ below.
        next cycle
    * - tmb_spec_ctx to tmb_spec_dec
      - pause_wd
-     - From registers (offered state, pause_q, urgency table) into
+     - From registers (offered state, pause_q, the builder's PCP) into
        spec_abort
 
 The paths that cross the budget by design are listed below.

@@ -18,9 +18,10 @@ tmb_tx_sched sends to the MAC.
 2.1 Tags
 --------
 
-The tag mode comes from ``desc.tag_mode`` and the priority fields from the
-urgency table entry ``glb_cfg.urgency[desc.urgency]``, both latched with beat
-0. The inserted bytes are listed below. TCI is PCP (3 bits), DEI (1 bit) and
+The tag mode comes from ``desc.tag_mode`` and the priority fields from
+``desc.prio``, both latched with beat 0. ``desc.prio`` is the urgency table
+entry that the source took in the frame's configuration cycle (interface
+section 6.5), and tmb_tag does not read the table. The inserted bytes are listed below. TCI is PCP (3 bits), DEI (1 bit) and
 VID (12 bits), big-endian.
 
 .. list-table::
@@ -78,7 +79,7 @@ gap puts at least two cycles between frames at the tagger. Lanes beyond
 ========================
 
 When ``glb_cfg.dscp_en`` is set and bytes 12 and 13 of the untagged input are
-0x0800, the TOS byte (input byte 15, beat 1) becomes the urgency entry's DSCP
+0x0800, the TOS byte (input byte 15, beat 1) becomes ``desc.prio.dscp``
 above the original two ECN bits. In the same cycle the one's complement
 difference ~m + m' of the 16-bit word at bytes 14 and 15 is registered. At
 beat 3 the header checksum (input bytes 24 and 25) is replaced by
@@ -155,7 +156,7 @@ The unit testbench (dv/unit/tag) builds the expected frame with a reference
 model that inserts the tags byte by byte and recomputes the IPv4 header
 checksum from scratch. It checks every output byte and the timing of every
 output beat. The runs are listed below. They were run with
-``scripts/run_unit_tests.sh build/unit tag`` and all pass (1,587 frames, 326
+``scripts/run_unit_tests.sh build/unit tag`` and all pass (1,683 frames, 341
 ending in the last lane).
 
 .. list-table::
@@ -179,6 +180,11 @@ ending in the last lane).
    * - Abort
      - Each tag mode, abort at every beat and in the extra beat's cycle,
        followed by a frame of another context
+   * - Table change
+     - 96 IPv4 frames with a C-tag or an S-tag pair. The descriptor holds the
+       class's table entry, the entry is inverted before beat 0 and the whole
+       table is rewritten inside the frame, and the frame must carry the
+       descriptor's PCP, DEI and DSCP
    * - Back to back
      - 300 frames of up to 1,514 bytes with two idle cycles between them
    * - Reset

@@ -62,14 +62,12 @@ listed below, highest first.
 
 A source requests when its valid is high, its head frame is not paused and
 its bucket allows a start. A head frame is paused when ``desc.no_pause`` is
-clear and ``pause_prio[glb_cfg.urgency[desc.urgency].pcp]`` is set. The PCP
-of every urgency class is copied into a one-hot flop table every cycle (all
-zero in reset), so
-the lookup is an AND-OR with ``pause_prio`` and an 8:1 select by
-``desc.urgency``. A change of the urgency table reaches the pick one cycle
-after it reaches ``glb_cfg``, and a change of ``pause_prio`` reaches it in
-the same cycle, so the grant that follows the pick sees the pause state of
-the cycle before. Inside
+clear and ``pause_prio[desc.prio.pcp]`` is set. ``desc.prio`` is the urgency
+table entry that the source took for the frame (interface section 6.5), so
+the gate is an 8:1 select of ``pause_prio`` by a descriptor field, and a
+later write of the urgency table moves no frame to another priority. A change
+of ``pause_prio`` reaches the pick in the same cycle, so the grant that
+follows the pick sees the pause state of the cycle before. Inside
 the CTRL class, ctrl and arp take turns when both request. A turn flag is set
 by a ctrl grant and cleared by an arp grant, and the flagged source wins a tie.
 A paused or empty class never blocks a lower one.
@@ -88,10 +86,10 @@ eligible frame in S-1 and was not being served, with the arp and ctrl turn
 applied. An order offer counts only without an abort in S-1, because the
 source may withdraw it. With no such offer the order source is picked when
 it offers no frame, so a new order frame still starts in the cycle it is
-offered. tmb_spec_tx offers a frame only when its class was not paused in the
-cycle before the grant, and withdraws one whose class was (interface section
-3.6), so this pick needs no pause test and a pause of another class does not
-delay an order. The rules that follow from the one-cycle pick are listed below.
+offered. tmb_spec_tx offers a frame only when its priority was not paused in
+the cycle before the grant, and withdraws one whose priority was (interface
+section 3.6), so this pick needs no pause test and a pause of another
+priority does not delay an order. The rules that follow from the one-cycle pick are listed below.
 
 .. list-table::
    :header-rows: 1

@@ -275,7 +275,7 @@ in any cycle.
 ----------------
 
 The scheduler is proved at full size with all six sources. Descriptors, beats,
-the urgency table, ``pause_prio``, ``mac_start_ok``, ``mac_decide``,
+``pause_prio``, ``mac_start_ok``, ``mac_decide``,
 ``spec_commit`` and the abort port are free inputs. The ``ok`` outputs of the
 three token buckets are cut and become free inputs, so the proof holds for
 every bucket state. A frame is open from its first taken beat until its last
@@ -314,14 +314,9 @@ within the bound for any ``FRAME_BEATS`` of 3 or more.
 Frames offered back to back are unaffected, so the bound is unchanged and
 costs the link no cycle against its busy target.
 
-The urgency table reaches the grant through a flop copy, one cycle after it
-reaches ``glb_cfg``, while ``pause_prio`` reaches it in the same cycle. The
-property therefore tests the pause of the order frame against the table of
-the previous cycle, and it does not count the first cycle after reset, in
-which no earlier table exists. Read against the current table, the bound
-fails by one cycle when the table changes: the scheduler still sees the
-order frame as paused, grants another frame, and the order frame waits for
-all of it.
+The property tests the pause of the order frame against the PCP in its
+descriptor (``desc.prio.pcp``), the priority the scheduler gates on, so the
+urgency table is not an input of the proof.
 
 Further assertions tie the open frame to ``busy_q``, ``current_q`` and
 ``current_ctx_q`` and keep its beat count below ``FRAME_BEATS``. They also
@@ -585,8 +580,8 @@ without the rate in ``tmb_tx_bucket``, one flipped output bit at count 7 in
 ``tmb_crc32_step``, a divider step of two in the timer tick base, a grant
 that ignores ``busy_q``, an abort matched against the beat instead of the
 open frame, an order source that yields to a host frame, a grant without
-the hold-off on ``tx_start_valid`` and a pause test on the current urgency
-table instead of its copy in ``tmb_tx_sched``, an expiry one tick early in ``tmb_timer`` (caught by the
+the hold-off on ``tx_start_valid`` and a pause test through the current
+urgency table instead of the descriptor's PCP in ``tmb_tx_sched``, an expiry one tick early in ``tmb_timer`` (caught by the
 6-cycle tick proof only), and an AND in place of one XOR tree of
 ``tmb_crc32_step`` at count 3 (caught by the linearity check). For the
 ingress buffer, a room check that admits a 257th word and a commit one word

@@ -714,7 +714,7 @@ module tmb_cover_top
   c_pause_one_priority :
   cover property (@(posedge clk) disable iff (!rst_sync_n)
       ctrl_valid && ctrl_ready && ctrl_beat.first && pause_prio != '0 &&
-      !pause_prio[glb_cfg.urgency[ctrl_desc.urgency].pcp]);
+      !pause_prio[ctrl_desc.prio.pcp]);
 
   // ===========================================================================
   // Reset with a frame on XGMII receive

@@ -29,7 +29,6 @@ module tmb_tx_sched_props
   localparam int SRC_SPEC = 1;
   localparam int BEAT_CNT_W = $clog2(FRAME_BEATS + 1);
   localparam int WAIT_W = BEAT_CNT_W + 1;
-  localparam int PCP_W = 3;
 
   logic          [SOURCES-1:0] src_ready;
   // Start notice and statistics are not part of these properties.
@@ -183,26 +182,11 @@ module tmb_tx_sched_props
   logic                             spec_eligible;
   logic                             spec_waiting;
   logic [    WAIT_W-1:0]            wait_q;
-  logic                             table_valid_q;
-  logic [(1<<URG_W)-1:0][PCP_W-1:0] pcp_q;
 
-  // An urgency table change reaches the grant one cycle later, so the pause
-  // test reads the table of the previous cycle. The first cycle after reset
-  // has no such table and is not counted.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      table_valid_q <= 1'b0;
-      pcp_q         <= '0;
-    end else begin
-      table_valid_q <= 1'b1;
-      for (int urg = 0; urg < (1 << URG_W); urg++) pcp_q[urg] <= glb_cfg.urgency[urg].pcp;
-    end
-  end
-
-  assign spec_paused = !src_desc[SRC_SPEC].no_pause &&
-      pause_prio[pcp_q[src_desc[SRC_SPEC].urgency]];
+  // The pause test reads the priority the offered frame carries
+  assign spec_paused = !src_desc[SRC_SPEC].no_pause && pause_prio[src_desc[SRC_SPEC].prio.pcp];
   assign start_allowed = mac_start_ok && (spec_abort.select == '0) && ((mac_decide & ~spec_commit) == '0);
-  assign pick_cond = table_valid_q && src_valid[SRC_SPEC] && !src_ready[SRC_SPEC] && !spec_paused &&
+  assign pick_cond = src_valid[SRC_SPEC] && !src_ready[SRC_SPEC] && !spec_paused &&
       start_allowed && !src_valid[SRC_MACCTL];
 
   always_ff @(posedge clk or negedge rst_n) begin

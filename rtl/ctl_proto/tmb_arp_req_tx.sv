@@ -111,7 +111,7 @@ module tmb_arp_req_tx
       local_ip_q       <= glb_cfg.local_ip;
       target_ip_q      <= req.ip;
       tx_desc          <= '0;
-      tx_desc.urgency  <= glb_cfg.ctrl_urgency;
+      tx_desc.prio     <= glb_cfg.urgency[glb_cfg.ctrl_urgency];
       tx_desc.tag_mode <= req.tags.tag_mode;
       tx_desc.vid      <= req.tags.vid;
       tx_desc.svid     <= req.tags.svid;

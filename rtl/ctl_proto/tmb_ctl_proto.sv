@@ -565,7 +565,7 @@ module tmb_ctl_proto
     end
     if (offer) begin
       reply_desc          <= '0;
-      reply_desc.urgency  <= glb_cfg.ctrl_urgency;
+      reply_desc.prio     <= glb_cfg.urgency[glb_cfg.ctrl_urgency];
       reply_desc.tag_mode <= TAG_NONE;
       reply_desc.len      <= slot_len[head];
     end

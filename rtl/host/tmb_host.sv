@@ -301,6 +301,7 @@ module tmb_host
   ) u_txfifo (
       .clk       (clk),
       .rst_n     (rst_n),
+      .glb_cfg   (glb_cfg),
       .htx_tvalid(htx_tvalid),
       .htx_tready(htx_tready),
       .htx_tdata (htx_tdata),

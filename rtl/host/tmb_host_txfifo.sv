@@ -12,6 +12,7 @@ module tmb_host_txfifo
 ) (
     input  logic                 clk,
     input  logic                 rst_n,
+    input  tmb_glb_cfg_t         glb_cfg,
     input  logic                 htx_tvalid,
     output logic                 htx_tready,
     input  logic          [63:0] htx_tdata,
@@ -298,7 +299,8 @@ module tmb_host_txfifo
     end
   end
 
-  // Prefetched beat
+  // Prefetched beat. The frame takes the urgency entry of the cycle its first
+  // beat enters the prefetch FIFO, because only beat 0's descriptor is read.
   always_comb begin
     pf_in               = '0;
     pf_in.beat.data     = iss_pad_q ? '0 : ram_rdata;
@@ -306,7 +308,7 @@ module tmb_host_txfifo
     pf_in.beat.first    = iss_first_q;
     pf_in.beat.last     = iss_last_q;
     pf_in.desc.len      = rd_len_q;
-    pf_in.desc.urgency  = rd_user_q.urgency;
+    pf_in.desc.prio     = glb_cfg.urgency[rd_user_q.urgency];
     pf_in.desc.vid      = rd_user_q.vid;
     pf_in.desc.svid     = rd_user_q.svid;
     pf_in.desc.no_pause = 1'b0;
@@ -337,6 +339,10 @@ module tmb_host_txfifo
   assign host_beat  = pf_out.beat;
   assign host_desc  = pf_out.desc;
   assign pf_pop     = host_valid && host_ready;
+
+  // Urgency table only
+  logic unused_cfg;
+  assign unused_cfg = ^glb_cfg;
 
   // ===========================================================================
   // Assertions

@@ -84,7 +84,7 @@ module tmb_retx_builder
     tmb_tag_mode_e    tag_mode;
     logic [11:0]      vid;
     logic [11:0]      svid;
-    logic [URG_W-1:0] urgency;
+    tmb_urgency_t     prio;
     logic [15:0]      local_port;
     logic             ts_ok;
     logic [31:0]      ts_recent;
@@ -249,7 +249,7 @@ module tmb_retx_builder
       snap.tag_mode   <= sel_cfg.tag_mode;
       snap.vid        <= sel_cfg.vid;
       snap.svid       <= sel_cfg.svid;
-      snap.urgency    <= sel_cfg.urgency;
+      snap.prio       <= glb_cfg.urgency[sel_cfg.urgency];
       snap.local_port <= sel_mirror.local_port;
       snap.ts_ok      <= sel_mirror.ts_ok;
       snap.ts_recent  <= sel_mirror.ts_recent;
@@ -484,7 +484,7 @@ module tmb_retx_builder
   always_ff @(posedge clk) begin
     if (offer_go) begin
       retx_desc          <= '0;
-      retx_desc.urgency  <= snap.urgency;
+      retx_desc.prio     <= snap.prio;
       retx_desc.tag_mode <= snap.tag_mode;
       retx_desc.vid      <= snap.vid;
       retx_desc.svid     <= snap.svid;

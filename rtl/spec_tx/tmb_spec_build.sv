@@ -16,6 +16,8 @@ module tmb_spec_build
     // verilator lint_off UNUSEDSIGNAL
     input  tmb_glb_cfg_t                                      glb_cfg,
     // verilator lint_on UNUSEDSIGNAL
+    // Urgency table of this cycle, ahead of the unit's copy of glb_cfg
+    input  tmb_urgency_t   [           7:0]                   urgency_now,
     input  logic           [          31:0]                   ts_now,
     // State for the load and grant formed in tmb_spec_ctx, and the load
     output logic                                              state_idle,
@@ -559,7 +561,7 @@ module tmb_spec_build
       fsel_valid_q   <= '0;
       patch_en_q     <= '0;
       txd_q          <= '0;
-      txd_q.urgency  <= load.urgency;
+      txd_q.prio     <= urgency_now[load.urgency];
       txd_q.tag_mode <= load.hdr.tag_mode;
       txd_q.vid      <= load.hdr.vid;
       txd_q.svid     <= load.hdr.svid;

@@ -79,6 +79,7 @@ module tmb_spec_ctx
     input  logic                                          bld_first,
     output logic                                          bld_hold,
     input  logic            [    CTX_W-1:0]               bld_ctx,
+    input  logic            [          2:0]               bld_pcp,
     input  logic                                          spec_ready,
     output logic                                          load_valid,
     output tmb_spec_load_t                                load,
@@ -407,14 +408,16 @@ module tmb_spec_ctx
       .load_dec_pos(load_dec_pos)
   );
 
-  // An offer whose class is paused in pause_q is withdrawn and waits again,
-  // because the scheduler reads the same pause for its grant and would hold
-  // the builder until the pause ends. A stale, closed or window abort of the
-  // same cycle takes precedence.
+  // An offer whose priority is paused in pause_q is withdrawn and waits
+  // again, because the scheduler reads the same pause for its grant and would
+  // hold the builder until the pause ends. The priority is the PCP in the
+  // builder's descriptor, the one the scheduler gates on, and not the class's
+  // entry in the table as it stands now. A stale, closed or window abort of
+  // the same cycle takes precedence.
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
       pause_wd[c] = offered[c] && !aborted_q[c] && !stale_now[c] && !closed_now[c] &&
-                    !window_now[c] && is_paused(urg_q[c], glb_cfg.urgency, pause_q);
+                    !window_now[c] && pause_q[bld_pcp];
     end
   end
 

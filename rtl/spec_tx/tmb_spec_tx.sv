@@ -164,8 +164,10 @@ module tmb_spec_tx
   // ===========================================================================
 
   // The global registers change only on APB writes, so a local copy one cycle
-  // behind takes them off every path from the host. Fields that no logic
-  // reads are removed by synthesis.
+  // behind takes them off the paths from the host. Fields that no logic reads
+  // are removed by synthesis. The builder reads the urgency table from the
+  // port instead, because an order takes the entry in force in its load
+  // cycle, and the copy shows it one cycle late.
   tmb_glb_cfg_t                                        glb_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -342,6 +344,7 @@ module tmb_spec_tx
       .bld_first       (bld_first),
       .bld_hold        (bld_hold),
       .bld_ctx         (bld_ctx),
+      .bld_pcp         (spec_desc.prio.pcp),
       .spec_ready      (spec_ready),
       .load_valid      (load_valid),
       .load            (load),
@@ -410,6 +413,7 @@ module tmb_spec_tx
       .clk          (clk),
       .rst_n        (rst_n),
       .glb_cfg      (glb_q),
+      .urgency_now  (glb_cfg.urgency),
       .ts_now       (ts_now),
       .state_idle   (bld_idle),
       .state_last   (bld_last),

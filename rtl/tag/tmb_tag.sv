@@ -53,7 +53,6 @@ module tmb_tag
   logic          [      2:0] index;
   logic                      take;
   logic                      tail_take;
-  tmb_urgency_t              urgency;
 
   // Beat 0 starts the frame, the index saturates past the IPv4 checksum
   assign index = in_beat.first ? BEAT_HEAD : index_q;
@@ -64,7 +63,6 @@ module tmb_tag
   assign in_sel    = CONTEXTS'(1'b1) << in_beat.ctx;
   assign take      = in_valid && !(in_beat.spec && |(spec_abort.select & in_sel));
   assign tail_take = tail_valid_q && !(spec_q && |(spec_abort.select & ctx_sel_q));
-  assign urgency = glb_cfg.urgency[in_desc.urgency];
 
   // ===========================================================================
   // DSCP rewrite and incremental IPv4 checksum
@@ -243,9 +241,9 @@ module tmb_tag
         index_q  <= (index == BEAT_BODY) ? BEAT_BODY : index + 1'b1;
         if (index == BEAT_HEAD) begin
           mode_q     <= in_desc.tag_mode;
-          ctag_tci_q <= {urgency.pcp, urgency.dei, in_desc.vid};
-          stag_tci_q <= {urgency.pcp, urgency.dei, in_desc.svid};
-          dscp_q     <= urgency.dscp;
+          ctag_tci_q <= {in_desc.prio.pcp, in_desc.prio.dei, in_desc.vid};
+          stag_tci_q <= {in_desc.prio.pcp, in_desc.prio.dei, in_desc.svid};
+          dscp_q     <= in_desc.prio.dscp;
           spec_q     <= in_beat.spec;
           ctx_q      <= in_beat.ctx;
           ctx_sel_q  <= in_sel;
@@ -263,7 +261,7 @@ module tmb_tag
     end
   end
 
-  // Tag and DSCP fields only
+  // DSCP enable and tag fields only
   logic unused_cfg;
   assign unused_cfg = ^{glb_cfg, in_desc};
 

@@ -55,6 +55,7 @@ module tmb_tcp_ctrl_build
     logic [FLEN_W-1:0]         frame_len;
     logic [15:0]               ip_csum;
     logic [15:0]               tcp_csum;
+    tmb_urgency_t              prio;
     tmb_sess_cfg_t             scfg;
   } frame_t;
 
@@ -120,6 +121,7 @@ module tmb_tcp_ctrl_build
       f.src_port = p2_q.src_port;
       f.dst_port = p2_q.dst_port;
       f.window   = p2_q.window;
+      f.prio     = p2_q.prio;
       f.scfg     = p2_q.scfg;
       case (p2_q.kind)
         SEG_SYN: begin
@@ -333,7 +335,7 @@ module tmb_tcp_ctrl_build
 
   always_comb begin
     ctrl_desc          = '0;
-    ctrl_desc.urgency  = out_q.scfg.urgency;
+    ctrl_desc.prio     = out_q.prio;
     ctrl_desc.tag_mode = out_q.scfg.tag_mode;
     ctrl_desc.vid      = out_q.scfg.vid;
     ctrl_desc.svid     = out_q.scfg.svid;

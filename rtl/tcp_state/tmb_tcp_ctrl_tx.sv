@@ -405,6 +405,7 @@ module tmb_tcp_ctrl_tx
     gather.mss = glb_cfg.mss;
     gather.wscale = glb_cfg.wscale;
     gather.window = glb_cfg.rcv_window;
+    gather.prio = glb_cfg.urgency[sel_cfg.urgency];
     gather.scfg = sel_cfg;
   end
 

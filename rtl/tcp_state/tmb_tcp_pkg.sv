@@ -268,6 +268,7 @@ package tmb_tcp_pkg;
     logic [15:0]          mss;
     logic [3:0]           wscale;
     logic [15:0]          window;
+    tmb_urgency_t         prio;
     tmb_sess_cfg_t        scfg;
   } tmb_ctrl_gather_t;
 

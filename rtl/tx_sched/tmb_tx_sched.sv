@@ -58,7 +58,6 @@ module tmb_tx_sched
   localparam int SOURCES = 6;
   localparam int BUCKETS = 3;
   localparam int TAG_BYTES = 4;
-  localparam int PRIOS = 8;
 
   typedef enum logic [2:0] {
     SRC_MACCTL = 3'd0,
@@ -112,31 +111,15 @@ module tmb_tx_sched
   // Eligibility
   // ===========================================================================
 
-  logic [   SOURCES-1:0]            paused;
-  logic [   BUCKETS-1:0]            bucket_ok;
-  logic [   SOURCES-1:0]            request;
-  logic [(1<<URG_W)-1:0][PRIOS-1:0] pcp_mask_q;
-  logic [(1<<URG_W)-1:0]            urgency_paused;
+  logic [SOURCES-1:0] paused;
+  logic [BUCKETS-1:0] bucket_ok;
+  logic [SOURCES-1:0] request;
 
-  // Urgency table copy as one-hot priorities
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pcp_mask_q <= '0;
-    end else begin
-      for (int urg = 0; urg < (1 << URG_W); urg++) begin
-        pcp_mask_q[urg] <= PRIOS'(unsigned'(1)) << glb_cfg.urgency[urg].pcp;
-      end
-    end
-  end
-
-  // Paused urgency classes, then the head frame's class
+  // Pause of the priority each head frame carries
   always_comb begin
-    for (int urg = 0; urg < (1 << URG_W); urg++) begin
-      urgency_paused[urg] = |(pcp_mask_q[urg] & pause_prio);
-    end
     paused = '0;
     for (int src = int'(SRC_SPEC); src < SOURCES; src++) begin
-      paused[src] = !src_desc[src].no_pause && urgency_paused[src_desc[src].urgency];
+      paused[src] = !src_desc[src].no_pause && pause_prio[src_desc[src].prio.pcp];
     end
   end
 
@@ -387,7 +370,7 @@ module tmb_tx_sched
 
   assign stat_out = '0;
 
-  // Urgency table, pause and bucket fields only
+  // Bucket fields only
   logic unused_cfg;
   assign unused_cfg = ^glb_cfg;
 

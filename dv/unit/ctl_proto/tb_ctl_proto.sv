@@ -556,7 +556,7 @@ module tb_ctl_proto;
             fail($sformatf("reply byte %0d is %02x, expected %02x", i, got[i], e[i]));
         end
         if (int'(arp_desc.len) != e.size()) fail("desc.len");
-        if (arp_desc.urgency != glb_cfg.ctrl_urgency) fail("desc.urgency");
+        if (arp_desc.prio != glb_cfg.urgency[glb_cfg.ctrl_urgency]) fail("desc.prio");
         if (arp_desc.tag_mode != TAG_NONE) fail("desc.tag_mode");
         if (arp_desc.spec || arp_beat.spec || arp_beat.patch_en != '0) fail("spec fields set");
         replies++;
@@ -760,7 +760,7 @@ module tb_ctl_proto;
       if (r[i] != e[i]) fail($sformatf("request byte %0d is %02x, expected %02x", i, r[i], e[i]));
     end
     if (int'(d.len) != 60) fail("request desc.len");
-    if (d.urgency != glb_cfg.ctrl_urgency) fail("request desc.urgency");
+    if (d.prio != glb_cfg.urgency[glb_cfg.ctrl_urgency]) fail("request desc.prio");
     if (d.tag_mode != tags.tag_mode || d.vid != tags.vid || d.svid != tags.svid) begin
       fail("request tags");
     end
@@ -1015,6 +1015,7 @@ module tb_ctl_proto;
     glb_cfg.local_mac    = LOCAL_MAC;
     glb_cfg.local_ip     = LOCAL_IP;
     glb_cfg.ctrl_urgency = 3'd5;
+    for (int u = 0; u < 8; u++) glb_cfg.urgency[u] = '{pcp: 3'(u + 2), dei: u[0], dscp: 6'(9 * u + 4)};
     ctl_rx_valid         = 1'b0;
     ctl_rx_beat          = 'x;
     lookup_valid         = 1'b0;

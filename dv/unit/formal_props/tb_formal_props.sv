@@ -251,7 +251,7 @@ module tb_formal_props;
     src_inside[src]        = 1'b0;
     src_desc[src]          = '0;
     src_desc[src].len      = FLEN_W'(bytes);
-    src_desc[src].urgency  = URG_W'($urandom);
+    src_desc[src].prio     = tmb_urgency_t'($urandom);
     src_desc[src].tag_mode = tmb_tag_mode_e'($urandom_range(2));
     src_desc[src].no_pause = (src == 0);
     src_desc[src].spec     = (src == 1);

@@ -56,8 +56,8 @@ constexpr int HTX_USER_SVID = 3;
 constexpr int HTX_USER_VID = 15;
 constexpr int HTX_USER_TAG_MODE = 27;
 
-// tmb_txd_t: urgency[3], tag_mode[2], vid[12], svid[12], no_pause, spec,
-// ctx[2], session[SESSION_W], len[11]
+// tmb_txd_t: prio[10] (pcp[3], dei, dscp[6]), tag_mode[2], vid[12], svid[12],
+// no_pause, spec, ctx[2], session[SESSION_W], len[11]
 constexpr int TXD_LEN = 0;
 constexpr int TXD_SESSION = 11;
 constexpr int TXD_CTX = TXD_SESSION + kSessionW;
@@ -66,7 +66,7 @@ constexpr int TXD_NO_PAUSE = TXD_SPEC + 1;
 constexpr int TXD_SVID = TXD_NO_PAUSE + 1;
 constexpr int TXD_VID = TXD_SVID + 12;
 constexpr int TXD_TAG_MODE = TXD_VID + 12;
-constexpr int TXD_URGENCY = TXD_TAG_MODE + 2;
+constexpr int TXD_PRIO = TXD_TAG_MODE + 2;
 
 // tmb_txb_t: data[64], keep[8], first, last, spec, ctx[2], patch_en[4]
 constexpr int TXB_PATCH_EN = 0;
@@ -251,6 +251,15 @@ class Tb {
   bool host_offer_seen = false;
   Frame host_cur;
   uint64_t host_cur_desc = 0;
+
+  // Urgency table as written, each entry packed as in tmb_urgency_t
+  uint32_t urgency_entry[TMB_URGENCY_CLASSES] = {};
+
+  static uint32_t urgency_pack(uint32_t reg) {
+    return ((reg & TMB_URGENCY_PCP_MASK) >> TMB_URGENCY_PCP_SHIFT) << 7 |
+           ((reg & TMB_URGENCY_DEI_MASK) >> TMB_URGENCY_DEI_SHIFT) << 6 |
+           ((reg & TMB_URGENCY_DSCP_MASK) >> TMB_URGENCY_DSCP_SHIFT);
+  }
   int host_cur_beats = 0;
   std::deque<Frame> host_expect;
   int host_frames_ok = 0;
@@ -633,8 +642,9 @@ class Tb {
     uint64_t d = host_cur_desc;
     check(qget(d, layout::TXD_LEN, 11) == len, "host desc.len " + std::to_string(qget(d, 0, 11)) +
                                                     " want " + std::to_string(len));
-    check(qget(d, layout::TXD_URGENCY, 3) == qget(exp.user, layout::HTX_USER_URGENCY, 3),
-          "host desc.urgency");
+    check(qget(d, layout::TXD_PRIO, 10) ==
+              urgency_entry[qget(exp.user, layout::HTX_USER_URGENCY, 3)],
+          "host desc.prio");
     check(qget(d, layout::TXD_VID, 12) == qget(exp.user, layout::HTX_USER_VID, 12), "host desc.vid");
     check(qget(d, layout::TXD_SVID, 12) == qget(exp.user, layout::HTX_USER_SVID, 12), "host desc.svid");
     uint64_t tm = qget(exp.user, layout::HTX_USER_TAG_MODE, 2);
@@ -676,6 +686,10 @@ class Tb {
         r.rdata = top->prdata;
         r.error = top->pslverr;
         r.done = cyc;
+        if (write && !r.error && addr >= TMB_REG_URGENCY(0) &&
+            addr < TMB_REG_URGENCY(TMB_URGENCY_CLASSES) && (addr & 3u) == 0) {
+          urgency_entry[(addr - TMB_REG_URGENCY(0)) / 4u] = urgency_pack(wdata);
+        }
         cycle();
         top->psel = 0;
         top->penable = 0;
@@ -727,6 +741,9 @@ class Tb {
     top->rst_n = 0;
     top->clk = 0;
     top->eval();
+    for (unsigned c = 0; c < TMB_URGENCY_CLASSES; c++) {
+      urgency_entry[c] = urgency_pack(TMB_URGENCY_RESET(c));
+    }
     for (int i = 0; i < n; i++) {
       top->psel = (i & 1);
       top->penable = (i & 1);

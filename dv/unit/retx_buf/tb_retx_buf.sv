@@ -454,7 +454,7 @@ module tb_retx_buf;
           end
         end
         if (retx_desc.session != SESSION_W'(e.session)) fail("desc.session");
-        if (retx_desc.urgency != sess_cfg[e.session].urgency) fail("desc.urgency");
+        if (retx_desc.prio != glb_cfg.urgency[sess_cfg[e.session].urgency]) fail("desc.prio");
         if (retx_desc.tag_mode != sess_cfg[e.session].tag_mode) fail("desc.tag_mode");
         if (retx_desc.vid != sess_cfg[e.session].vid) fail("desc.vid");
         if (retx_desc.spec || retx_beat.spec || retx_beat.patch_en != '0) fail("spec fields set");
@@ -558,6 +558,7 @@ module tb_retx_buf;
     glb_cfg.local_mac  = 48'h02_00_5E_10_20_30;
     glb_cfg.local_ip   = 32'hC0A8_0A01;
     glb_cfg.rcv_window = 16'hFAF0;
+    for (int u = 0; u < 8; u++) glb_cfg.urgency[u] = '{pcp: 3'(7 - u), dei: u[1], dscp: 6'(5 * u + 3)};
     ts_now             = 32'h1234_5678;
     for (int s = 0; s < SESSIONS; s++) begin
       sess_cfg[s]           = '0;

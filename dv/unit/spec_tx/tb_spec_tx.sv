@@ -355,13 +355,13 @@ module tb_spec_tx;
   int last_grant_cycle = -1;
 
   // The scheduler reads pause_prio in the cycle before a grant (interface
-  // section 5.3.2)
+  // section 5.3.2), for the PCP the frame carries
   logic [7:0] pause_prev = '0;
 
   always @(posedge clk) pause_prev <= pause_prio;
 
   function automatic bit offer_paused();
-    return pause_prev[glb_cfg.urgency[spec_desc.urgency].pcp];
+    return pause_prev[spec_desc.prio.pcp];
   endfunction
 
   always @(negedge clk) begin
@@ -2295,6 +2295,44 @@ module tb_spec_tx;
     $display("offer after an abort: done");
   endtask
 
+  // An order takes the urgency table entry presented in its load cycle O,
+  // which is the cycle after its request on an idle port. A table value
+  // presented in O (a write whose last access cycle is O-1) is taken, one
+  // presented in O+1 is not.
+  tmb_urgency_t grant_prio[CONTEXTS];
+
+  always @(posedge clk) begin
+    if (rst_n && spec_valid && spec_ready && spec_beat.first) grant_prio[spec_desc.ctx] = spec_desc.prio;
+  end
+
+  task automatic test_urgency_cycle();
+    int a, c0, sa, o;
+    tmb_urgency_t old_entry;
+    tmb_urgency_t new_entry;
+    for (int late = 0; late < 2; late++) begin
+      wait_idle();
+      old_entry = glb_cfg.urgency[3];
+      new_entry.pcp = ~old_entry.pcp;
+      new_entry.dei = ~old_entry.dei;
+      new_entry.dscp = ~old_entry.dscp;
+      a = new_tag();
+      send_req(a, 0, 0, 3, c0);
+      o = c0 + 1;
+      at_cycle(o + late);
+      glb_cfg.urgency[3] = new_entry;
+      wait_start(a, sa);
+      expect_eq($sformatf("urgency cycle %0d: grant", late), sa, o + 1);
+      if (start_frame.exists(a)) begin
+        expect_eq($sformatf("urgency cycle %0d: entry", late), grant_prio[frames[start_frame[a]].ctx],
+                  late ? old_entry : new_entry);
+      end
+      send_dec(a, DEC_ABORT, 0, cyc + 2);
+      expect_end(a, END_ABORT, "order of the urgency cycle test");
+      glb_cfg.urgency[3] = old_entry;
+    end
+    $display("urgency cycle: done");
+  endtask
+
   // A condition of section 3.6 keeps its code against a change of template
   task automatic test_condition_and_change();
     int a, c0, x, sc;
@@ -3207,6 +3245,7 @@ module tb_spec_tx;
     test_refusals();
     test_pause_admission();
     test_pause_offer();
+    test_urgency_cycle();
     test_pin_credit();
     test_abort_every_beat();
     test_deadline();

@@ -75,7 +75,7 @@ module tb_tag;
     logic [15:0] tci;
     logic [15:0] stci;
     logic [15:0] csum;
-    u = glb_cfg.urgency[desc.urgency];
+    u = desc.prio;
     f = frame;
     if (glb_cfg.dscp_en && f[12] == 8'h08 && f[13] == 8'h00) begin
       f[15] = {u.dscp, f[15][1:0]};
@@ -282,7 +282,7 @@ module tb_tag;
     tmb_txd_t d;
     d = '0;
     d.tag_mode = mode;
-    d.urgency = URG_W'($urandom);
+    d.prio = tmb_urgency_t'($urandom);
     d.vid = 12'($urandom);
     d.svid = 12'($urandom);
     return d;
@@ -353,7 +353,7 @@ module tb_tag;
         f[25] = c[7:0];
       end
       d = make_desc(tmb_tag_mode_e'((i / 12) % 3));
-      d.urgency = '0;
+      d.prio = glb_cfg.urgency[0];
       send(f, d, -1, 1);
     end
     glb_cfg.urgency[0].dscp = 6'd10;
@@ -393,6 +393,37 @@ module tb_tag;
           send(f, make_desc(tmb_tag_mode_e'(mode)));
         end
       end
+    end
+  endtask
+
+  // The descriptor holds the table entry of its source's configuration
+  // cycle. The table is rewritten after the descriptor is formed and before
+  // the first beat, and again inside the frame, and the frame keeps the
+  // descriptor's PCP, DEI and DSCP.
+  task automatic test_table_change();
+    byte unsigned f[$];
+    tmb_txd_t d;
+    tmb_urgency_t fresh;
+    int urgency;
+    $display("test: urgency table rewritten between the descriptor and the first beat");
+    glb_cfg.dscp_en = 1'b1;
+    for (int i = 0; i < 96; i++) begin
+      make_frame($urandom_range(60, 120), 1, f);
+      urgency = $urandom_range(0, 7);
+      d = make_desc(tmb_tag_mode_e'(1 + i % 2));
+      d.prio = glb_cfg.urgency[urgency];
+      fresh.pcp = ~d.prio.pcp;
+      fresh.dei = ~d.prio.dei;
+      fresh.dscp = ~d.prio.dscp;
+      @(negedge clk);
+      glb_cfg.urgency[urgency] = fresh;
+      fork
+        send(f, d, -1, 1 + i % 2);
+        begin
+          repeat (1 + i % 3) @(negedge clk);
+          for (int u = 0; u < 8; u++) glb_cfg.urgency[u] = tmb_urgency_t'($urandom);
+        end
+      join
     end
   endtask
 
@@ -454,6 +485,7 @@ module tb_tag;
     test_engine_frames();
     test_patch();
     test_abort();
+    test_table_change();
     test_back_to_back();
     test_reset();
 

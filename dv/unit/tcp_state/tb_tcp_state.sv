@@ -421,6 +421,7 @@ module tb_tcp_state;
     si.session = int'(f.desc.session);
     check(f.b.size() >= 60, "frame shorter than 60 bytes");
     check(int'(f.desc.len) == f.b.size(), "descriptor length differs from frame");
+    check(f.desc.prio == glb_cfg.urgency[sess_cfg[si.session].urgency], "descriptor urgency entry");
     check(be16(f.b, 12) == 16'h0800, "EtherType");
     check(f.b[14] == 8'h45 && f.b[23] == 8'd6 && f.b[22] == 8'd64, "IP header constants");
     check(be16(f.b, 20) == 16'h4000, "IP flags");
@@ -1048,6 +1049,7 @@ module tb_tcp_state;
     glb_cfg.keepalive_ticks = 24'd0;
     glb_cfg.persist_ticks   = 24'd15;
     glb_cfg.time_wait_ticks = 24'd40;
+    for (int u = 0; u < 8; u++) glb_cfg.urgency[u] = '{pcp: 3'(u ^ 3), dei: u[2], dscp: 6'(7 * u + 1)};
     for (int s = 0; s < SESSIONS; s++) begin
       sess_cfg_init[s]           = '0;
       sess_cfg_init[s].peer_mac  = 48'h02_AA_00_00_00_00 + 48'(s);

@@ -217,8 +217,10 @@ module tb_tx_sched;
   int       patched_beats = 0;
   int       pause_skips = 0;
 
+  // A frame waits for the pause of the PCP it carries, whatever the urgency
+  // table holds now
   function automatic bit paused_desc(tmb_txd_t d);
-    return !d.no_pause && pause_prio[glb_cfg.urgency[d.urgency].pcp];
+    return !d.no_pause && pause_prio[d.prio.pcp];
   endfunction
 
   function automatic int tag_bytes(tmb_txd_t d);
@@ -345,7 +347,7 @@ module tb_tx_sched;
     f.len = len;
     f.desc = '0;
     f.desc.len = FLEN_W'(len);
-    f.desc.urgency = URG_W'($urandom);
+    f.desc.prio = tmb_urgency_t'($urandom);
     f.desc.tag_mode = tmb_tag_mode_e'($urandom_range(0, 2));
     f.desc.vid = 12'($urandom);
     f.desc.no_pause = (s == S_MACCTL);
@@ -423,7 +425,9 @@ module tb_tx_sched;
       @(negedge clk);
       pause_prio = 8'(1 << round) | 8'(1 << ((round + 3) % 8));
       for (int s = 0; s < SOURCES; s++) fill(s, 5, 60, 120);
-      repeat (600) @(negedge clk);
+      repeat (300) @(negedge clk);
+      for (int u = 0; u < 8; u++) glb_cfg.urgency[u].pcp = 3'($urandom);
+      repeat (300) @(negedge clk);
       pause_prio = '0;
       wait_empty();
     end
