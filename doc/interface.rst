@@ -1807,8 +1807,7 @@ a change applies at the next open.
 
 The PCP, DEI and DSCP of a frame are the URGENCY entry (section 6.3) of the
 frame's class as it stands in one cycle, which depends on the source as
-listed below. The class itself (CTRL_URGENCY for ARP and ICMP frames) is taken
-in the same cycle. The frame keeps these values to the wire, so a later write
+listed below. MODE.URGENCY and CTRL_URGENCY are read in the same cycle. The frame keeps these values to the wire, so a later write
 of URGENCY or CTRL changes neither its tags, its DSCP nor the priority whose
 pause holds it.
 
@@ -1820,9 +1819,9 @@ pause holds it.
      - URGENCY entry of the cycle
    * - Order frame
      - urgency of the request
-     - O, the cycle in which the frame is offered. A write whose last access
-       cycle is O-1 or earlier is used, and a write whose last access cycle is
-       O or later is not
+     - O, the cycle in which the frame is offered. A write of URGENCY whose
+       last access cycle is O-1 applies to the frame, and one whose last
+       access cycle is O does not
    * - Retransmitted frame (section 11.1)
      - MODE.URGENCY
      - The cycle after the request is accepted, in which the range is
@@ -1833,11 +1832,13 @@ pause holds it.
        and addresses are also taken
    * - ARP request (section 11.3.6)
      - CTRL_URGENCY
-     - The cycle in which its build starts, two cycles before it is offered to
-       the scheduler, when LOCAL_MAC and LOCAL_IP are also taken
+     - The cycle in which its build starts, when LOCAL_MAC and LOCAL_IP are
+       also taken, at least three cycles before it is offered to the
+       scheduler
    * - ARP or ICMP echo reply (section 11.5)
      - CTRL_URGENCY
-     - The cycle before it is offered to the scheduler
+     - The cycle in which it leaves the head of the reply queue to be sent, at
+       least two cycles before it is offered to the scheduler
    * - Host frame (section 4.2)
      - urgency of ``htx_tuser``
      - The cycle in which its first beat enters the four-beat output buffer
@@ -3507,12 +3508,12 @@ tmb_ctl_proto on ``ctl_rx``, before the request leaves its slot.
 
 A reply leaves on the VLAN of its request, because the request's tags,
 including their PCP and DEI, are copied into the reply unchanged. The reply
-takes the URGENCY entry of CTRL_URGENCY in the cycle before it is offered to
-the scheduler (section 6.5), and no tag is inserted, so the entry's PCP and DEI
-are not applied to the tags. The entry's PCP is the priority whose pause holds
-the reply. With DSCP_EN set, tmb_tag rewrites the DSCP of an untagged ICMP
-reply with the entry's DSCP and updates its IP header checksum. The DSCP of a
-tagged ICMP reply is the request's.
+takes the URGENCY entry of CTRL_URGENCY of the cycle given in section 6.5,
+and no tag is inserted, so the entry's PCP and DEI are not applied to the
+tags. The entry's PCP is the priority whose pause holds the reply. With
+DSCP_EN set, tmb_tag rewrites the DSCP of an untagged ICMP reply with the
+entry's DSCP and updates its IP header checksum. The DSCP of a tagged ICMP
+reply is the request's.
 
 11.6 Capacity, drops and latency
 --------------------------------
