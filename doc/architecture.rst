@@ -29,8 +29,8 @@ The units and what each owns are listed below.
      - Class arbitration, token buckets, pause gating, checksum patch stage,
        start notice to the MAC
    * - tmb_tag
-     - 802.1Q and 802.1ad insertion, urgency table, DSCP rewrite with IPv4
-       header checksum update, 4-byte realignment
+     - 802.1Q and 802.1ad insertion with the descriptor's urgency entry,
+       DSCP rewrite with IPv4 header checksum update, 4-byte realignment
    * - tmb_mac
      - XGMII transmit and receive, CRC-32, deficit idle count, abort
        encoding, pause reception, pause timers and pause frame source
