@@ -2401,7 +2401,8 @@ session with reset_rcvd. Other segments are ignored.
 ~~~~~~~~~~~~~~~~~~~~~
 
 In every state after SYN_SENT, a segment with ``accepted`` clear is ignored
-apart from its ACK request. An accepted segment refreshes the keepalive idle
+apart from its ACK request and the restart of TIME_WAIT by the peer's
+retransmitted FIN (section 10.4.6). An accepted segment refreshes the keepalive idle
 time and, when ``ts_ok`` and TSval >= ts_recent, updates ts_recent. The ACK
 field is then handled as follows.
 
@@ -2606,7 +2607,12 @@ closes the session without a segment. RESET in any state other than CLOSED
 sends an RST and closes the session.
 
 The close transitions are listed below. "FIN acked" means an acceptable
-acknowledgment of snd_max + 1 after the FIN was sent.
+acknowledgment of snd_max + 1 after the FIN was sent. "FIN taken" means an
+accepted segment event with ``fin_take`` set, which tmb_tcp_rx sets only when
+it takes the segment's FIN in order (section 12.5.2). A FIN that is not taken,
+whether above a hole, beyond the window or already received, acts only through
+the ``ack_req`` of its row in section 12.5.2, apart from the restart of
+TIME_WAIT below.
 
 .. list-table::
    :header-rows: 1
@@ -2615,19 +2621,19 @@ acknowledgment of snd_max + 1 after the FIN was sent.
      - Event
      - Next state
    * - ESTABLISHED
-     - FIN received
+     - FIN taken
      - CLOSE_WAIT (ACK requested)
    * - FIN_WAIT_1
      - FIN acked
      - FIN_WAIT_2
    * - FIN_WAIT_1
-     - FIN received, FIN acked
+     - FIN taken, FIN acked
      - TIME_WAIT
    * - FIN_WAIT_1
-     - FIN received
+     - FIN taken
      - CLOSING
    * - FIN_WAIT_2
-     - FIN received
+     - FIN taken
      - TIME_WAIT
    * - CLOSING
      - FIN acked
@@ -2636,15 +2642,24 @@ acknowledgment of snd_max + 1 after the FIN was sent.
      - FIN acked
      - CLOSED
    * - TIME_WAIT
+     - Peer's FIN retransmitted
+     - TIME_WAIT (restarted)
+   * - TIME_WAIT
      - TIME_WAIT expiry
      - CLOSED
    * - Any synchronized state
      - RST with ``accepted`` set
      - CLOSED with reset_rcvd
 
-Every received FIN requests an ACK. Entering TIME_WAIT, and a FIN received in
-TIME_WAIT, arm TIME_WAIT with ``glb_cfg.time_wait_ticks``. Every transition
-to CLOSED writes the CAM entry invalid, sends ``rx_ctl`` CLOSE and raises
+Every FIN taken requests an ACK. Entering TIME_WAIT arms TIME_WAIT with
+``glb_cfg.time_wait_ticks``, and the peer's retransmitted FIN arms it again
+from the tick of its event. In TIME_WAIT the peer's FIN has been taken, so R
+(``rx_mirror[s].rcv_nxt``) is one above the FIN's sequence number. A segment
+in TIME_WAIT is the peer's retransmitted FIN when it has FIN and ACK set, SYN
+and RST clear, and seq + payload_len + 1 = R (32-bit sum), whatever its
+``accepted``. Such a segment ends below R and is not acceptable (section
+12.5.1), so its event carries ``accepted`` clear and ACKREQ_DUP, and its ACK
+comes from that request (section 10.3.3). Every transition to CLOSED writes the CAM entry invalid, sends ``rx_ctl`` CLOSE and raises
 ``sess_ev`` with closed set, together with reset_rcvd, timeout or keepalive
 where that was the cause. Session events never need a ready.
 

@@ -92,7 +92,7 @@ unit are listed below.
      - tmb_tcp_rx
      - ``rxm_wr`` (two lanes, lane 1 applied last)
      - 0
-     - Control builder (rcv_nxt), duplicate-ACK reference
+     - Stage A (rcv_nxt), control builder (rcv_nxt), duplicate-ACK reference
    * - Mirror
      - tmb_tcp_state
      - ``mirror_wr``
@@ -167,10 +167,11 @@ it had from the flop table. A write-back in the cycle before the read reaches
 these copies in the read cycle and is returned by the bypass.
 
 A register-file address is a handful of loads, so the late issue index drives
-the copies directly. The 2-bit option table of the issue stage and the
-receive mirror of the control builder are still read through one-hot AND-OR
-ports (tmb_tcp_table_read), selected by ``issue_hot`` and by the one-hot copy
-of the pick.
+the copies directly. The 2-bit option table and the rcv_nxt field of the
+receive mirror for stage A, and the receive mirror of the control builder,
+are still read through one-hot AND-OR ports (tmb_tcp_table_read), selected
+by ``issue_hot`` and by the one-hot copy of the pick. Like the copies, each
+port returns the entry after the writes of its read cycle.
 
 2.3 Flop tables
 ---------------
@@ -283,8 +284,8 @@ commit or expiry on its port.
      - A
      - TCB read data and table reads. Serial compares of SEG.ACK against
        snd_una and snd_max, window scaling, wl1 and wl2 test, duplicate test,
-       RTT samples, timer remainders, commit check, flight after the event.
-       Fast retransmit request
+       RTT samples, timer remainders, commit check, flight after the event,
+       retransmitted FIN test. Fast retransmit request
    * - 3
      - B
      - State machine, new mirror and TCB fields, write-back actions, inputs
@@ -342,6 +343,25 @@ segment, together with the last receive tick. Stage A compares it with
 ``keepalive_probes`` (``ka_limit``), so a due KEEPALIVE expiry in stage B
 either requests a probe and increments the count or, at the limit, takes
 the same close path as a RETX backoff reset with its own event bit.
+
+3.5 Received FIN
+----------------
+
+Stage B moves the close states on ``fin_take`` of the segment event and
+never on the FIN flag, because tmb_tcp_rx takes a FIN only in order and
+inside the window. A FIN above a hole takes effect only when the peer sends
+it again after the hole is filled, because a stored segment keeps only its
+bytes. A segment with ``fin_take`` requests an ACK.
+
+In TIME_WAIT the peer's retransmitted FIN is not acceptable and arrives with
+``accepted`` clear, so stage A recognises it from the segment alone: FIN and
+ACK set, SYN and RST clear, and rcv_nxt - seq equal to payload_len + 1. The
+two sides are formed by separate adders from registers and compared for
+equality. rcv_nxt comes from the one-hot port of section 2.2, and it cannot
+move in TIME_WAIT because the FIN has been received. Stage B then arms
+TIME_WAIT again whatever ``accepted`` says. ``a_fin_take_accepted`` checks
+that every segment with ``fin_take`` is accepted and carries FIN without
+RST.
 
 4 Write-back outputs
 ====================
@@ -406,7 +426,8 @@ and a restart to a later deadline leaves the armed timer running. Its expiry
 then re-arms it for the remaining ticks. The fixed-delay TIME_WAIT arm is sent some
 cycles after its write-back, so its deadline is recorded in the write-back
 as the event's tick plus time_wait_ticks, in the armed-deadline field of
-RETX, which is free once the FIN is acknowledged. A TIME_WAIT expiry closes
+RETX, which is free once the FIN is acknowledged. A restart by the peer's
+retransmitted FIN writes the field again. A TIME_WAIT expiry closes
 the session only when its tick has reached that deadline, and stage A forms
 the compare. The timer's own deadline is never earlier, because it counts
 from the tick of the arm command.
@@ -614,6 +635,22 @@ session to TIME_WAIT and has the testbench's timer model deliver a TIME_WAIT
 expiry at once, standing for one left from an earlier arm. The session must
 stay in TIME_WAIT, and close only when the armed expiry is delivered at its
 deadline.
+
+Two cases cover received FINs. The testbench sets ``fin_take`` where
+tmb_tcp_rx would take the FIN (interface section 12.5.2) and writes R and
+``fin_rcvd`` before the event, as tmb_tcp_rx does. In the first, a FIN alone
+at R + 1 and at R + 300, a FIN after W and after W + 7 bytes in order (with W
+set to 200 bytes), and the last 400 bytes with a FIN above a hole, followed by
+the segment that fills the hole, must each leave the session ESTABLISHED. The
+FIN sent again in order must then move it to CLOSE_WAIT, with ACKs of R + 1
+only. In the second, a session in TIME_WAIT receives five segments that are
+not the peer's FIN sent again (a FIN at R, a FIN five below R, 100 bytes
+ending below R without FIN, FIN with RST, and FIN without ACK), none of which
+may arm TIME_WAIT. The FIN alone and the last 100 bytes with the FIN, each
+sent again, must then arm TIME_WAIT with a later deadline and be answered by
+an ACK of R. An expiry at the earlier deadline is ignored and the session
+closes at the restarted one. Against the RTL that acted on the FIN flag, the
+first case failed 6 checks and the second 5.
 
 Four further cases target paths that the cases above leave unchecked. Two
 opens are timed so that the ISN sample falls in the cycle where the 4 us

@@ -8,11 +8,12 @@ module tmb_tcp_compare
 (
     // Stage A reads only some fields of its inputs.
     // verilator lint_off UNUSEDSIGNAL
-    input  tmb_glb_cfg_t   glb_cfg,
-    input  tmb_tcp_ctx_t   a_ctx,
-    input  tmb_tcb_t       a_tcb,
+    input  tmb_glb_cfg_t               glb_cfg,
+    input  tmb_tcp_ctx_t               a_ctx,
+    input  tmb_tcb_t                   a_tcb,
     // verilator lint_on UNUSEDSIGNAL
-    output tmb_tcp_flags_t flags
+    input  logic           [SEQ_W-1:0] a_rcv_nxt,
+    output tmb_tcp_flags_t             flags
 );
 
   localparam logic [15:0] MSS_FLOOR = 16'd64;
@@ -99,6 +100,10 @@ module tmb_tcp_compare
     // ka_ticks - idle, formed as one three-operand sum
     flags.ka_left = TICK_W'(sum_ab_less_c(ka_ticks, tcb.last_rx, a_ctx.ts));
     flags.tw_due = !seq_lt(a_ctx.ts, tcb.rto_timer);
+
+    // A segment whose FIN is the one just below rcv_nxt
+    flags.fin_again = seg.flags[TCP_FIN] && seg.flags[TCP_ACK] && !seg.flags[TCP_SYN] &&
+        !seg.flags[TCP_RST] && ((a_rcv_nxt - seg.seq) == 32'(seg.payload_len) + 32'd1);
 
     // Commits
     flags.commit_match = (a_ctx.ev.commit.epoch == mir.epoch) &&

@@ -15,6 +15,7 @@ module tmb_tcp_pipe
     input  logic                          a_valid,
     input  tmb_tcp_ctx_t                  a_ctx,
     input  tmb_tcb_t                      a_tcb,
+    input  logic          [    SEQ_W-1:0] a_rcv_nxt,
     // Fast retransmit from stage A
     output logic                          fast_valid,
     output tmb_retx_req_t                 fast_req,
@@ -45,10 +46,11 @@ module tmb_tcp_pipe
   tmb_tcp_flags_t fa;
 
   tmb_tcp_compare u_compare (
-      .glb_cfg(glb_cfg),
-      .a_ctx  (a_ctx),
-      .a_tcb  (a_tcb),
-      .flags  (fa)
+      .glb_cfg  (glb_cfg),
+      .a_ctx    (a_ctx),
+      .a_tcb    (a_tcb),
+      .a_rcv_nxt(a_rcv_nxt),
+      .flags    (fa)
   );
 
 
@@ -282,33 +284,37 @@ module tmb_tcp_pipe
               act.req_ack = 1'b1;
             end
 
-            // FIN and close states
+            // FIN and close states. Only a FIN that tmb_tcp_rx took in
+            // order counts, because one above a hole is not taken.
             fin_done = x.tcb.fin_acked;
-            if (seg.flags[TCP_FIN]) act.req_ack = 1'b1;
+            if (seg.fin_take) act.req_ack = 1'b1;
             case (st)
-              TCP_ESTABLISHED: if (seg.flags[TCP_FIN]) x.mir.state = TCP_CLOSE_WAIT;
+              TCP_ESTABLISHED: if (seg.fin_take) x.mir.state = TCP_CLOSE_WAIT;
               TCP_FIN_WAIT_1: begin
-                if (seg.flags[TCP_FIN]) x.mir.state = fin_done ? TCP_TIME_WAIT : TCP_CLOSING;
+                if (seg.fin_take) x.mir.state = fin_done ? TCP_TIME_WAIT : TCP_CLOSING;
                 else if (fin_done) x.mir.state = TCP_FIN_WAIT_2;
               end
-              TCP_FIN_WAIT_2: if (seg.flags[TCP_FIN]) x.mir.state = TCP_TIME_WAIT;
+              TCP_FIN_WAIT_2: if (seg.fin_take) x.mir.state = TCP_TIME_WAIT;
               TCP_CLOSING: if (fin_done) x.mir.state = TCP_TIME_WAIT;
               TCP_LAST_ACK: begin
                 if (fin_done) to_closed = 1'b1;
               end
-              TCP_TIME_WAIT: if (seg.flags[TCP_FIN]) act.arm_time_wait = 1'b1;
               default: ;
             endcase
             if (x.mir.state == TCP_TIME_WAIT && st != TCP_TIME_WAIT) act.arm_time_wait = 1'b1;
-
-            // The TIME_WAIT deadline is kept in rto_timer, which RETX no
-            // longer needs once the FIN is acknowledged, so an expiry of an
-            // earlier arm can be told apart.
-            if (act.arm_time_wait) begin
-              x.tcb.rto_timer = x.ts + 32'(glb_cfg.time_wait_ticks);
-              act.write_tcb   = 1'b1;
-            end
           end
+        end
+
+        // The peer's FIN sent again restarts TIME_WAIT. It lies below
+        // rcv_nxt and so is never accepted.
+        if (st == TCP_TIME_WAIT && f.fin_again) act.arm_time_wait = 1'b1;
+
+        // The TIME_WAIT deadline is kept in rto_timer, which RETX no longer
+        // needs once the FIN is acknowledged, so an expiry of an earlier arm
+        // can be told apart.
+        if (act.arm_time_wait) begin
+          x.tcb.rto_timer = x.ts + 32'(glb_cfg.time_wait_ticks);
+          act.write_tcb   = 1'b1;
         end
       end
 
@@ -606,6 +612,13 @@ module tmb_tcp_pipe
   assert property (@(posedge clk) disable iff (!rst_n)
       w_live_q && w_q.act.ev_keepalive |-> w_q.act.req_rst && w_q.act.ev_closed)
   else $error("tmb_tcp_pipe: keepalive reset without RST and close");
+
+  // tmb_tcp_rx takes a FIN only in the in-order rows, which accept the segment
+  a_fin_take_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_valid_q && b_ctx_q.ev.kind == EV_SEG && b_ctx_q.ev.seg.fin_take |->
+      b_ctx_q.ev.seg.accepted && b_ctx_q.ev.seg.flags[TCP_FIN] && !b_ctx_q.ev.seg.flags[TCP_RST])
+  else $error("tmb_tcp_pipe: FIN taken from a segment that is not accepted");
 
   a_fast_once :
   assert property (@(posedge clk) disable iff (!rst_n) fast_valid |-> !a_tcb.in_recovery)

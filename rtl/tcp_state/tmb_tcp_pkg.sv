@@ -204,6 +204,7 @@ package tmb_tcp_pkg;
     logic              ka_limit;
     logic [TICK_W-1:0] ka_left;
     logic              tw_due;
+    logic              fin_again;        // the peer's FIN sent again
     logic              commit_match;
     logic [31:0]       commit_max;
     logic [31:0]       deadline_new;

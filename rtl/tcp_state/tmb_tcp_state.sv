@@ -100,6 +100,7 @@ module tmb_tcp_state
   logic                           issue_ts_en;
   logic                           issue_ws_en;
   tmb_mirror_t                    issue_mir;
+  logic           [    SEQ_W-1:0] issue_rcv_nxt;
   logic                           ctrl_rd_valid;
   logic           [SESSION_W-1:0] ctrl_rd_session;
   logic           [ SESSIONS-1:0] ctrl_rd_hot;
@@ -128,6 +129,7 @@ module tmb_tcp_state
       .issue_ts_en    (issue_ts_en),
       .issue_ws_en    (issue_ws_en),
       .issue_mir      (issue_mir),
+      .issue_rcv_nxt  (issue_rcv_nxt),
       .ctrl_valid     (ctrl_rd_valid),
       .ctrl_session   (ctrl_rd_session),
       .ctrl_hot       (ctrl_rd_hot),
@@ -351,6 +353,7 @@ module tmb_tcp_state
       .a_valid   (a_valid_q),
       .a_ctx     (a_ctx),
       .a_tcb     (tmb_tcb_t'(tcb_rdata)),
+      .a_rcv_nxt (issue_rcv_nxt),
       .fast_valid(fast_valid),
       .fast_req  (fast_req),
       .spec_busy (spec_busy),

@@ -28,6 +28,7 @@ module tmb_tcp_tables
     output logic                                 issue_ts_en,
     output logic                                 issue_ws_en,
     output tmb_mirror_t                          issue_mir,
+    output logic              [    SEQ_W-1:0]    issue_rcv_nxt,
     // Control read, data in the decision cycle
     input  logic                                 ctrl_valid,
     input  logic              [SESSION_W-1:0]    ctrl_session,
@@ -155,6 +156,29 @@ module tmb_tcp_tables
 
   assign issue_ts_en = issue_opt[1];
   assign issue_ws_en = issue_opt[0];
+
+  // rcv_nxt of the event's session, for the retransmitted FIN in TIME_WAIT
+  logic [SESSIONS-1:0][SEQ_W-1:0] rcv_nxt_entries;
+  logic [RXM_LANES-1:0][SEQ_W-1:0] rcv_nxt_wr;
+
+  always_comb begin
+    for (int s = 0; s < SESSIONS; s++) rcv_nxt_entries[s] = rx_mirror[s].rcv_nxt;
+    for (int l = 0; l < RXM_LANES; l++) rcv_nxt_wr[l] = rxm_wr_rec[l].rcv_nxt;
+  end
+
+  tmb_tcp_table_read #(
+      .T    (logic [SEQ_W-1:0]),
+      .LANES(RXM_LANES)
+  ) u_issue_rcv_nxt (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .entries   (rcv_nxt_entries),
+      .wr_valid  (rxm_wr_valid),
+      .wr_session(rxm_wr_session),
+      .wr_data   (rcv_nxt_wr),
+      .rd_hot    (issue_hot),
+      .rd_data   (issue_rcv_nxt)
+  );
 
   tmb_tcp_table_read #(
       .T    (tmb_rx_mirror_t),

@@ -127,7 +127,7 @@ module tb_tcp_state;
   tmb_rx_mirror_wr_t                tb_rxm;
 
   // Lane 0 carries testbench writes, lane 1 the rx_ctl OPEN in the cycle
-  // after it arrives, as tmb_tcp_rx applies it.
+  // after it arrives, as tmb_tcp_rx applies it. OPEN clears fin_rcvd.
   logic                             rx_ctl_valid_q;
   tmb_rx_ctl_t                      rx_ctl_q;
 
@@ -146,7 +146,7 @@ module tb_tcp_state;
   assign rxm_wr_valid[1]        = rx_ctl_valid_q && (rx_ctl_q.op == RXCTL_OPEN);
   assign rxm_wr[1].session      = rx_ctl_q.session;
   assign rxm_wr[1].rec.rcv_nxt  = rx_ctl_q.rcv_nxt;
-  assign rxm_wr[1].rec.fin_rcvd = rx_mirror[rx_ctl_q.session].fin_rcvd;
+  assign rxm_wr[1].rec.fin_rcvd = 1'b0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -176,6 +176,17 @@ module tb_tcp_state;
     tb_rxm.session     = SESSION_W'(s);
     tb_rxm.rec         = rx_mirror[s];
     tb_rxm.rec.rcv_nxt = rcv_nxt;
+    @(posedge clk);
+    #1;
+    tb_rxm_valid = 1'b0;
+  endtask
+
+  // A FIN taken moves the receive point past it and sets fin_rcvd
+  task automatic write_fin_rcvd(int s, int unsigned rcv_nxt);
+    tb_rxm_valid        = 1'b1;
+    tb_rxm.session      = SESSION_W'(s);
+    tb_rxm.rec.rcv_nxt  = rcv_nxt;
+    tb_rxm.rec.fin_rcvd = 1'b1;
     @(posedge clk);
     #1;
     tb_rxm_valid = 1'b0;
@@ -517,14 +528,37 @@ module tb_tcp_state;
     cmd_valid = 1'b0;
   endtask
 
+  // tmb_tcp_rx takes a FIN (interface section 12.5.2) of an accepted segment
+  // in a synchronized state when no FIN has been received, the segment
+  // starts at or below R and reaches it, and its new bytes A are fewer than W
+  function automatic bit rx_takes_fin(int s, bit [7:0] flags, int unsigned sq, int plen,
+                                      bit accepted);
+    int unsigned r;
+    longint      avail;
+    longint      win;
+    if (mirror[s].state == TCP_CLOSED || mirror[s].state == TCP_SYN_SENT) return 1'b0;
+    if (!flags[0] || flags[2] || !accepted || rx_mirror[s].fin_rcvd) return 1'b0;
+    r = rx_mirror[s].rcv_nxt;
+    if (int'(sq - r) > 0) return 1'b0;
+    avail = longint'(plen) - longint'(r - sq);
+    win   = longint'(glb_cfg.rcv_window) << glb_cfg.wscale;
+    return avail >= 0 && avail < win;
+  endfunction
+
+  // The event's FIN is taken as tmb_tcp_rx would take it, and the receive
+  // point is written before the event, as tmb_tcp_rx does
   task automatic send_seg(int s, bit [7:0] flags, int unsigned sq, int unsigned ak,
                           int unsigned win, tmb_tcp_opts_t opts, int plen = 0,
                           tmb_ack_req_e areq = ACKREQ_NONE, bit accepted = 1'b1);
+    bit fin_take;
+    fin_take = rx_takes_fin(s, flags, sq, plen, accepted);
+    if (fin_take) write_fin_rcvd(s, sq + 32'(plen) + 32'd1);
     @(negedge clk);
     seg_valid       = 1'b1;
     seg             = '0;
     seg.session     = SESSION_W'(s);
     seg.accepted    = accepted;
+    seg.fin_take    = fin_take;
     seg.seq         = sq;
     seg.ack         = ak;
     seg.flags       = flags;
@@ -762,7 +796,8 @@ module tb_tcp_state;
     check(
         cams.size() == 1 && cams[0].valid && cams[0].local_port == 16'(port) &&
           cams[0].peer_ip == sess_cfg[s].peer_ip,
-        "CAM entry before the SYN");
+        $sformatf("CAM entry before the SYN (%0d writes, first of session %0d valid %0d)",
+                  cams.size(), cams.size() ? cams[0].session : 0, cams.size() ? cams[0].valid : 0));
     check(si.flags == 8'h02, $sformatf("SYN flags %h", si.flags));
     check(si.sport == port, $sformatf("local port %h, expected %h", si.sport, port));
     check(si.dport == sess_cfg[s].peer_port, "peer port");
@@ -1025,6 +1060,10 @@ module tb_tcp_state;
   // ===========================================================================
   // Tests
   // ===========================================================================
+
+  // Gaps of a FIN alone above R
+  localparam int unsigned FIN_GAPS[2] = '{1, 300};
+
 
   initial begin
     seg_info_t si;
@@ -2055,6 +2094,154 @@ module tb_tcp_state;
       check(closed_at != 0 && ts_now >= tw_deadline, $sformatf(
             "TIME_WAIT closes at its deadline (tick %0d, deadline %0d)", ts_now, tw_deadline));
       frames.delete();
+    end
+
+    // -------------------------------------------------------------------------
+    // A FIN that tmb_tcp_rx does not take changes no state (session 33)
+    // -------------------------------------------------------------------------
+    begin
+      int unsigned r;
+      settle();
+      open_session(33, 1, 0, 0, 32'h3333_3300);
+      r = rx_mirror[33].rcv_nxt;
+
+      // FIN alone above R
+      foreach (FIN_GAPS[i]) begin
+        send_seg(33, 8'h11, r + FIN_GAPS[i], m[33].una, 65535, NO_OPTS, 0, ACKREQ_DUP);
+        settle();
+        check(mirror[33].state == TCP_ESTABLISHED, $sformatf(
+              "FIN alone at R + %0d leaves ESTABLISHED", FIN_GAPS[i]));
+      end
+
+      // In order, but with W or more bytes, so the FIN lies past the window
+      glb_cfg.rcv_window = 16'd200;
+      glb_cfg.wscale     = 4'd0;
+      for (int k = 0; k < 8; k += 7) begin
+        send_seg(33, 8'h11, r, m[33].una, 65535, NO_OPTS, 200 + k, ACKREQ_DELAYED);
+        write_rcv_nxt(33, r + 200);
+        settle();
+        r = r + 200;
+        check(mirror[33].state == TCP_ESTABLISHED, $sformatf(
+              "FIN after W + %0d bytes leaves ESTABLISHED", k));
+      end
+      glb_cfg.rcv_window = 16'hFFFF;
+      glb_cfg.wscale     = 4'd7;
+
+      // The last bytes with FIN above a hole, then the hole filled. A stored
+      // segment keeps only its bytes, so the FIN is still not taken.
+      send_seg(33, 8'h11, r + 300, m[33].una, 65535, NO_OPTS, 400, ACKREQ_DUP);
+      settle();
+      check(mirror[33].state == TCP_ESTABLISHED, "FIN above a hole leaves ESTABLISHED");
+      write_rcv_nxt(33, r + 700);
+      send_seg(33, 8'h10, r, m[33].una, 65535, NO_OPTS, 300, ACKREQ_NOW);
+      settle();
+      r = r + 700;
+      check(mirror[33].state == TCP_ESTABLISHED, "hole filled below the FIN: ESTABLISHED");
+      check(!rx_mirror[33].fin_rcvd, "testbench took no FIN");
+      settle(100);
+      frames.delete();
+
+      // The peer's FIN sent again in order is taken. Its ack_req and the
+      // request of the FIN taken can each give an ACK.
+      send_seg(33, 8'h11, r, m[33].una, 65535, NO_OPTS, 0, ACKREQ_NOW);
+      settle();
+      check(mirror[33].state == TCP_CLOSE_WAIT, "FIN taken in order: CLOSE_WAIT");
+      settle(60);
+      check(frames.size() != 0, "ACK of the FIN taken");
+      while (frames.size() != 0) begin
+        decode(frames.pop_front(), si);
+        check(si.flags == 8'h10 && si.seq == m[33].max && si.ack == r + 1, $sformatf(
+              "ACK of the FIN taken: flags %h seq %h ack %h", si.flags, si.seq, si.ack));
+      end
+      send_cmd(33, CMD_RESET);
+      settle(40);
+      frames.delete();
+      tm_armed[33] = '{default: 0};
+    end
+
+    // -------------------------------------------------------------------------
+    // The peer's retransmitted FIN restarts TIME_WAIT (session 34)
+    // -------------------------------------------------------------------------
+    begin
+      int unsigned fin_seq;
+      int unsigned ak;
+      int unsigned d_prev;
+      int unsigned d_new;
+      int          n_tw;
+      longint      closed_at;
+      open_session(34, 1, 0, 0, 32'h3434_0000);
+      send_cmd(34, CMD_CLOSE);
+      next_frame(si);
+      check(si.flags == 8'h11, "FIN of session 34");
+      ak = m[34].max + 1;
+      send_seg(34, 8'h10, m[34].peer_seq, ak, 65535, NO_OPTS);
+      fin_seq = rx_mirror[34].rcv_nxt;
+      send_seg(34, 8'h11, fin_seq, ak, 65535, NO_OPTS, 0, ACKREQ_NOW);
+      settle();
+      check(mirror[34].state == TCP_TIME_WAIT, "session 34 in TIME_WAIT");
+      for (int i = 0; i < 200 && !tm_armed[34][TMR_TIME_WAIT]; i++) @(negedge clk);
+      check(tm_armed[34][TMR_TIME_WAIT], "TIME_WAIT armed on entry");
+      d_prev = tm_deadline[34][TMR_TIME_WAIT];
+      next_frame(si);
+      check(si.flags == 8'h10 && si.seq == ak && si.ack == fin_seq + 1, "ACK of the peer's FIN");
+
+      // Segments that are not the FIN sent again leave the deadline alone:
+      // a FIN at R, a FIN further below, bytes ending below R without FIN,
+      // FIN with RST, and FIN without ACK
+      tcmds.delete();
+      settle(16);
+      send_seg(34, 8'h11, fin_seq + 1, ak, 65535, NO_OPTS, 0, ACKREQ_DUP);
+      send_seg(34, 8'h11, fin_seq - 5, ak, 65535, NO_OPTS, 0, ACKREQ_DUP, 1'b0);
+      send_seg(34, 8'h10, fin_seq - 100, ak, 65535, NO_OPTS, 100, ACKREQ_DUP, 1'b0);
+      send_seg(34, 8'h15, fin_seq, ak, 65535, NO_OPTS, 0, ACKREQ_NONE, 1'b0);
+      send_seg(34, 8'h01, fin_seq, ak, 65535, NO_OPTS, 0, ACKREQ_DUP, 1'b0);
+      settle(60);
+      n_tw = 0;
+      foreach (tcmds[i]) if (tcmds[i].c.session == 6'd34 && tcmds[i].c.kind == TMR_TIME_WAIT) n_tw++;
+      check(n_tw == 0, $sformatf("%0d TIME_WAIT arms by segments other than the FIN sent again",
+                                 n_tw));
+      check(mirror[34].state == TCP_TIME_WAIT, "TIME_WAIT kept by other segments");
+      frames.delete();
+
+      // The FIN alone, then the last bytes with the FIN, each sent again
+      for (int plen = 0; plen <= 100; plen += 100) begin
+        tcmds.delete();
+        frames.delete();
+        settle(16);
+        send_seg(34, 8'h11, fin_seq - 32'(plen), ak, 65535, NO_OPTS, plen, ACKREQ_DUP, 1'b0);
+        for (int i = 0; i < 200 && tcmds.size() == 0; i++) @(negedge clk);
+        n_tw = 0;
+        foreach (tcmds[i]) if (tcmds[i].c.session == 6'd34 && tcmds[i].c.kind == TMR_TIME_WAIT) n_tw++;
+        check(n_tw == 1, $sformatf("%0d TIME_WAIT arms by the FIN sent again with %0d bytes",
+                                   n_tw, plen));
+        d_new = tm_deadline[34][TMR_TIME_WAIT];
+        check(int'(d_new - d_prev) > 0, $sformatf(
+              "TIME_WAIT deadline %0d after the FIN sent again, before %0d", d_new, d_prev));
+        next_frame(si);
+        check(si.flags == 8'h10 && si.seq == ak && si.ack == fin_seq + 1, $sformatf(
+              "ACK of the FIN sent again: flags %h seq %h ack %h", si.flags, si.seq, si.ack));
+        d_prev = d_new;
+      end
+
+      // An expiry at the earlier deadline is ignored, and the session closes
+      // at the restarted one
+      @(negedge clk);
+      tm_deadline[34][TMR_TIME_WAIT] = ts_now;
+      settle(40);
+      check(mirror[34].state == TCP_TIME_WAIT, "expiry before the restarted deadline ignored");
+      @(negedge clk);
+      tm_armed[34][TMR_TIME_WAIT]    = 1'b1;
+      tm_deadline[34][TMR_TIME_WAIT] = d_prev;
+      closed_at = 0;
+      for (int i = 0; i < 1000 && closed_at == 0; i++) begin
+        @(negedge clk);
+        if (mirror[34].state == TCP_CLOSED) closed_at = cyc;
+      end
+      check(closed_at != 0 && ts_now >= d_prev, $sformatf(
+            "TIME_WAIT closes at the restarted deadline (tick %0d, deadline %0d)", ts_now, d_prev));
+      settle();
+      frames.delete();
+      tm_armed[34] = '{default: 0};
     end
 
     // -------------------------------------------------------------------------
