@@ -2249,7 +2249,10 @@ are complete when the frame is offered. ``ctrl_desc`` carries the session's
 time the frame is built. The window field is always ``glb_cfg.rcv_window``.
 
 The segment kinds are listed in the following table. fin is 1 once the
-session's FIN has been sent.
+session has been served with a FIN of the connection (section 10.3.2), and it
+keeps that value after the session closes until the next OPEN. An ACK or
+duplicate ACK is never served while a FIN request of its session is pending,
+so for these fin is 1 from the write-back that requests the FIN.
 
 .. list-table::
    :header-rows: 1
@@ -2286,9 +2289,19 @@ session's FIN has been sent.
      - 0
      - none
 
-rcv_nxt is read from ``rx_mirror`` when the frame is built. The frame
-lengths are 60 bytes without options, 66 with timestamps, and 60, 62, 70 or
-74 for a SYN.
+The frame lengths are 60 bytes without options, 66 with timestamps, and 60,
+62, 70 or 74 for a SYN.
+
+A frame carries the mirror fields and the ``rx_mirror`` rcv_nxt of its
+session as they stand after every ``mirror_wr`` and ``rxm_wr`` write
+presented no later than the cycle after the session's pick (section 10.3.2),
+and the fin left by every FIN served before it. TSecr follows the rule
+below. The write-back that closes a session leaves snd_max and the local port
+in the mirror, so an RST requested by that write-back (RESET, the backoff
+limit of section 10.5.3 or the keepalive limit of section 10.5.4) carries the
+local port and snd_max + fin of the connection it resets, although it is
+built after the mirror shows CLOSED. A RESET in FIN_WAIT_1 before its FIN
+has been served sends the RST with snd_max, and the FIN is dropped.
 
 TSecr is ts_recent as it stands after every segment of the session that
 entered the TCB pipeline no later than the cycle in which the session was

@@ -201,8 +201,8 @@ flops. No flop table of the unit is over 4,096 bits. They are listed below.
      - 2,112
      - Two write lanes in one cycle
    * - Control requests, duplicate counts and references, delayed-ACK
-       counts, held frames (tmb_tcp_ctrl_tx)
-     - 3,008
+       counts, held frames, FIN served (tmb_tcp_ctrl_tx)
+     - 3,072
      - Set by segments and write-backs and cleared by the pick in one cycle
    * - Retransmit point and range end (tmb_tcp_retx_req)
      - 2,048 each
@@ -535,6 +535,19 @@ options are shorter than 8 bytes (no options, or MSS alone on a SYN). The
 option bytes past the option length are zero, so the pad is zero. An
 assertion checks that every offered frame is 60 to 80 bytes long.
 
+The sequence number of an ACK or RST adds the FIN of the connection. It
+comes from a flag per session in tmb_tcp_ctrl_tx, set when the session is
+served with a FIN and cleared by the ``mirror_wr`` of the open (state
+SYN_SENT), and not from the FIN-sent bit of the pipeline. That bit is cleared
+by the write-back that closes the session, which is the write-back that
+requests the RST of a RESET or of a backoff or keepalive limit, and the RST is
+built later. The flag keeps the FIN of the closed connection for that RST.
+An ACK is never served while a FIN request of its session is pending, so for
+ACKs the flag equals the FIN-sent bit. A RESET before the FIN was served gives
+an RST at snd_max, which matches what the peer has received. The other
+fields of a frame come from the mirror and receive mirror of the read cycle,
+and the close leaves snd_max and the local port there.
+
 The TSecr of a frame counts every segment of the session that entered the
 pipeline no later than the pick (interface section 10.3.1). A segment writes
 ts_recent in its write-back, three cycles after the gather of the ACK it
@@ -664,6 +677,16 @@ a third is requested, and is reopened. The mirror must stay CLOSED until the
 scheduler is released, the two ACKs and the RST must carry the old local port,
 the old rcv_nxt and the old snd_max and leave before the mirror shows
 SYN_SENT, and the SYN must carry the new port.
+
+Seven cases send RESET after a commit of 100 bytes and its ACK, in
+FIN_WAIT_1 after the FIN left, FIN_WAIT_2, CLOSING, TIME_WAIT and LAST_ACK,
+in FIN_WAIT_1 with the FIN queued behind a held control path, and in
+ESTABLISHED. The RST must carry snd_max + 1 in the first five, snd_max in the
+last two, and the old local port, and no FIN may leave after the RESET. A
+further case lets the RETX backoff run out after a FIN that the peer never
+acknowledges. Three FINs must be sent again and the RST must carry
+snd_max + 1. Against the RTL that read the FIN-sent bit, the five RSTs after
+a FIN and the backoff RST carried snd_max.
 
 Two cases check the control source on a timestamped session. In the first
 (``test_tsecr_echo``), the ACK that a segment requests must carry the

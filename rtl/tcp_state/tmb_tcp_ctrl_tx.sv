@@ -24,7 +24,6 @@ module tmb_tcp_ctrl_tx
     input  tmb_mirror_t                    sel_mir,
     input  tmb_rx_mirror_t                 sel_rxm,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic           [ SESSIONS-1:0] fin_sent,
     input  logic           [         31:0] ts_now,
     // Stage A of the TCB pipeline
     input  logic                           a_valid,
@@ -73,6 +72,7 @@ module tmb_tcp_ctrl_tx
   logic          [ SESSIONS-1:0] req_rst_q;
   logic          [ SESSIONS-1:0] req_ack_q;
   logic          [ SESSIONS-1:0] req_probe_q;
+  logic          [ SESSIONS-1:0] fin_built_q;
   logic          [    DUP_W-1:0] dup_cnt_q     [SESSIONS];
   logic          [         31:0] dup_ref_q     [SESSIONS];
   logic          [          3:0] delack_cnt_q  [SESSIONS];
@@ -131,7 +131,7 @@ module tmb_tcp_ctrl_tx
   logic                   sel_rst;
   logic                   sel_ack;
   logic                   sel_probe;
-  logic                   sel_fin_sent;
+  logic                   sel_fin_built;
   logic [     DUP_W-1:0]  sel_dup_cnt;
   logic [          31:0]  sel_dup_ref;
 
@@ -141,7 +141,7 @@ module tmb_tcp_ctrl_tx
     sel_rst      = |(req_rst_q & sel_hot_q);
     sel_ack      = |(req_ack_q & sel_hot_q);
     sel_probe    = |(req_probe_q & sel_hot_q);
-    sel_fin_sent = |(fin_sent & sel_hot_q);
+    sel_fin_built = |(fin_built_q & sel_hot_q);
     for (int b = 0; b < DUP_W; b++) begin
       logic [SESSIONS-1:0] column;
       for (int s = 0; s < SESSIONS; s++) column[s] = dup_cnt_q[s][b];
@@ -232,6 +232,20 @@ module tmb_tcp_ctrl_tx
   assign delack_arm = seg_fire && (seg_ack_req == ACKREQ_DELAYED) && !seg_delack_now &&
                       (delack_cnt_q[seg_session] == '0);
   assign delack_arm_session = seg_session;
+
+  // A FIN frame built for the connection. The flag outlives the close and is
+  // cleared only by the open, so an RST built after the write-back that
+  // closed its session still carries the FIN of the connection it resets.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fin_built_q <= '0;
+    end else begin
+      if (sel_valid_q && decide_type == SEG_FIN) fin_built_q <= fin_built_q | sel_hot_q;
+      if (mirror_wr_valid && mirror_wr.rec.state == TCP_SYN_SENT) begin
+        fin_built_q[mirror_wr.session] <= 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -394,7 +408,7 @@ module tmb_tcp_ctrl_tx
     gather.dst_port = sel_cfg.peer_port;
     gather.snd_una = sel_mir.snd_una;
     gather.snd_max = sel_mir.snd_max;
-    gather.fin_sent = sel_fin_sent;
+    gather.fin_sent = sel_fin_built;
     gather.rcv_nxt = sel_rxm.rcv_nxt;
     gather.ts_now = ts_now;
     gather.ts_offset = sel_mir.ts_offset;
@@ -485,6 +499,13 @@ module tmb_tcp_ctrl_tx
   assert property (@(posedge clk) disable iff (!rst_n)
                    sel_valid_q && sel_mir.state == TCP_SYN_SENT |-> !sel_fin)
   else $error("tmb_tcp_ctrl_tx: FIN pending in SYN_SENT");
+
+  // fin of an ACK is taken from the FIN served flag, which equals the
+  // FIN-sent bit only because the FIN goes first
+  a_ack_after_fin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sel_valid_q && (decide_type == SEG_ACK || decide_type == SEG_DUP) |-> !sel_fin)
+  else $error("tmb_tcp_ctrl_tx: ACK served while a FIN request is pending");
 
   a_sel_hot :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -560,7 +560,6 @@ module tmb_tcp_state
       .sel_cfg           (ctrl_cfg),
       .sel_mir           (ctrl_mir),
       .sel_rxm           (ctrl_rxm),
-      .fin_sent          (fin_sent_q),
       .ts_now            (ts_now),
       .a_valid           (a_valid_q),
       .a_ctx             (a_ctx),

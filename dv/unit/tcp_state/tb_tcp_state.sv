@@ -1061,9 +1061,22 @@ module tb_tcp_state;
   // Tests
   // ===========================================================================
 
-  // Gaps of a FIN alone above R
+  // Gaps of a FIN alone above R, and the states in which RESET is tested.
+  // A queued case holds the control path, so its FIN never leaves.
   localparam int unsigned FIN_GAPS[2] = '{1, 300};
 
+  localparam int RST_CASES = 7;
+  localparam int RST_SESSION[RST_CASES] = '{35, 36, 37, 38, 39, 48, 49};
+  localparam tmb_tcp_state_e RST_STATE[RST_CASES] = '{
+      TCP_FIN_WAIT_1,
+      TCP_FIN_WAIT_2,
+      TCP_CLOSING,
+      TCP_TIME_WAIT,
+      TCP_LAST_ACK,
+      TCP_FIN_WAIT_1,
+      TCP_ESTABLISHED
+  };
+  localparam bit RST_QUEUED[RST_CASES] = '{0, 0, 0, 0, 0, 1, 0};
 
   initial begin
     seg_info_t si;
@@ -2242,6 +2255,133 @@ module tb_tcp_state;
       settle();
       frames.delete();
       tm_armed[34] = '{default: 0};
+    end
+
+    // -------------------------------------------------------------------------
+    // The RST of a RESET carries the FIN of the connection it resets
+    // (sessions 35 to 39, 48 and 49)
+    // -------------------------------------------------------------------------
+    for (int c = 0; c < RST_CASES; c++) begin
+      int          s;
+      int unsigned ak;
+      int unsigned fin_seq;
+      bit          fin_out;
+      bit          rst_seen;
+      s       = RST_SESSION[c];
+      fin_out = 1'b0;
+      open_session(s, 1, 0, 0, 32'h3535_0000 + 32'(s));
+      send_commit(s, 100);
+      m[s].max = m[s].max + 100;
+      peer_ack(s, m[s].max, 65535);
+      ak = m[s].max + 1;
+      frames.delete();
+      if (RST_QUEUED[c]) begin
+        // One ACK offered, one complete in the builder and one pending, so
+        // the FIN waits behind them
+        ctrl_hold = 1'b1;
+        for (int i = 0; i < 3; i++) begin
+          send_seg(s, 8'h10, m[s].peer_seq, m[s].max, 65535, NO_OPTS, 0, ACKREQ_NOW);
+          settle(20);
+        end
+        send_cmd(s, CMD_CLOSE);
+        settle(20);
+      end else begin
+        case (RST_STATE[c])
+          TCP_FIN_WAIT_1, TCP_FIN_WAIT_2, TCP_CLOSING, TCP_TIME_WAIT: begin
+            send_cmd(s, CMD_CLOSE);
+            next_frame(si);
+            check(si.flags == 8'h11 && si.seq == m[s].max, $sformatf("FIN of session %0d", s));
+            fin_out = 1'b1;
+            if (RST_STATE[c] == TCP_FIN_WAIT_2 || RST_STATE[c] == TCP_TIME_WAIT) begin
+              send_seg(s, 8'h10, m[s].peer_seq, ak, 65535, NO_OPTS);
+            end
+            if (RST_STATE[c] == TCP_CLOSING || RST_STATE[c] == TCP_TIME_WAIT) begin
+              fin_seq = rx_mirror[s].rcv_nxt;
+              send_seg(s, 8'h11, fin_seq, (RST_STATE[c] == TCP_CLOSING) ? m[s].max : ak,
+                       65535, NO_OPTS, 0, ACKREQ_NOW);
+              next_frame(si);
+              check(si.flags == 8'h10 && si.seq == ak && si.ack == fin_seq + 1, $sformatf(
+                    "ACK of the peer's FIN on session %0d: seq %h ack %h", s, si.seq, si.ack));
+            end
+          end
+          TCP_LAST_ACK: begin
+            fin_seq = rx_mirror[s].rcv_nxt;
+            send_seg(s, 8'h11, fin_seq, m[s].max, 65535, NO_OPTS, 0, ACKREQ_NOW);
+            next_frame(si);
+            check(si.flags == 8'h10 && si.seq == m[s].max && si.ack == fin_seq + 1, $sformatf(
+                  "ACK of the peer's FIN on session %0d: flags %h seq %h ack %h", s, si.flags,
+                  si.seq, si.ack));
+            send_cmd(s, CMD_CLOSE);
+            for (int i = 0; i < 3; i++) begin
+              next_frame(si);
+              if (si.flags == 8'h11) break;
+            end
+            check(si.flags == 8'h11 && si.seq == m[s].max, $sformatf(
+                  "FIN of session %0d: flags %h seq %h", s, si.flags, si.seq));
+            fin_out = 1'b1;
+          end
+          default: ;
+        endcase
+      end
+      settle();
+      check(mirror[s].state == RST_STATE[c], $sformatf(
+            "session %0d in state %0d before RESET", s, mirror[s].state));
+      if (!RST_QUEUED[c]) frames.delete();
+      send_cmd(s, CMD_RESET);
+      settle();
+      ctrl_hold = 1'b0;
+      check(mirror[s].state == TCP_CLOSED, $sformatf("RESET closes session %0d", s));
+      settle(60);
+      rst_seen = 1'b0;
+      while (frames.size() != 0) begin
+        decode(frames.pop_front(), si);
+        check(!si.flags[0], $sformatf("FIN of session %0d after its RESET", s));
+        if (si.flags[2]) begin
+          rst_seen = 1'b1;
+          check(si.flags == 8'h04 && si.seq == m[s].max + 32'(fin_out) && si.ack == 0 &&
+                si.sport == exp_port[s], $sformatf(
+                "RST of session %0d (case %0d): seq %h, expected %h", s, c, si.seq,
+                m[s].max + 32'(fin_out)));
+        end
+      end
+      check(rst_seen, $sformatf("RST of session %0d", s));
+      tm_armed[s] = '{default: 0};
+    end
+
+    // -------------------------------------------------------------------------
+    // The RST of the last backoff after our FIN carries snd_max + 1 (session 51)
+    // -------------------------------------------------------------------------
+    begin
+      int n_fin;
+      bit rst_seen;
+      open_session(51, 1, 0, 0, 32'h5151_0000);
+      frames.delete();
+      evs.delete();
+      send_cmd(51, CMD_CLOSE);
+      n_fin    = 0;
+      rst_seen = 1'b0;
+      for (int i = 0; i < 40000 && !rst_seen; i++) begin
+        @(negedge clk);
+        while (frames.size() != 0) begin
+          decode(frames.pop_front(), si);
+          if (si.flags == 8'h11) begin
+            n_fin++;
+            check(si.seq == m[51].max, "FIN sent again at snd_max");
+          end else if (si.flags[2]) begin
+            rst_seen = 1'b1;
+            check(si.seq == m[51].max + 1 && si.ack == 0, $sformatf(
+                  "RST of the last backoff after the FIN: seq %h, expected %h", si.seq,
+                  m[51].max + 1));
+          end
+        end
+      end
+      check(rst_seen, "RST of the last backoff after the FIN");
+      check(n_fin == 1 + int'(glb_cfg.backoff_limit), $sformatf(
+            "%0d FIN segments before the RST, expected %0d", n_fin, 1 + glb_cfg.backoff_limit));
+      check(mirror[51].state == TCP_CLOSED, "backoff limit closes session 51");
+      settle();
+      check(evs.size() == 1 && evs[0].closed && evs[0].timeout, "timeout event of session 51");
+      tm_armed[51] = '{default: 0};
     end
 
     // -------------------------------------------------------------------------
