@@ -1220,7 +1220,11 @@ written again, the 128-byte order is accepted. Pins are then set or moved at
 snd_una with the credit unchanged, and a 128-byte request 0 to 5 cycles after
 each one is accepted. The assertion a_pin_room in tmb_spec_sess checks every
 admission of a session with a live pin: the pinned span plus the session's
-reservations and the new order stay within RING.
+reservations and the new order stay within RING. The span is the serial
+difference snd_max - start at SEQ_W bits. A further case pins 512 bytes below
+snd_max with the pin start below 2^32 and snd_max above it, and a 128-byte
+order must be accepted without the assertion firing. With the span taken at
+SEQ_W + 2 bits it read about 3 x 2^32 and the assertion stopped the run.
 
 The commit credit case runs after the reset case, with templates of 17 and
 100 bytes on one session. Order A (17 bytes) commits at its deadline, and the testbench takes

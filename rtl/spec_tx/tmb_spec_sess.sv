@@ -234,12 +234,15 @@ module tmb_spec_sess
 
   // Pinned span plus every reservation of the session after this admission,
   // the one in the stage included. A commit written back in this cycle is in
-  // both snd_max and reserved_q.
+  // both snd_max and reserved_q. The span is a serial difference, so it is
+  // taken at SEQ_W bits and widened only for the sum.
+  logic [SEQ_W-1:0] pin_span;
   logic [SEQ_W+1:0] pin_need;
 
   always_comb begin
-    pin_need = (SEQ_W + 2)'(credit[res_add_session].snd_max - retx_pin.start) +
-        (SEQ_W + 2)'(reserved_q[res_add_session]) + (SEQ_W + 2)'(res_add_delta[8:0]);
+    pin_span = credit[res_add_session].snd_max - retx_pin.start;
+    pin_need = (SEQ_W + 2)'(pin_span) + (SEQ_W + 2)'(reserved_q[res_add_session]) +
+        (SEQ_W + 2)'(res_add_delta[8:0]);
     if (add_valid_q && add_sel_q[res_add_session]) begin
       pin_need = pin_need + unsigned'((SEQ_W + 2)'(add_delta_q));
     end

@@ -1236,6 +1236,36 @@ module tb_spec_tx;
     $display("pin credit: done");
   endtask
 
+  // Session 1 starts at 2^32, so its snd_max lies just above it. A pin just
+  // below 2^32 then spans a few hundred bytes as a serial difference, and an
+  // order that fits the room above the pin is admitted with a_pin_room quiet.
+  task automatic test_pin_wrap();
+    int tag, c0;
+    logic [SEQ_W-1:0] span;
+    expect_eq("snd_max of session 1 above 2^32", mirror[1].snd_max < 32'h0000_0800, 1);
+    span                  = mirror[1].snd_max - 32'hFFFF_FF00;
+    mirror[1].snd_una     = 32'hFFFF_FF00;
+    mirror[1].ring_credit = 13'(4096 - span);
+    repeat (4) @(negedge clk);
+    retx_pin.valid   = 1'b1;
+    retx_pin.session = SESSION_W'(1);
+    retx_pin.start   = 32'hFFFF_FF00;
+    repeat (3) @(negedge clk);
+    tag = new_tag();
+    send_req(tag, 1, 2, 0, c0);
+    repeat (3) @(negedge clk);
+    expect_eq("order above a pin across 2^32", adm_code[tag], ADM_ACCEPTED);
+    send_dec(tag, DEC_ABORT, 0, cyc + 1);
+    expect_end(tag, END_ABORT, "order above a pin across 2^32");
+    wait_idle();
+
+    retx_pin              = '0;
+    mirror[1].snd_una     = mirror[1].snd_max;
+    mirror[1].ring_credit = 13'd4096;
+    repeat (4) @(negedge clk);
+    $display("pin across 2^32: done");
+  endtask
+
   // Wire aborts from a decision alone, a late field alone, and both in one
   // cycle on two contexts. The late field goes out one cycle after it
   // arrives in every case.
@@ -3208,6 +3238,7 @@ module tb_spec_tx;
     test_pause_admission();
     test_pause_offer();
     test_pin_credit();
+    test_pin_wrap();
     test_abort_every_beat();
     test_deadline();
     test_tag_deadline();
