@@ -136,11 +136,11 @@ module tmb_tcp_ctrl_tx
   logic [          31:0]  sel_dup_ref;
 
   always_comb begin
-    sel_syn      = |(req_syn_q & sel_hot_q);
-    sel_fin      = |(req_fin_q & sel_hot_q);
-    sel_rst      = |(req_rst_q & sel_hot_q);
-    sel_ack      = |(req_ack_q & sel_hot_q);
-    sel_probe    = |(req_probe_q & sel_hot_q);
+    sel_syn       = |(req_syn_q & sel_hot_q);
+    sel_fin       = |(req_fin_q & sel_hot_q);
+    sel_rst       = |(req_rst_q & sel_hot_q);
+    sel_ack       = |(req_ack_q & sel_hot_q);
+    sel_probe     = |(req_probe_q & sel_hot_q);
     sel_fin_built = |(fin_built_q & sel_hot_q);
     for (int b = 0; b < DUP_W; b++) begin
       logic [SESSIONS-1:0] column;
@@ -233,7 +233,7 @@ module tmb_tcp_ctrl_tx
                       (delack_cnt_q[seg_session] == '0);
   assign delack_arm_session = seg_session;
 
-  // A FIN frame built for the connection. The flag outlives the close and is
+  // FIN served for the connection. The flag outlives the close and is
   // cleared only by the open, so an RST built after the write-back that
   // closed its session still carries the FIN of the connection it resets.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -500,8 +500,8 @@ module tmb_tcp_ctrl_tx
                    sel_valid_q && sel_mir.state == TCP_SYN_SENT |-> !sel_fin)
   else $error("tmb_tcp_ctrl_tx: FIN pending in SYN_SENT");
 
-  // fin of an ACK is taken from the FIN served flag, which equals the
-  // FIN-sent bit only because the FIN goes first
+  // fin of an ACK comes from fin_built_q, which equals the FIN-sent bit of
+  // the pipeline only because the FIN is served first
   a_ack_after_fin :
   assert property (@(posedge clk) disable iff (!rst_n)
                    sel_valid_q && (decide_type == SEG_ACK || decide_type == SEG_DUP) |-> !sel_fin)
