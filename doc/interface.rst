@@ -2315,7 +2315,10 @@ are complete when the frame is offered. ``ctrl_desc`` carries the session's
 time the frame is built. The window field is always ``glb_cfg.rcv_window``.
 
 The segment kinds are listed in the following table. fin is 1 once the
-session's FIN has been sent.
+session has been served with a FIN of the connection (section 10.3.2), and it
+keeps that value after the session closes until the next OPEN. An ACK or
+duplicate ACK is never served while a FIN request of its session is pending,
+so for these fin is 1 from the write-back that requests the FIN.
 
 .. list-table::
    :header-rows: 1
@@ -2352,9 +2355,19 @@ session's FIN has been sent.
      - 0
      - none
 
-rcv_nxt is read from ``rx_mirror`` when the frame is built. The frame
-lengths are 60 bytes without options, 66 with timestamps, and 60, 62, 70 or
-74 for a SYN.
+The frame lengths are 60 bytes without options, 66 with timestamps, and 60,
+62, 70 or 74 for a SYN.
+
+A frame carries the mirror fields and the ``rx_mirror`` rcv_nxt of its
+session as they stand after every ``mirror_wr`` and ``rxm_wr`` write
+presented no later than the cycle after the session's pick (section 10.3.2),
+and the fin left by every FIN served before it. TSecr follows the rule
+below. The write-back that closes a session leaves snd_max and the local port
+in the mirror, so an RST requested by that write-back (RESET, the backoff
+limit of section 10.5.3 or the keepalive limit of section 10.5.4) carries the
+local port and snd_max + fin of the connection it resets, although it is
+built after the mirror shows CLOSED. A RESET in FIN_WAIT_1 before its FIN
+has been served sends the RST with snd_max, and the FIN is dropped.
 
 TSecr is ts_recent as it stands after every segment of the session that
 entered the TCB pipeline no later than the cycle in which the session was
@@ -2467,7 +2480,8 @@ session with reset_rcvd. Other segments are ignored.
 ~~~~~~~~~~~~~~~~~~~~~
 
 In every state after SYN_SENT, a segment with ``accepted`` clear is ignored
-apart from its ACK request. An accepted segment refreshes the keepalive idle
+apart from its ACK request and the restart of TIME_WAIT by the peer's
+retransmitted FIN (section 10.4.6). An accepted segment refreshes the keepalive idle
 time and, when ``ts_ok`` and TSval >= ts_recent, updates ts_recent. The ACK
 field is then handled as follows.
 
@@ -2684,7 +2698,12 @@ closes the session without a segment. RESET in any state other than CLOSED
 sends an RST and closes the session.
 
 The close transitions are listed below. "FIN acked" means an acceptable
-acknowledgment of snd_max + 1 after the FIN was sent.
+acknowledgment of snd_max + 1 after the FIN was sent. "FIN taken" means an
+accepted segment event with ``fin_take`` set, which tmb_tcp_rx sets only when
+it takes the segment's FIN in order (section 12.5.2). A FIN that is not taken,
+whether above a hole, beyond the window or already received, acts only through
+the ``ack_req`` of its row in section 12.5.2, apart from the restart of
+TIME_WAIT below.
 
 .. list-table::
    :header-rows: 1
@@ -2693,19 +2712,19 @@ acknowledgment of snd_max + 1 after the FIN was sent.
      - Event
      - Next state
    * - ESTABLISHED
-     - FIN received
+     - FIN taken
      - CLOSE_WAIT (ACK requested)
    * - FIN_WAIT_1
      - FIN acked
      - FIN_WAIT_2
    * - FIN_WAIT_1
-     - FIN received, FIN acked
+     - FIN taken, FIN acked
      - TIME_WAIT
    * - FIN_WAIT_1
-     - FIN received
+     - FIN taken
      - CLOSING
    * - FIN_WAIT_2
-     - FIN received
+     - FIN taken
      - TIME_WAIT
    * - CLOSING
      - FIN acked
@@ -2714,15 +2733,24 @@ acknowledgment of snd_max + 1 after the FIN was sent.
      - FIN acked
      - CLOSED
    * - TIME_WAIT
+     - Peer's FIN retransmitted
+     - TIME_WAIT (restarted)
+   * - TIME_WAIT
      - TIME_WAIT expiry
      - CLOSED
    * - Any synchronized state
      - RST with ``accepted`` set
      - CLOSED with reset_rcvd
 
-Every received FIN requests an ACK. Entering TIME_WAIT, and a FIN received in
-TIME_WAIT, arm TIME_WAIT with ``glb_cfg.time_wait_ticks``. Every transition
-to CLOSED writes the CAM entry invalid, sends ``rx_ctl`` CLOSE and raises
+Every FIN taken requests an ACK. Entering TIME_WAIT arms TIME_WAIT with
+``glb_cfg.time_wait_ticks``, and the peer's retransmitted FIN arms it again
+from the tick of its event. In TIME_WAIT the peer's FIN has been taken, so R
+(``rx_mirror[s].rcv_nxt``) is one above the FIN's sequence number. A segment
+in TIME_WAIT is the peer's retransmitted FIN when it has FIN and ACK set, SYN
+and RST clear, and seq + payload_len + 1 = R (32-bit sum), whatever its
+``accepted``. Such a segment ends below R and is not acceptable (section
+12.5.1), so its event carries ``accepted`` clear and ACKREQ_DUP, and its ACK
+comes from that request (section 10.3.3). Every transition to CLOSED writes the CAM entry invalid, sends ``rx_ctl`` CLOSE and raises
 ``sess_ev`` with closed set, together with reset_rcvd, timeout or keepalive
 where that was the cause. Session events never need a ready.
 

@@ -127,7 +127,7 @@ module tb_tcp_state;
   tmb_rx_mirror_wr_t                tb_rxm;
 
   // Lane 0 carries testbench writes, lane 1 the rx_ctl OPEN in the cycle
-  // after it arrives, as tmb_tcp_rx applies it.
+  // after it arrives, as tmb_tcp_rx applies it. OPEN clears fin_rcvd.
   logic                             rx_ctl_valid_q;
   tmb_rx_ctl_t                      rx_ctl_q;
 
@@ -146,7 +146,7 @@ module tb_tcp_state;
   assign rxm_wr_valid[1]        = rx_ctl_valid_q && (rx_ctl_q.op == RXCTL_OPEN);
   assign rxm_wr[1].session      = rx_ctl_q.session;
   assign rxm_wr[1].rec.rcv_nxt  = rx_ctl_q.rcv_nxt;
-  assign rxm_wr[1].rec.fin_rcvd = rx_mirror[rx_ctl_q.session].fin_rcvd;
+  assign rxm_wr[1].rec.fin_rcvd = 1'b0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -176,6 +176,17 @@ module tb_tcp_state;
     tb_rxm.session     = SESSION_W'(s);
     tb_rxm.rec         = rx_mirror[s];
     tb_rxm.rec.rcv_nxt = rcv_nxt;
+    @(posedge clk);
+    #1;
+    tb_rxm_valid = 1'b0;
+  endtask
+
+  // A FIN taken moves the receive point past it and sets fin_rcvd
+  task automatic write_fin_rcvd(int s, int unsigned rcv_nxt);
+    tb_rxm_valid        = 1'b1;
+    tb_rxm.session      = SESSION_W'(s);
+    tb_rxm.rec.rcv_nxt  = rcv_nxt;
+    tb_rxm.rec.fin_rcvd = 1'b1;
     @(posedge clk);
     #1;
     tb_rxm_valid = 1'b0;
@@ -518,14 +529,37 @@ module tb_tcp_state;
     cmd_valid = 1'b0;
   endtask
 
+  // tmb_tcp_rx takes a FIN (interface section 12.5.2) of an accepted segment
+  // in a synchronized state when no FIN has been received, the segment
+  // starts at or below R and reaches it, and its new bytes A are fewer than W
+  function automatic bit rx_takes_fin(int s, bit [7:0] flags, int unsigned sq, int plen,
+                                      bit accepted);
+    int unsigned r;
+    longint      avail;
+    longint      win;
+    if (mirror[s].state == TCP_CLOSED || mirror[s].state == TCP_SYN_SENT) return 1'b0;
+    if (!flags[0] || flags[2] || !accepted || rx_mirror[s].fin_rcvd) return 1'b0;
+    r = rx_mirror[s].rcv_nxt;
+    if (int'(sq - r) > 0) return 1'b0;
+    avail = longint'(plen) - longint'(r - sq);
+    win   = longint'(glb_cfg.rcv_window) << glb_cfg.wscale;
+    return avail >= 0 && avail < win;
+  endfunction
+
+  // The event's FIN is taken as tmb_tcp_rx would take it, and the receive
+  // point is written before the event, as tmb_tcp_rx does
   task automatic send_seg(int s, bit [7:0] flags, int unsigned sq, int unsigned ak,
                           int unsigned win, tmb_tcp_opts_t opts, int plen = 0,
                           tmb_ack_req_e areq = ACKREQ_NONE, bit accepted = 1'b1);
+    bit fin_take;
+    fin_take = rx_takes_fin(s, flags, sq, plen, accepted);
+    if (fin_take) write_fin_rcvd(s, sq + 32'(plen) + 32'd1);
     @(negedge clk);
     seg_valid       = 1'b1;
     seg             = '0;
     seg.session     = SESSION_W'(s);
     seg.accepted    = accepted;
+    seg.fin_take    = fin_take;
     seg.seq         = sq;
     seg.ack         = ak;
     seg.flags       = flags;
@@ -763,7 +797,8 @@ module tb_tcp_state;
     check(
         cams.size() == 1 && cams[0].valid && cams[0].local_port == 16'(port) &&
           cams[0].peer_ip == sess_cfg[s].peer_ip,
-        "CAM entry before the SYN");
+        $sformatf("CAM entry before the SYN (%0d writes, first of session %0d valid %0d)",
+                  cams.size(), cams.size() ? cams[0].session : 0, cams.size() ? cams[0].valid : 0));
     check(si.flags == 8'h02, $sformatf("SYN flags %h", si.flags));
     check(si.sport == port, $sformatf("local port %h, expected %h", si.sport, port));
     check(si.dport == sess_cfg[s].peer_port, "peer port");
@@ -1026,6 +1061,23 @@ module tb_tcp_state;
   // ===========================================================================
   // Tests
   // ===========================================================================
+
+  // Gaps of a FIN alone above R, and the states in which RESET is tested.
+  // A queued case holds the control path, so its FIN never leaves.
+  localparam int unsigned FIN_GAPS[2] = '{1, 300};
+
+  localparam int RST_CASES = 7;
+  localparam int RST_SESSION[RST_CASES] = '{35, 36, 37, 38, 39, 48, 49};
+  localparam tmb_tcp_state_e RST_STATE[RST_CASES] = '{
+      TCP_FIN_WAIT_1,
+      TCP_FIN_WAIT_2,
+      TCP_CLOSING,
+      TCP_TIME_WAIT,
+      TCP_LAST_ACK,
+      TCP_FIN_WAIT_1,
+      TCP_ESTABLISHED
+  };
+  localparam bit RST_QUEUED[RST_CASES] = '{0, 0, 0, 0, 0, 1, 0};
 
   initial begin
     seg_info_t si;
@@ -2057,6 +2109,281 @@ module tb_tcp_state;
       check(closed_at != 0 && ts_now >= tw_deadline, $sformatf(
             "TIME_WAIT closes at its deadline (tick %0d, deadline %0d)", ts_now, tw_deadline));
       frames.delete();
+    end
+
+    // -------------------------------------------------------------------------
+    // A FIN that tmb_tcp_rx does not take changes no state (session 33)
+    // -------------------------------------------------------------------------
+    begin
+      int unsigned r;
+      settle();
+      open_session(33, 1, 0, 0, 32'h3333_3300);
+      r = rx_mirror[33].rcv_nxt;
+
+      // FIN alone above R
+      foreach (FIN_GAPS[i]) begin
+        send_seg(33, 8'h11, r + FIN_GAPS[i], m[33].una, 65535, NO_OPTS, 0, ACKREQ_DUP);
+        settle();
+        check(mirror[33].state == TCP_ESTABLISHED, $sformatf(
+              "FIN alone at R + %0d leaves ESTABLISHED", FIN_GAPS[i]));
+      end
+
+      // In order, but with W or more bytes, so the FIN lies past the window
+      glb_cfg.rcv_window = 16'd200;
+      glb_cfg.wscale     = 4'd0;
+      for (int k = 0; k < 8; k += 7) begin
+        send_seg(33, 8'h11, r, m[33].una, 65535, NO_OPTS, 200 + k, ACKREQ_DELAYED);
+        write_rcv_nxt(33, r + 200);
+        settle();
+        r = r + 200;
+        check(mirror[33].state == TCP_ESTABLISHED, $sformatf(
+              "FIN after W + %0d bytes leaves ESTABLISHED", k));
+      end
+      glb_cfg.rcv_window = 16'hFFFF;
+      glb_cfg.wscale     = 4'd7;
+
+      // The last bytes with FIN above a hole, then the hole filled. A stored
+      // segment keeps only its bytes, so the FIN is still not taken.
+      send_seg(33, 8'h11, r + 300, m[33].una, 65535, NO_OPTS, 400, ACKREQ_DUP);
+      settle();
+      check(mirror[33].state == TCP_ESTABLISHED, "FIN above a hole leaves ESTABLISHED");
+      write_rcv_nxt(33, r + 700);
+      send_seg(33, 8'h10, r, m[33].una, 65535, NO_OPTS, 300, ACKREQ_NOW);
+      settle();
+      r = r + 700;
+      check(mirror[33].state == TCP_ESTABLISHED, "hole filled below the FIN: ESTABLISHED");
+      check(!rx_mirror[33].fin_rcvd, "testbench took no FIN");
+      settle(100);
+      frames.delete();
+
+      // The peer's FIN sent again in order is taken. Its ack_req and the
+      // request of the FIN taken can each give an ACK.
+      send_seg(33, 8'h11, r, m[33].una, 65535, NO_OPTS, 0, ACKREQ_NOW);
+      settle();
+      check(mirror[33].state == TCP_CLOSE_WAIT, "FIN taken in order: CLOSE_WAIT");
+      settle(60);
+      check(frames.size() != 0, "ACK of the FIN taken");
+      while (frames.size() != 0) begin
+        decode(frames.pop_front(), si);
+        check(si.flags == 8'h10 && si.seq == m[33].max && si.ack == r + 1, $sformatf(
+              "ACK of the FIN taken: flags %h seq %h ack %h", si.flags, si.seq, si.ack));
+      end
+      send_cmd(33, CMD_RESET);
+      settle(40);
+      frames.delete();
+      tm_armed[33] = '{default: 0};
+    end
+
+    // -------------------------------------------------------------------------
+    // The peer's retransmitted FIN restarts TIME_WAIT (session 34)
+    // -------------------------------------------------------------------------
+    begin
+      int unsigned fin_seq;
+      int unsigned ak;
+      int unsigned d_prev;
+      int unsigned d_new;
+      int          n_tw;
+      longint      closed_at;
+      open_session(34, 1, 0, 0, 32'h3434_0000);
+      send_cmd(34, CMD_CLOSE);
+      next_frame(si);
+      check(si.flags == 8'h11, "FIN of session 34");
+      ak = m[34].max + 1;
+      send_seg(34, 8'h10, m[34].peer_seq, ak, 65535, NO_OPTS);
+      fin_seq = rx_mirror[34].rcv_nxt;
+      send_seg(34, 8'h11, fin_seq, ak, 65535, NO_OPTS, 0, ACKREQ_NOW);
+      settle();
+      check(mirror[34].state == TCP_TIME_WAIT, "session 34 in TIME_WAIT");
+      for (int i = 0; i < 200 && !tm_armed[34][TMR_TIME_WAIT]; i++) @(negedge clk);
+      check(tm_armed[34][TMR_TIME_WAIT], "TIME_WAIT armed on entry");
+      d_prev = tm_deadline[34][TMR_TIME_WAIT];
+      next_frame(si);
+      check(si.flags == 8'h10 && si.seq == ak && si.ack == fin_seq + 1, "ACK of the peer's FIN");
+
+      // Segments that are not the FIN sent again leave the deadline alone:
+      // a FIN at R, a FIN further below, bytes ending below R without FIN,
+      // FIN with RST, and FIN without ACK
+      tcmds.delete();
+      settle(16);
+      send_seg(34, 8'h11, fin_seq + 1, ak, 65535, NO_OPTS, 0, ACKREQ_DUP);
+      send_seg(34, 8'h11, fin_seq - 5, ak, 65535, NO_OPTS, 0, ACKREQ_DUP, 1'b0);
+      send_seg(34, 8'h10, fin_seq - 100, ak, 65535, NO_OPTS, 100, ACKREQ_DUP, 1'b0);
+      send_seg(34, 8'h15, fin_seq, ak, 65535, NO_OPTS, 0, ACKREQ_NONE, 1'b0);
+      send_seg(34, 8'h01, fin_seq, ak, 65535, NO_OPTS, 0, ACKREQ_DUP, 1'b0);
+      settle(60);
+      n_tw = 0;
+      foreach (tcmds[i]) if (tcmds[i].c.session == 6'd34 && tcmds[i].c.kind == TMR_TIME_WAIT) n_tw++;
+      check(n_tw == 0, $sformatf("%0d TIME_WAIT arms by segments other than the FIN sent again",
+                                 n_tw));
+      check(mirror[34].state == TCP_TIME_WAIT, "TIME_WAIT kept by other segments");
+      frames.delete();
+
+      // The FIN alone, then the last bytes with the FIN, each sent again
+      for (int plen = 0; plen <= 100; plen += 100) begin
+        tcmds.delete();
+        frames.delete();
+        settle(16);
+        send_seg(34, 8'h11, fin_seq - 32'(plen), ak, 65535, NO_OPTS, plen, ACKREQ_DUP, 1'b0);
+        for (int i = 0; i < 200 && tcmds.size() == 0; i++) @(negedge clk);
+        n_tw = 0;
+        foreach (tcmds[i]) if (tcmds[i].c.session == 6'd34 && tcmds[i].c.kind == TMR_TIME_WAIT) n_tw++;
+        check(n_tw == 1, $sformatf("%0d TIME_WAIT arms by the FIN sent again with %0d bytes",
+                                   n_tw, plen));
+        d_new = tm_deadline[34][TMR_TIME_WAIT];
+        check(int'(d_new - d_prev) > 0, $sformatf(
+              "TIME_WAIT deadline %0d after the FIN sent again, before %0d", d_new, d_prev));
+        next_frame(si);
+        check(si.flags == 8'h10 && si.seq == ak && si.ack == fin_seq + 1, $sformatf(
+              "ACK of the FIN sent again: flags %h seq %h ack %h", si.flags, si.seq, si.ack));
+        d_prev = d_new;
+      end
+
+      // An expiry at the earlier deadline is ignored, and the session closes
+      // at the restarted one
+      @(negedge clk);
+      tm_deadline[34][TMR_TIME_WAIT] = ts_now;
+      settle(40);
+      check(mirror[34].state == TCP_TIME_WAIT, "expiry before the restarted deadline ignored");
+      @(negedge clk);
+      tm_armed[34][TMR_TIME_WAIT]    = 1'b1;
+      tm_deadline[34][TMR_TIME_WAIT] = d_prev;
+      closed_at = 0;
+      for (int i = 0; i < 1000 && closed_at == 0; i++) begin
+        @(negedge clk);
+        if (mirror[34].state == TCP_CLOSED) closed_at = cyc;
+      end
+      check(closed_at != 0 && ts_now >= d_prev, $sformatf(
+            "TIME_WAIT closes at the restarted deadline (tick %0d, deadline %0d)", ts_now, d_prev));
+      settle();
+      frames.delete();
+      tm_armed[34] = '{default: 0};
+    end
+
+    // -------------------------------------------------------------------------
+    // The RST of a RESET carries the FIN of the connection it resets
+    // (sessions 35 to 39, 48 and 49)
+    // -------------------------------------------------------------------------
+    for (int c = 0; c < RST_CASES; c++) begin
+      int          s;
+      int unsigned ak;
+      int unsigned fin_seq;
+      bit          fin_out;
+      bit          rst_seen;
+      s       = RST_SESSION[c];
+      fin_out = 1'b0;
+      open_session(s, 1, 0, 0, 32'h3535_0000 + 32'(s));
+      send_commit(s, 100);
+      m[s].max = m[s].max + 100;
+      peer_ack(s, m[s].max, 65535);
+      ak = m[s].max + 1;
+      frames.delete();
+      if (RST_QUEUED[c]) begin
+        // One ACK offered, one complete in the builder and one pending, so
+        // the FIN waits behind them
+        ctrl_hold = 1'b1;
+        for (int i = 0; i < 3; i++) begin
+          send_seg(s, 8'h10, m[s].peer_seq, m[s].max, 65535, NO_OPTS, 0, ACKREQ_NOW);
+          settle(20);
+        end
+        send_cmd(s, CMD_CLOSE);
+        settle(20);
+      end else begin
+        case (RST_STATE[c])
+          TCP_FIN_WAIT_1, TCP_FIN_WAIT_2, TCP_CLOSING, TCP_TIME_WAIT: begin
+            send_cmd(s, CMD_CLOSE);
+            next_frame(si);
+            check(si.flags == 8'h11 && si.seq == m[s].max, $sformatf("FIN of session %0d", s));
+            fin_out = 1'b1;
+            if (RST_STATE[c] == TCP_FIN_WAIT_2 || RST_STATE[c] == TCP_TIME_WAIT) begin
+              send_seg(s, 8'h10, m[s].peer_seq, ak, 65535, NO_OPTS);
+            end
+            if (RST_STATE[c] == TCP_CLOSING || RST_STATE[c] == TCP_TIME_WAIT) begin
+              fin_seq = rx_mirror[s].rcv_nxt;
+              send_seg(s, 8'h11, fin_seq, (RST_STATE[c] == TCP_CLOSING) ? m[s].max : ak,
+                       65535, NO_OPTS, 0, ACKREQ_NOW);
+              next_frame(si);
+              check(si.flags == 8'h10 && si.seq == ak && si.ack == fin_seq + 1, $sformatf(
+                    "ACK of the peer's FIN on session %0d: seq %h ack %h", s, si.seq, si.ack));
+            end
+          end
+          TCP_LAST_ACK: begin
+            fin_seq = rx_mirror[s].rcv_nxt;
+            send_seg(s, 8'h11, fin_seq, m[s].max, 65535, NO_OPTS, 0, ACKREQ_NOW);
+            next_frame(si);
+            check(si.flags == 8'h10 && si.seq == m[s].max && si.ack == fin_seq + 1, $sformatf(
+                  "ACK of the peer's FIN on session %0d: flags %h seq %h ack %h", s, si.flags,
+                  si.seq, si.ack));
+            send_cmd(s, CMD_CLOSE);
+            for (int i = 0; i < 3; i++) begin
+              next_frame(si);
+              if (si.flags == 8'h11) break;
+            end
+            check(si.flags == 8'h11 && si.seq == m[s].max, $sformatf(
+                  "FIN of session %0d: flags %h seq %h", s, si.flags, si.seq));
+            fin_out = 1'b1;
+          end
+          default: ;
+        endcase
+      end
+      settle();
+      check(mirror[s].state == RST_STATE[c], $sformatf(
+            "session %0d in state %0d before RESET", s, mirror[s].state));
+      if (!RST_QUEUED[c]) frames.delete();
+      send_cmd(s, CMD_RESET);
+      settle();
+      ctrl_hold = 1'b0;
+      check(mirror[s].state == TCP_CLOSED, $sformatf("RESET closes session %0d", s));
+      settle(60);
+      rst_seen = 1'b0;
+      while (frames.size() != 0) begin
+        decode(frames.pop_front(), si);
+        check(!si.flags[0], $sformatf("FIN of session %0d after its RESET", s));
+        if (si.flags[2]) begin
+          rst_seen = 1'b1;
+          check(si.flags == 8'h04 && si.seq == m[s].max + 32'(fin_out) && si.ack == 0 &&
+                si.sport == exp_port[s], $sformatf(
+                "RST of session %0d (case %0d): seq %h, expected %h", s, c, si.seq,
+                m[s].max + 32'(fin_out)));
+        end
+      end
+      check(rst_seen, $sformatf("RST of session %0d", s));
+      tm_armed[s] = '{default: 0};
+    end
+
+    // -------------------------------------------------------------------------
+    // The RST of the last backoff after our FIN carries snd_max + 1 (session 51)
+    // -------------------------------------------------------------------------
+    begin
+      int n_fin;
+      bit rst_seen;
+      open_session(51, 1, 0, 0, 32'h5151_0000);
+      frames.delete();
+      evs.delete();
+      send_cmd(51, CMD_CLOSE);
+      n_fin    = 0;
+      rst_seen = 1'b0;
+      for (int i = 0; i < 40000 && !rst_seen; i++) begin
+        @(negedge clk);
+        while (frames.size() != 0) begin
+          decode(frames.pop_front(), si);
+          if (si.flags == 8'h11) begin
+            n_fin++;
+            check(si.seq == m[51].max, "FIN sent again at snd_max");
+          end else if (si.flags[2]) begin
+            rst_seen = 1'b1;
+            check(si.seq == m[51].max + 1 && si.ack == 0, $sformatf(
+                  "RST of the last backoff after the FIN: seq %h, expected %h", si.seq,
+                  m[51].max + 1));
+          end
+        end
+      end
+      check(rst_seen, "RST of the last backoff after the FIN");
+      check(n_fin == 1 + int'(glb_cfg.backoff_limit), $sformatf(
+            "%0d FIN segments before the RST, expected %0d", n_fin, 1 + glb_cfg.backoff_limit));
+      check(mirror[51].state == TCP_CLOSED, "backoff limit closes session 51");
+      settle();
+      check(evs.size() == 1 && evs[0].closed && evs[0].timeout, "timeout event of session 51");
+      tm_armed[51] = '{default: 0};
     end
 
     // -------------------------------------------------------------------------
