@@ -68,14 +68,24 @@ AckRule TcpModel::receive(int s, const Segment& f) {
   AckRule       rule    = AckRule::NONE;
   uint32_t      length  = uint32_t(f.payload.size());
   uint32_t      end     = f.seq + length;
+  uint32_t      edge    = session.rcv_nxt + session.rcv_window;
+  bool          fin     = (f.flags & FLAG_FIN) != 0;
 
   if (f.flags & (FLAG_RST | FLAG_SYN)) return AckRule::NONE;
 
+  // Without the ACK flag an acceptable segment changes nothing
+  if (!(f.flags & FLAG_ACK)) {
+    bool inside = seq_lt(f.seq, edge) && seq_gt(end, session.rcv_nxt);
+    rule        = length > 0 && !inside ? AckRule::DUPLICATE : AckRule::NONE;
+    session.rule_count[int(rule)]++;
+    return rule;
+  }
+
   if (length > 0) {
     // Acceptability against rcv_nxt and the advertised window
-    uint32_t edge   = session.rcv_nxt + session.rcv_window;
-    bool     inside = seq_lt(f.seq, edge) && seq_gt(end, session.rcv_nxt);
-    if (!inside) {
+    bool inside = seq_lt(f.seq, edge) && seq_gt(end, session.rcv_nxt);
+    if (!inside || session.fin_rcvd) {
+      // Bytes above a received FIN are never delivered
       rule = AckRule::DUPLICATE;
     } else if (seq_le(f.seq, session.rcv_nxt)) {
       // In order, trimmed at both ends
@@ -89,8 +99,16 @@ AckRule TcpModel::receive(int s, const Segment& f) {
       for (const auto& held : session.held)
         if (seq_le(held.first, session.rcv_nxt)) filled = true;
 
+      if (fin && seq_lt(end, edge)) {
+        // FIN taken: stored bytes above it are never delivered
+        session.fin_rcvd = true;
+        session.rcv_nxt++;
+        session.held.clear();
+        filled = true;
+      }
+
       // Drain held slots that now connect
-      bool progress = true;
+      bool progress = !session.fin_rcvd;
       while (progress) {
         progress = false;
         for (auto it = session.held.begin(); it != session.held.end(); ++it) {
@@ -115,7 +133,8 @@ AckRule TcpModel::receive(int s, const Segment& f) {
       }
       rule = filled ? AckRule::NOW : AckRule::DELAYED;
     } else {
-      // Beyond a hole: held when a slot is free, answered with a duplicate ACK
+      // Beyond a hole: held when a slot is free, answered with a duplicate
+      // ACK. A stored segment keeps its bytes only, never its FIN.
       uint32_t limit          = seq_lt(end, edge) ? end : edge;
       bool     duplicate_hold = false;
       for (const auto& held : session.held)
@@ -130,13 +149,15 @@ AckRule TcpModel::receive(int s, const Segment& f) {
       }
       rule = AckRule::DUPLICATE;
     }
-  }
-
-  // FIN in sequence
-  if ((f.flags & FLAG_FIN) && end == session.rcv_nxt && !session.fin_rcvd) {
-    session.fin_rcvd = true;
-    session.rcv_nxt++;
-    rule = AckRule::NOW;
+  } else if (fin) {
+    // FIN alone: taken in sequence, otherwise answered with a duplicate ACK
+    if (!session.fin_rcvd && f.seq == session.rcv_nxt && session.rcv_window != 0) {
+      session.fin_rcvd = true;
+      session.rcv_nxt++;
+      rule = AckRule::NOW;
+    } else {
+      rule = AckRule::DUPLICATE;
+    }
   }
   session.rule_count[int(rule)]++;
   return rule;

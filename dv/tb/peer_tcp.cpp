@@ -257,8 +257,17 @@ int PeerTcp::receive(uint64_t cycle, const Segment& f) {
   if (s < 0) return -1;
   PeerSession& session = sessions_.at(s);
 
-  // Reset
+  // Reset, taken only inside the receive window (RFC 9293 section 3.10.7.4)
   if (f.flags & FLAG_RST) {
+    bool synchronized = session.state != PeerState::LISTEN && session.state != PeerState::CLOSED &&
+                        session.state != PeerState::RESET;
+    bool inside = f.seq == session.rcv_nxt ||
+                  (session.window != 0 && seq_ge(f.seq, session.rcv_nxt) &&
+                   seq_lt(f.seq, session.rcv_nxt + session.window));
+    if (synchronized && !inside) {
+      session.rsts_ignored++;
+      return s;
+    }
     session.state = PeerState::RESET;
     return s;
   }
@@ -418,9 +427,9 @@ void PeerTcp::poll(uint64_t cycle) {
       if (seq_gt(session.snd_nxt, session.snd_max)) session.snd_max = session.snd_nxt;
     }
 
-    // FIN once the stream is out
+    // FIN once the stream is out, and again after a resend reached it
     if (session.fin_sent && session.to_send.empty() && session.snd_nxt == session.fin_seq &&
-        seq_le(session.snd_max, session.fin_seq)) {
+        seq_le(session.snd_max, session.fin_seq + 1)) {
       emit(s, session.fin_seq, FLAG_FIN | FLAG_ACK, {}, false);
       session.snd_nxt = session.fin_seq + 1;
       session.snd_max = session.snd_nxt;
@@ -445,6 +454,17 @@ void PeerTcp::record_sent(int s, const Bytes& data, uint64_t cycle) {
   session.snd_nxt += uint32_t(data.size());
   if (seq_gt(session.snd_nxt, session.snd_max)) session.snd_max = session.snd_nxt;
   session.last_progress = cycle;
+}
+
+void PeerTcp::record_fin(int s, uint64_t cycle) {
+  PeerSession& session = sessions_.at(s);
+  session.fin_sent     = true;
+  session.fin_seq      = session.snd_una + uint32_t(session.sent.size() + session.to_send.size());
+  session.snd_nxt      = session.fin_seq + 1;
+  if (seq_gt(session.snd_nxt, session.snd_max)) session.snd_max = session.snd_nxt;
+  session.last_progress = cycle;
+  if (session.state == PeerState::ESTABLISHED) session.state = PeerState::FIN_WAIT;
+  if (session.state == PeerState::CLOSE_WAIT) session.state = PeerState::LAST_ACK;
 }
 
 void PeerTcp::send_ack(int s) {

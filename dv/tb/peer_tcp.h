@@ -161,6 +161,7 @@ struct PeerSession {
   uint32_t          advertised_edge    = 0;  // highest rcv_nxt + window sent
   uint64_t          last_progress      = 0;
   uint64_t          syn_count          = 0;
+  uint64_t          rsts_ignored       = 0;  // RSTs outside the receive window
   TcpOptionSet      syn_options;
   uint32_t          syn_ack_tsval      = 0;
   uint32_t          last_ack_received  = 0;
@@ -195,6 +196,9 @@ class PeerTcp {
   void send_segment(int s, uint32_t seq, const Bytes& data, uint8_t flags);
   // Books data the test sent itself at snd_nxt with frame()
   void record_sent(int s, const Bytes& data, uint64_t cycle);
+  // Books a FIN the test sent itself at snd_nxt with frame(), after every
+  // byte of the stream; the FIN is resent like data until acknowledged
+  void record_fin(int s, uint64_t cycle);
   void send_ack(int s);
   void send_duplicate_acks(int s, int count);
   void close(int s);
