@@ -25,8 +25,9 @@ The parts of the environment are listed below.
      - Answers the engine's SYN with a SYN-ACK carrying MSS, window scale and
        timestamp options as configured per session, acknowledges data with
        delayed or immediate ACKs, answers window probes, sends its own data
-       with go-back retransmission, closes either side, sends RST and PFC
-       frames, and holds the engine's byte stream as received
+       and FIN with go-back retransmission, closes either side, sends RST and
+       PFC frames, takes an RST only inside its receive window, and holds the
+       engine's byte stream as received
    * - Link
      - ``peer_tcp.h``
      - One direction each way with a flight delay, random loss, reordering
@@ -93,7 +94,10 @@ The model applies the acceptability test and the segment-event table of the
 receive rules. It predicts one of four answers per segment: none, a delayed
 ACK, an immediate ACK (a stored segment now connects, or a FIN is taken) and
 a duplicate ACK (not acceptable, or beyond a hole). Stored segments are
-drained as soon as they connect. Where the engine may drop a segment for
+drained as soon as they connect, and keep their bytes but never a FIN. A FIN
+is taken only in order and when the bytes before it end inside the window,
+and stored bytes above a taken FIN are never owed on rxp. An acceptable
+segment without the ACK flag changes nothing and asks for no ACK. Where the engine may drop a segment for
 lack of space (ingress buffer, reorder slots), the model cannot follow it.
 A test that sees RX_INGRESS_DROP, RX_REORDER_DROP or RX_PAYLOAD_DROP move
 therefore checks rxp only against the peer's own stream and skips the ACK
@@ -310,6 +314,35 @@ ICMP tests are listed in ``dv/tests/cfg.list``.
    * - tcp_rst_from_peer, tcp_rst_from_engine
      - RST outside and inside the window; RESET command and a new open
      - State, RST_RCVD and RST_SENT, event queue and irq, RST at snd_max
+   * - tcp_rst_after_fin
+     - One session each, in random order, brought to FIN_WAIT_1 (the peer
+       took our FIN, its ACK is lost), FIN_WAIT_2, CLOSING (our FIN lost,
+       the peer's FIN acknowledges nothing), TIME_WAIT and LAST_ACK (the
+       peer's ACK of our FIN lost), after 0 to 3,000 bytes from the peer,
+       then CMD RESET
+     - FIN at snd_max, every ACK after it at snd_max + 1, the RST at
+       snd_max + 1 (interface section 10.3.1), CLOSED, and the RST taken by
+       a peer in CLOSE_WAIT
+   * - tcp_fin_rx_in_order_only
+     - RCV_WINDOW W of 720 to 1,400 bytes with WSCALE 0. Per draw, three
+       sessions: W + k bytes in order with FIN (k = 0 in the first draw);
+       a FIN alone at R + h (h of 1 to 300), then the h bytes; the last 1
+       to 400 bytes with FIN at R + h above a hole, then the hole. The peer
+       sends its FIN again after its resend time
+     - STATE ESTABLISHED with FIN_RCVD 0 and RCV_NXT after each step until
+       the FIN is taken in order, then CLOSE_WAIT with FIN_RCVD 1 and
+       RCV_NXT one past the FIN, every byte on rxp once
+   * - tcp_fin_rx_stored_above
+     - Four sessions. M bytes (1 to 300) stored from R + L + 1, or from
+       R + L in every second draw, then L bytes (1 to 300) with FIN at R
+     - RX_OUT_OF_ORDER for the stored segment, exactly the L bytes on rxp,
+       RCV_NXT R + L + 1, CLOSE_WAIT with FIN_RCVD 1
+   * - tcp_rx_without_ack
+     - Three draws of 1 to 300 bytes at R with PSH and no ACK, then the same
+       bytes with ACK
+     - Without ACK nothing on rxp, RCV_NXT unchanged and no engine frame
+       within the delayed-ACK time and 1,500 cycles; with ACK the bytes on
+       rxp once and RCV_NXT advanced
    * - tcp_fast_retransmit
      - Six orders lost on the link (four are sent, because the others meet
        four live contexts), three duplicate ACKs on an idle receive path
@@ -332,6 +365,17 @@ ICMP tests are listed in ``dv/tests/cfg.list``.
      - As above with rxp held low, two full-size segments already buffered
        and the third duplicate ACK right behind a full-size segment
      - As above
+   * - tcp_fast_retransmit_rx_load
+     - Two draws, each on two new sessions. Session A loses the first of
+       four orders and the peer receives the other three; session B holds
+       seven segments of 16 to 256 bytes above a hole of 1 to 100 bytes.
+       Two duplicate ACKs of A, then B's segment that fills the hole, then
+       A's third duplicate ACK with a 12-byte gap. ``+fill=0`` leaves out
+       the fill, for comparison
+     - The worst cycles from the third duplicate ACK's last FCS byte to /S/
+       of the fast retransmission (target ``fast_retransmit_rx_load``, at
+       most 32), the retransmission within min(SMSS, flight), B's bytes on
+       rxp, recovery
    * - tcp_fast_retransmit_full
      - Twelve orders sent one after the other and lost, so the retransmission
        is a full-size segment of 1,460 bytes
