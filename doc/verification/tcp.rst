@@ -331,7 +331,8 @@ ICMP tests are listed in ``dv/tests/cfg.list``.
        sends its FIN again after its resend time
      - STATE ESTABLISHED with FIN_RCVD 0 and RCV_NXT after each step until
        the FIN is taken in order, then CLOSE_WAIT with FIN_RCVD 1 and
-       RCV_NXT one past the FIN, every byte on rxp once
+       RCV_NXT one past the FIN, every byte on rxp once, and a duplicate
+       ACK of R for the FIN alone and for the bytes above the hole
    * - tcp_fin_rx_stored_above
      - Four sessions. M bytes (1 to 300) stored from R + L + 1, or from
        R + L in every second draw, then L bytes (1 to 300) with FIN at R

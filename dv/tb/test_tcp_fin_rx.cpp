@@ -37,6 +37,14 @@ const EngineSegment* first_with(const TcpEnv& t, int s, uint8_t flag, uint64_t a
   return nullptr;
 }
 
+// Engine ACK of session s with acknowledgment `ack` after cycle `after`
+bool acked_with(const TcpEnv& t, int s, uint32_t ack, uint64_t after) {
+  for (const EngineSegment& seen : t.segments)
+    if (seen.session == s && seen.cycle > after && (seen.segment.flags & FLAG_ACK) && seen.segment.ack == ack)
+      return true;
+  return false;
+}
+
 const char* state_name(unsigned state) {
   static const char* const names[] = {"CLOSED",    "SYN_SENT",  "ESTABLISHED", "FIN_WAIT_1", "FIN_WAIT_2",
                                       "CLOSING",   "TIME_WAIT", "CLOSE_WAIT",  "LAST_ACK"};
@@ -129,9 +137,11 @@ TB_TEST(tcp_fin_rx_in_order_only) {
       env.note("session %d: FIN alone at R + %u", s, h);
       t.peer.record_sent(s, data, env.cycle());
       t.peer.record_fin(s, env.cycle());
+      uint64_t mark = env.cycle();
       t.inject(t.peer.frame(s, r + h, FLAG_ACK | FLAG_FIN, {}));
       env.step(SETTLE);
       expect_receive(t, s, TMB_TCP_ESTABLISHED, false, r, 0, "after a FIN alone at R + h");
+      env.check(acked_with(t, s, r, mark), text("session %d: no duplicate ACK of R for the FIN above R", s));
       t.inject(t.peer.frame(s, r, FLAG_ACK | FLAG_PSH, data));
       env.step(SETTLE);
       expect_receive(t, s, TMB_TCP_ESTABLISHED, false, r, h, "after the bytes below the FIN");
@@ -155,8 +165,10 @@ TB_TEST(tcp_fin_rx_in_order_only) {
       env.note("session %d: %u bytes with FIN at R + %u", s, n, h);
       t.peer.record_sent(s, data, env.cycle());
       t.peer.record_fin(s, env.cycle());
+      uint64_t mark   = env.cycle();
       t.inject(t.peer.frame(s, r + h, FLAG_ACK | FLAG_PSH | FLAG_FIN, tail));
       env.step(SETTLE);
+      env.check(acked_with(t, s, r, mark), text("session %d: no duplicate ACK of R for the bytes above the hole", s));
       env.check(t.stat(TMB_STAT_RX_OUT_OF_ORDER) == stored + 1,
                 text("session %d: the bytes with FIN above the hole were not stored", s));
       expect_receive(t, s, TMB_TCP_ESTABLISHED, false, r, 0, "after bytes with FIN above a hole");
