@@ -341,9 +341,9 @@ ICMP tests are listed in ``dv/tests/cfg.list``.
    * - tcp_rx_without_ack
      - Three draws of 1 to 300 bytes at R with PSH and no ACK, then the same
        bytes with ACK
-     - Without ACK nothing on rxp, RCV_NXT unchanged and no engine frame
-       within the delayed-ACK time and 1,500 cycles; with ACK the bytes on
-       rxp once and RCV_NXT advanced
+     - Without ACK nothing on rxp, RCV_NXT unchanged, RX_SEGMENTS one more
+       and no engine frame within the delayed-ACK time and 1,500 cycles;
+       with ACK the bytes on rxp once and RCV_NXT advanced
    * - tcp_fast_retransmit
      - Six orders lost on the link (four are sent, because the others meet
        four live contexts), three duplicate ACKs on an idle receive path

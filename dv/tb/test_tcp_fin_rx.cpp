@@ -373,10 +373,13 @@ TB_TEST(tcp_rx_without_ack) {
     Bytes    data   = random_bytes(env, length);
     size_t   before = t.delivered(s).size();
     uint64_t mark   = env.cycle();
+    uint64_t events = t.stat(TMB_STAT_RX_SEGMENTS);
     env.check(t.session_register(s, TMB_SREG_RCV_NXT) == r, "RCV_NXT differs from the peer's snd_nxt");
 
     t.inject(t.peer.frame(s, r, FLAG_PSH, data));
     env.step(delayed + 1500);
+    env.check(t.stat(TMB_STAT_RX_SEGMENTS) == events + 1,
+              text("draw %d: RX_SEGMENTS did not count the segment without ACK once", draw));
     size_t frames = 0;
     for (const EngineSegment& seen : t.segments)
       if (seen.session == s && seen.cycle > mark) frames++;
