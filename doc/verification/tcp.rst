@@ -97,7 +97,8 @@ a duplicate ACK (not acceptable, or beyond a hole). Stored segments are
 drained as soon as they connect, and keep their bytes but never a FIN. A FIN
 is taken only in order and when the bytes before it end inside the window,
 and stored bytes above a taken FIN are never owed on rxp. An acceptable
-segment without the ACK flag changes nothing and asks for no ACK. Where the engine may drop a segment for
+segment without the ACK flag changes nothing, updates no ts_recent and asks
+for no ACK. Where the engine may drop a segment for
 lack of space (ingress buffer, reorder slots), the model cannot follow it.
 A test that sees RX_INGRESS_DROP, RX_REORDER_DROP or RX_PAYLOAD_DROP move
 therefore checks rxp only against the peer's own stream and skips the ACK
@@ -341,8 +342,9 @@ ICMP tests are listed in ``dv/tests/cfg.list``.
    * - tcp_rx_without_ack
      - Three draws of 1 to 300 bytes at R with PSH and no ACK, then the same
        bytes with ACK
-     - Without ACK nothing on rxp, RCV_NXT unchanged, RX_SEGMENTS one more
-       and no engine frame within the delayed-ACK time and 1,500 cycles;
+     - Without ACK nothing on rxp, RCV_NXT unchanged, RX_SEGMENTS and
+       RX_PAYLOAD_DROP one more each, and no engine frame within the
+       delayed-ACK time and 1,500 cycles;
        with ACK the bytes on rxp once and RCV_NXT advanced
    * - tcp_fast_retransmit
      - Six orders lost on the link (four are sent, because the others meet

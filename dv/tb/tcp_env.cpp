@@ -785,6 +785,8 @@ RxEvent TcpEnv::apply_segment(int s, const Segment& f, uint64_t end_cycle) {
   bool     acceptable   = window_bytes == 0 ? (length == 0 && f.seq == before)
                                             : (length == 0 ? inside(f.seq)
                                                            : inside(f.seq) || inside(f.seq + length - 1));
+  // A segment without ACK or RST is not accepted (section 12.5.2)
+  bool     accepted     = acceptable && (f.flags & (FLAG_ACK | FLAG_RST)) != 0;
 
   RxEvent event;
   size_t  held  = model.session(s).held.size();
@@ -801,14 +803,14 @@ RxEvent TcpEnv::apply_segment(int s, const Segment& f, uint64_t end_cycle) {
   event.rcv_nxt = model.session(s).rcv_nxt;
   event.tx_busy = tx.in_frame();
   // ts_recent only moves forward (interface section 10.4.2)
-  if (order_model && f.options.ts_valid && acceptable) {
+  if (order_model && f.options.ts_valid && accepted) {
     uint32_t& recent = order_model->sessions[size_t(s)].ts_recent;
     if (seq_ge(f.options.tsval, recent)) recent = f.options.tsval;
   }
   std::vector<TsecrStep>& steps = tsecr_steps_[s];
   if (!steps.empty()) {
     uint32_t recent = steps.back().ts_recent;
-    if (f.options.ts_valid && acceptable && seq_ge(f.options.tsval, recent)) recent = f.options.tsval;
+    if (f.options.ts_valid && accepted && seq_ge(f.options.tsval, recent)) recent = f.options.tsval;
     steps.push_back({end_cycle, rx_extra_, recent, model.session(s).rcv_nxt,
                      rx_entry_base_ + 5 * uint64_t(rx_removed_)});
   }

@@ -353,8 +353,8 @@ TB_TEST(tcp_rst_after_fin) {
 // =============================================================================
 
 // An acceptable segment at R with PSH and no ACK changes nothing, delivers
-// nothing and requests no ACK (RFC 9293 section 3.10.7.4, "if the ACK bit
-// is off drop the segment and return"); the same bytes with ACK are then
+// nothing, requests no ACK and counts RX_PAYLOAD_DROP (interface section
+// 12.5.2, RFC 9293 section 3.10.7.4); the same bytes with ACK are then
 // delivered once.
 TB_TEST(tcp_rx_without_ack) {
   TcpEnv t(env);
@@ -374,12 +374,15 @@ TB_TEST(tcp_rx_without_ack) {
     size_t   before = t.delivered(s).size();
     uint64_t mark   = env.cycle();
     uint64_t events = t.stat(TMB_STAT_RX_SEGMENTS);
+    uint64_t drops  = t.stat(TMB_STAT_RX_PAYLOAD_DROP);
     env.check(t.session_register(s, TMB_SREG_RCV_NXT) == r, "RCV_NXT differs from the peer's snd_nxt");
 
     t.inject(t.peer.frame(s, r, FLAG_PSH, data));
     env.step(delayed + 1500);
     env.check(t.stat(TMB_STAT_RX_SEGMENTS) == events + 1,
               text("draw %d: RX_SEGMENTS did not count the segment without ACK once", draw));
+    env.check(t.stat(TMB_STAT_RX_PAYLOAD_DROP) == drops + 1,
+              text("draw %d: RX_PAYLOAD_DROP did not count the segment without ACK once", draw));
     size_t frames = 0;
     for (const EngineSegment& seen : t.segments)
       if (seen.session == s && seen.cycle > mark) frames++;
