@@ -302,6 +302,10 @@ void OrderReference::started(uint8_t tag, uint64_t start_cycle) {
     order->vid = config.vid;
     order->svid = config.svid;
   }
+  if (!urgency_log.empty()) {
+    order->urgency_taken = true;
+    order->urgency_values = urgency_at(order->urgency, offer_cycle(*order));
+  }
 }
 
 // The offer comes the cycle after the request, or when the last beat of the
@@ -352,6 +356,16 @@ bool OrderReference::config_at(int session, uint64_t cycle, SessionConfig& confi
     }
   }
   return false;
+}
+
+void OrderReference::urgency_written(uint64_t access) {
+  urgency_log.push_back({access + 1, global.urgency});
+}
+
+UrgencyModel OrderReference::urgency_at(int urgency, uint64_t cycle) const {
+  for (auto it = urgency_log.rbegin(); it != urgency_log.rend(); ++it)
+    if (it->from_cycle <= cycle) return it->urgency[size_t(urgency & 7)];
+  return global.urgency[size_t(urgency & 7)];
 }
 
 void OrderReference::lane_seen(uint8_t tag, int lane) {
@@ -577,8 +591,12 @@ Bytes OrderReference::tag_frame(const Bytes& untagged, int session, int urgency)
 
 Bytes OrderReference::tag_frame(const Bytes& untagged, int tag_mode, uint16_t vid, uint16_t svid,
                                 int urgency) const {
-  const UrgencyModel& u = global.urgency[size_t(urgency & 7)];
-  Bytes               frame = untagged;
+  return tag_frame(untagged, tag_mode, vid, svid, global.urgency[size_t(urgency & 7)]);
+}
+
+Bytes OrderReference::tag_frame(const Bytes& untagged, int tag_mode, uint16_t vid, uint16_t svid,
+                                const UrgencyModel& u) const {
+  Bytes frame = untagged;
 
   // DSCP rewrite with a fresh IP header checksum
   if (global.dscp_enable && frame.size() >= 34 && get16(frame, 12) == TYPE_IPV4) {
@@ -601,6 +619,9 @@ Bytes OrderReference::tag_frame(const Bytes& untagged, int tag_mode, uint16_t vi
 }
 
 Bytes OrderReference::wire_frame(const OrderModel& order) const {
+  if (order.urgency_taken)
+    return tag_frame(untagged_frame(order), order.tag_mode, order.vid, order.svid,
+                     order.urgency_values);
   return tag_frame(untagged_frame(order), order.tag_mode, order.vid, order.svid, order.urgency);
 }
 

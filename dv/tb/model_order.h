@@ -83,6 +83,12 @@ struct GlobalModel {
   std::array<UrgencyModel, 8> urgency{};
 };
 
+// Urgency table in force from one cycle on
+struct UrgencyConfig {
+  uint64_t                    from_cycle = 0;
+  std::array<UrgencyModel, 8> urgency{};
+};
+
 // Peer and tag fields of a session in force from one cycle on
 struct SessionConfig {
   uint64_t from_cycle = 0;
@@ -164,6 +170,11 @@ struct OrderModel {
   uint16_t vid = 0;
   uint16_t svid = 0;
 
+  // Urgency values of the offer cycle, taken at the start when the test
+  // logs urgency writes; otherwise the table as it stands is used
+  bool         urgency_taken = false;
+  UrgencyModel urgency_values;
+
   std::vector<FieldEvent>    fields;
   std::vector<DecisionEvent> decisions;
 
@@ -240,6 +251,11 @@ class OrderReference {
   void config_written(int session, uint64_t access);
   // Configuration in force in cycle `cycle`
   bool config_at(int session, uint64_t cycle, SessionConfig& config) const;
+  // Logs the urgency table as written by an APB access in cycle `access`,
+  // in force from the next cycle, and the table in force in a cycle
+  void         urgency_written(uint64_t access);
+  UrgencyModel urgency_at(int urgency, uint64_t cycle) const;
+  std::vector<UrgencyConfig> urgency_log;
   // Cycle in which a started order's frame was offered to the scheduler
   uint64_t offer_cycle(const OrderModel& order) const;
 
@@ -279,6 +295,8 @@ class OrderReference {
   Bytes tag_frame(const Bytes& untagged, int session, int urgency) const;
   Bytes tag_frame(const Bytes& untagged, int tag_mode, uint16_t vid, uint16_t svid,
                   int urgency) const;
+  Bytes tag_frame(const Bytes& untagged, int tag_mode, uint16_t vid, uint16_t svid,
+                  const UrgencyModel& values) const;
 
   // Ends an order; committed orders advance the session sequence.
   void end(uint8_t tag, uint8_t code, uint64_t cycle);
