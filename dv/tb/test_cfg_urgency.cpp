@@ -5,6 +5,7 @@
 #include <cstdio>
 #include <string>
 
+#include "tcp_env.h"
 #include "tmb_regs.h"
 #include "tx_bench.h"
 
@@ -165,3 +166,225 @@ TB_TEST(cfg_urgency_edge) {
 }
 
 }  // namespace tmb_tb
+
+namespace tmb_tcp_tb {
+
+using tmb_tb::text;
+using tmb_tb::UrgencyModel;
+
+namespace {
+
+// Session configuration that shapes a frame, in force from one cycle on
+struct FrameConfig {
+  uint64_t     from_cycle = 0;
+  Mac          peer_mac{};
+  unsigned     tag_mode = 0;
+  uint16_t     vid = 0;
+  uint16_t     svid = 0;
+  UrgencyModel urgency;
+};
+
+const FrameConfig& config_at(const std::vector<FrameConfig>& log, uint64_t cycle) {
+  for (size_t i = log.size(); i-- > 1;)
+    if (log[i].from_cycle <= cycle) return log[i];
+  return log.front();
+}
+
+uint32_t mac_low(const Mac& mac) {
+  return uint32_t(mac[2]) << 24 | uint32_t(mac[3]) << 16 | uint32_t(mac[4]) << 8 | mac[5];
+}
+
+}  // namespace
+
+// =============================================================================
+// Held control and retransmitted frames
+// =============================================================================
+
+// The session sends in urgency class 6 with S-tag and C-tag, and DSCP
+// rewrite is on. Its one order frame is lost. The peer then pauses priority
+// 6 by 802.1Qbb and sends data, so an ACK is built and held (interface
+// section 10.3.2), and the RTO expires about 5,000 cycles after the commit,
+// so the retransmission is built and held too (sections 10.5.3 and 11.1).
+// Both builds lie thousands of cycles before VLAN (VID and S-VID),
+// PEER_MAC_LO and URGENCY[6] (DEI and DSCP) are written. The pause then
+// ends. Each frame must carry the configuration of its build throughout
+// (section 6.5): its destination, both tags, the DSCP and the IP header
+// checksum are compared with a frame rebuilt from the wire's TCP fields and
+// the model's configuration of the build cycle. An ACK requested after the
+// writes carries the new configuration.
+TB_TEST(cfg_urgency_held_frames) {
+  TcpEnv t(env);
+  t.delack_segs    = 1;
+  t.rto_init_ticks = 40;
+  t.rto_min_ticks  = 40;
+  t.enable_orders();
+  t.start();
+  const unsigned urgency_class = 6;
+  t.order_model->global.dscp_enable = true;
+  for (int c = 0; c < 8; c++) t.order_model->global.urgency[size_t(c)].pcp = uint8_t(c);
+  t.apb.write_ok(TMB_REG_CTRL, TMB_PAUSE_PFC << TMB_CTRL_PAUSE_MODE_SHIFT | TMB_CTRL_DSCP_EN_MASK);
+
+  std::vector<FrameConfig> log(1);
+  FrameConfig& first = log.front();
+  first.peer_mac     = mac_bytes(PEER_MAC);
+  first.tag_mode     = TMB_TAG_STAG;
+  first.vid          = 0x2A5;
+  first.svid         = 0x5C3;
+  first.urgency      = {uint8_t(urgency_class), false, 0x0B};
+  auto urgency_word  = [](const UrgencyModel& u) {
+    return uint32_t(u.pcp) << TMB_URGENCY_PCP_SHIFT | (u.dei ? TMB_URGENCY_DEI_MASK : 0) |
+           uint32_t(u.dscp) << TMB_URGENCY_DSCP_SHIFT;
+  };
+  t.apb.write_ok(TMB_REG_URGENCY(urgency_class), urgency_word(first.urgency));
+  t.order_model->global.urgency[urgency_class] = first.urgency;
+
+  const int s = 21;
+  t.write_template(s, 0, order_template(64, 0x45));
+  SessionSetup setup = order_setup(env, s);
+  setup.urgency      = urgency_class;
+  setup.tag_mode     = first.tag_mode;
+  setup.vid          = first.vid;
+  setup.svid         = first.svid;
+  t.open(s, setup);
+  env.step(200);
+
+  // Every frame of the session, as it left
+  struct Seen {
+    uint64_t start;
+    Bytes    body;
+  };
+  std::vector<Seen> frames;
+  t.on_any_frame = [&](const tmb_tb::TxFrame& frame) {
+    if (frame.fcs_ok && !frame.aborted) frames.push_back({frame.start_cycle, frame.payload_without_fcs()});
+  };
+
+  // The order frame is lost
+  bool lost = false;
+  t.to_peer.drop_if = [&](const Bytes&) {
+    if (lost) return false;
+    lost = true;
+    return true;
+  };
+  t.submit_order(1, s, 0);
+  t.orders->drain(20000);
+  uint64_t commit = env.cycle();
+  uint32_t lost_seq = t.peer.session(s).rcv_nxt;
+  env.check(lost, "the order frame was not lost");
+
+  // Pause, then data whose ACK is built and held
+  std::array<uint16_t, 8> quanta{};
+  quanta[urgency_class] = 0xFFFF;
+  t.inject(tmb_tb::pfc_frame(mac_bytes(PEER_MAC), uint8_t(1u << urgency_class), quanta));
+  env.wait_until([&]() { return t.rx.idle(); }, 1000, "PFC frame sent");
+  env.step(100);
+  uint64_t paused_at = env.cycle();
+  Bytes    payload(300, 0x6B);
+  t.inject(t.peer.frame(s, t.peer.session(s).snd_nxt, FLAG_ACK | FLAG_PSH, payload));
+  t.peer.record_sent(s, payload, env.cycle());
+
+  // Writes well after the RTO expiry of 40 ticks of 128 cycles
+  env.step(commit + 8000 - env.cycle());
+  uint64_t writes_from = env.cycle();
+  FrameConfig next = log.back();
+  next.peer_mac[5] ^= 0x5A;
+  next.vid          = 0x3B1;
+  next.svid         = 0x1D4;
+  next.urgency.dei  = true;
+  next.urgency.dscp = 0x2E;
+  uint32_t base     = TMB_SESS_BASE(s);
+  tmb_tb::ApbResult mac_write  = t.apb.write(base + TMB_SREG_PEER_MAC_LO, mac_low(next.peer_mac));
+  tmb_tb::ApbResult vlan_write = t.apb.write(base + TMB_SREG_VLAN,
+                                             uint32_t(next.vid) << TMB_SESS_VLAN_VID_SHIFT |
+                                                 uint32_t(next.svid) << TMB_SESS_VLAN_SVID_SHIFT |
+                                                 next.tag_mode << TMB_SESS_VLAN_TAG_MODE_SHIFT);
+  tmb_tb::ApbResult urgency_write = t.apb.write(TMB_REG_URGENCY(urgency_class), urgency_word(next.urgency));
+  env.check(!mac_write.error && !vlan_write.error && !urgency_write.error, "configuration write refused");
+  next.from_cycle = urgency_write.cycle + 1;
+  log.push_back(next);
+  uint64_t writes_to = urgency_write.cycle;
+  t.order_model->global.urgency[urgency_class] = next.urgency;
+  tmb_tb::SessionModel& order_session = t.order_model->sessions[size_t(s)];
+  order_session.peer_mac = next.peer_mac;
+  order_session.vid      = next.vid;
+  order_session.svid     = next.svid;
+  env.step(500);
+
+  // Nothing of the session left during the pause
+  for (const Seen& seen : frames)
+    if (seen.start > paused_at + 64)
+      env.error(text("a frame of the paused priority left in cycle %llu, during the pause",
+                     (unsigned long long)seen.start));
+
+  // Pause ends
+  quanta[urgency_class] = 0;
+  t.inject(tmb_tb::pfc_frame(mac_bytes(PEER_MAC), uint8_t(1u << urgency_class), quanta));
+  env.wait_until([&]() { return t.rx.idle(); }, 1000, "PFC release sent");
+  uint64_t released = env.cycle();
+  env.step(1000);
+
+  // Data after the writes, so its ACK is built with the new configuration
+  uint64_t late_request = env.cycle();
+  Bytes    more(200, 0x7C);
+  t.inject(t.peer.frame(s, t.peer.session(s).snd_nxt, FLAG_ACK | FLAG_PSH, more));
+  t.peer.record_sent(s, more, env.cycle());
+  t.run_until_quiet(100000, "session quiet after the pause");
+
+  // Each frame against the configuration of its build: the held ones
+  // before the writes, the later ACK after them
+  const FrameConfig& old_config = config_at(log, writes_from - 1);
+  const FrameConfig& new_config = config_at(log, late_request);
+  const PeerSession& peer = t.peer.session(s);
+  int  held_ack = 0, held_retx = 0, late_ack = 0, wrong = 0;
+  for (const Seen& seen : frames) {
+    if (seen.start <= paused_at + 64) continue;
+    tmb_tb::ParsedSegment parsed = tmb_tb::parse_segment(seen.body);
+    if (!parsed.ok) continue;
+    Segment    segment = parsed.segment;
+    bool       retx    = !segment.payload.empty() && segment.seq == lost_seq;
+    bool       held    = seen.start < released + 200;
+    const char* kind   = retx ? "retransmission" : segment.payload.empty() ? "ACK" : "data frame";
+    if (!held && seen.start < late_request) continue;
+    const FrameConfig& config = held ? old_config : new_config;
+    if (held && retx) held_retx++;
+    if (held && !retx && segment.payload.empty()) held_ack++;
+    if (!held && segment.payload.empty()) late_ack++;
+
+    segment.vlan_tpid.clear();
+    segment.vlan_tci.clear();
+    segment.dst      = config.peer_mac;
+    segment.src      = mac_bytes(LOCAL_MAC);
+    segment.tos      = 0;
+    segment.ip_id    = 0;
+    segment.fragment = 0x4000;
+    segment.ttl      = 64;
+    segment.src_ip   = LOCAL_IP;
+    segment.dst_ip   = peer.config.ip;
+    segment.src_port = peer.engine_port;
+    segment.dst_port = peer.config.port;
+    segment.window   = t.window_field;
+    Bytes expect = t.order_model->tag_frame(tmb_tb::build_segment(segment), int(config.tag_mode),
+                                            config.vid, config.svid, config.urgency);
+    if (expect == seen.body) continue;
+    size_t at = 0;
+    while (at < expect.size() && at < seen.body.size() && expect[at] == seen.body[at]) at++;
+    if (wrong++ < 6)
+      env.error(text("%s %s (/S/ %llu): differs from the configuration of its build at byte %zu\n"
+                     "  seen   %s\n  expect %s",
+                     held ? "held" : "later", kind, (unsigned long long)seen.start, at,
+                     tmb_tb::hex(seen.body, 40).c_str(), tmb_tb::hex(expect, 40).c_str()));
+  }
+  env.note("pause from %llu, writes %llu to %llu, release %llu: %d held ACK, %d held retransmission, "
+           "%d later ACK, %d wrong",
+           (unsigned long long)paused_at, (unsigned long long)writes_from,
+           (unsigned long long)writes_to, (unsigned long long)released, held_ack, held_retx, late_ack,
+           wrong);
+  env.check(held_ack == 1, text("%d ACKs left right after the pause, 1 expected", held_ack));
+  env.check(held_retx == 1, text("%d retransmissions left right after the pause, 1 expected", held_retx));
+  env.check(late_ack >= 1, "no ACK of the data sent after the writes");
+  env.check(t.stat(TMB_STAT_RETX_TIMEOUT) >= 1, "no retransmission timeout counted");
+  t.pcap_tx.allow("tcp.analysis.out_of_order", 2);
+  t.pcap_tx.allow("tcp.analysis.lost_segment", 2);
+  t.final_checks(true);
+}
+
+}  // namespace tmb_tcp_tb
