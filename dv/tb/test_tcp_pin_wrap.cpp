@@ -154,7 +154,7 @@ TB_TEST(tcp_pin_wrap_pause) {
   env.check(seq_gt(top, 0) && top < 0x10000u, text("SND_MAX 0x%08x did not pass 2^32", top));
   env.check(crossed > 0, "no order admitted above 2^32 while the pin held U");
   for (const EngineSegment& seen : t.segments)
-    if (seen.session == s && seen.cycle >= mark && !seen.segment.payload.empty() &&
+    if (seen.session == s && seen.cycle > third->cycle && !seen.segment.payload.empty() &&
         seen.segment.seq == pin)
       env.error(text("retransmission from U left in cycle %llu, during the pause",
                      (unsigned long long)seen.cycle));
