@@ -402,6 +402,15 @@ ICMP tests are listed in ``dv/tests/cfg.list``.
      - The peer pauses priority 3 with 802.1Qbb for 1,500 quanta
      - ACKs of priority 5 leave during the pause, those of priority 3 only
        after it, RX_PAUSE
+   * - tcp_pin_wrap_pause
+     - Window scale 14, send sequence brought to U, 640 to 1,427 bytes below
+       2^32. The order frame at U is lost and three duplicate ACKs arrive
+       while the peer pauses the session's priority (class 3), so the fast
+       retransmission from U waits. Orders of class 5 are admitted until
+       SND_MAX is about 2,300 bytes above U, past 2^32, then the pause ends
+     - No RTL assertion, admissions and frames as the models give, no
+       retransmission during the pause, SND_UNA = SND_MAX after recovery,
+       RETX_FAST, peer stream equals committed bytes
    * - tcp_reset_mid_traffic
      - Reset while four sessions receive and a full-size frame is on XGMII RX
      - Readies low in reset, an ID read and a raw frame in the first cycle

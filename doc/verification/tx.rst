@@ -314,6 +314,21 @@ The tests and what each checks are listed below. Each runs with the seeds in
        order and one with A > R does not (interface section 6.5): the frame
        is granted in R+2 with speculation on, and no earlier than R+8 with
        it off
+   * - cfg_urgency_edge
+     - A write of URGENCY[c] with new PCP, DEI and DSCP has its last access
+       cycle swept from R-2 to R+2 around the request R of an order of class
+       c on an idle port (O = R+1, S = R+2), for four classes, with S-tag,
+       C-tag and DSCP rewrite. The frame must carry the new values in both
+       tags and the IP header when A <= R and the old ones when A >= R+1. The
+       model logs the urgency table and tags each order with the values of
+       its offer cycle
+   * - cfg_urgency_held_frames
+     - An ACK and a timeout retransmission of a tagged session are built
+       while the peer pauses its priority by 802.1Qbb. PEER_MAC_LO, VLAN and
+       URGENCY[c] (DEI and DSCP) are written during the pause, which then
+       ends. Both frames must carry the destination, tags, DSCP and IP
+       header checksum of the configuration of their build, and an ACK
+       requested after the writes the new configuration
    * - spec_window_release_edge
      - Peer window of 200 bytes. Order A (100 bytes) commits, and B (128
        bytes, then 101 bytes) is requested in every cycle from A's request to
