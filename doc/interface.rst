@@ -1233,7 +1233,8 @@ RO is RW.
      - DSCP_EN
      - 0
      - 1 rewrites the DSCP of transmitted IPv4 frames from the urgency
-       table. A frame is IPv4 when the EtherType after the tags that tmb_tag
+       table. Each frame takes the bit with its URGENCY entry (section 6.5).
+       A frame is IPv4 when the EtherType after the tags that tmb_tag
        inserts (bytes 12 and 13 of the frame as built) is 0x0800, whatever
        follows
    * - CTRL
@@ -1799,7 +1800,8 @@ after its setup cycle. tmb_host sends the session's new configuration to
 every unit in that cycle and in no other. An order frame uses the values in
 force in the cycle O in which its frame is offered to the scheduler, and
 keeps them whole for its tags, header, length, checksums and decision
-deadline D. On an idle port O is the cycle after the request, so an order
+deadline D. Its LOCAL_MAC, LOCAL_IP and RCV_WINDOW are also those of cycle
+O. On an idle port O is the cycle after the request, so an order
 whose request transfers in the last access cycle of the write or later uses
 the new values, and an earlier order the old ones. An order that waits behind another order frame
 is offered in the cycle in which the last beat of that frame leaves the unit
@@ -1827,9 +1829,11 @@ a change applies at the next open.
 
 The PCP, DEI and DSCP of a frame are the URGENCY entry (section 6.3) of the
 frame's class as it stands in one cycle, which depends on the source as
-listed below. MODE.URGENCY and CTRL_URGENCY are read in the same cycle. The frame keeps these values to the wire, so a later write
-of URGENCY or CTRL changes neither its tags, its DSCP nor the priority whose
-pause holds it.
+listed below. MODE.URGENCY and CTRL_URGENCY are read in the same cycle, and
+DSCP_EN is taken in the same cycle as the URGENCY entry. The frame keeps
+these values to the wire, so a later write of URGENCY or CTRL changes neither
+its tags, its DSCP, whether its DSCP is rewritten nor the priority whose pause
+holds it.
 
 .. list-table::
    :header-rows: 1

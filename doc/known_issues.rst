@@ -330,12 +330,6 @@ weakness of the design is listed below, with its reason or effect.
        gets no tag added, so the DSCP of a tagged ICMP reply is not rewritten
        either.
    * - Weakness
-     - DSCP_EN read when the frame reaches tmb_tag
-     - A frame carries its PCP, DEI and DSCP from its configuration cycle
-       (interface section 6.5), but tmb_tag reads CTRL.DSCP_EN at the
-       frame's second beat. A write of DSCP_EN while a frame waits for its
-       grant decides whether that frame's DSCP is rewritten.
-   * - Weakness
      - ARP cache filled only by the block's own requests
      - A request from an unknown host adds nothing, so a peer that asks
        first still costs a request. A gratuitous ARP goes to the host

@@ -345,9 +345,11 @@ package tmb_pkg;
 
   // Frame descriptor presented with beat 0. len counts bytes before tagging
   // and without FCS. prio holds the urgency table entry of the frame's
-  // configuration cycle, which tags, DSCP and the pause gate all use.
+  // configuration cycle, which tags, DSCP and the pause gate all use, and
+  // dscp_en the DSCP_EN bit of the same cycle.
   typedef struct packed {
     tmb_urgency_t         prio;
+    logic                 dscp_en;
     tmb_tag_mode_e        tag_mode;
     logic [11:0]          vid;
     logic [11:0]          svid;

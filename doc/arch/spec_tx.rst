@@ -385,6 +385,9 @@ less 50 ps of setup uncertainty.
    * - glb_cfg to its register
      - 80%, 2,048 ps
      - none
+   * - glb_cfg to the builder's frame registers
+     - 80%, 2,048 ps
+     - 8:1 select of the urgency table, load enable
    * - RAM and register file outputs through the checks into the context
        state, answer, reservation stage and start-order registers
      - 2,510 ps
@@ -461,12 +464,15 @@ pick and their AND-OR takes the complement. The offer enable compares
 pick_now with one copy and reaches only the state, beat count, phase and
 context registers of the builder and the state of the contexts.
 
-The builder loads ``spec_desc.prio`` with the urgency table entry of the
-load's class in the load cycle O. It reads the table from the unit's
-``glb_cfg`` port and not from the local copy, which shows a write one cycle
-late, so a write whose last access cycle is O-1 is taken and one in O is not
-(interface section 6.5). The select is the load's class after the load
-AND-OR and meets only the 8:1 select of the table into ten flops.
+The builder takes LOCAL_MAC, LOCAL_IP, RCV_WINDOW, DSCP_EN and the urgency
+table entry of the load's class in the load cycle O, into the frame
+registers, beat 0 and ``spec_desc.prio`` and ``spec_desc.dscp_en``. It reads
+them from the unit's ``glb_cfg`` port (``glb_now`` of tmb_spec_build) and not
+from the local copy, which shows a write one cycle late, so a write whose
+last access cycle is O-1 is taken and one in O is not (interface section
+6.5). The builder reads no other global field. The table select is the
+load's class after the load AND-OR and meets only the 8:1 select of the
+table into ten flops.
 
 An offered context whose priority (``spec_desc.prio.pcp`` of the builder) is
 paused in pause_q is withdrawn (pause_wd): tmb_spec_dec names it on
@@ -614,7 +620,7 @@ The paths of the start order and their share of the period are listed below.
 ---------
 
 The builder loads the frame registers (header fields from the context's
-session fields and glb_cfg, and the descriptor) in every cycle in which it is
+session fields and the glb_cfg port, and the descriptor) in every cycle in which it is
 free, and only the state, beat count, header sum phase and context registers
 take load_valid. Beat 0 is written into the output beat register in the load
 cycle O, and the frame is offered from O+1. Beat k transfers in cycle S+k.
@@ -728,7 +734,7 @@ builder are listed below.
 
 The functions are byte placement and constants only. Beat 0 is loaded in the
 load cycle itself, so it is taken from a second record that holds only the
-two addresses from the session copy and glb_cfg.
+two addresses from the session copy and the glb_cfg port.
 
 4.3 Late fields and checksum
 ----------------------------
@@ -1290,7 +1296,11 @@ The urgency-cycle case requests an order of class 3 on an idle port, so its
 load cycle O is the cycle after the request, and inverts the table entry of
 class 3 on ``glb_cfg`` from cycle O in one run and from O+1 in the other. The
 descriptor granted in O+1 must carry the new entry in the first run and the
-old one in the second.
+old one in the second. The local-value case does the same with LOCAL_MAC,
+LOCAL_IP, RCV_WINDOW and DSCP_EN together, commits the order, and checks the
+descriptor's ``dscp_en`` and the frame's source address, source IP, window
+and both checksums against the new values in the first run and the old ones
+in the second.
 
 9 Timing
 ========

@@ -78,9 +78,11 @@ gap puts at least two cycles between frames at the tagger. Lanes beyond
 3 DSCP and IPv4 checksum
 ========================
 
-When ``glb_cfg.dscp_en`` is set and bytes 12 and 13 of the untagged input are
-0x0800, the TOS byte (input byte 15, beat 1) becomes ``desc.prio.dscp``
-above the original two ECN bits. In the same cycle the one's complement
+The rewrite is enabled by ``desc.dscp_en``, the DSCP_EN bit that the source
+took with ``desc.prio`` (interface section 6.5), latched with beat 0.
+tmb_tag reads no configuration field. When the bit is set and bytes 12 and
+13 of the untagged input are 0x0800, the TOS byte (input byte 15, beat 1)
+becomes ``desc.prio.dscp`` above the original two ECN bits. In the same cycle the one's complement
 difference ~m + m' of the 16-bit word at bytes 14 and 15 is registered. At
 beat 3 the header checksum (input bytes 24 and 25) is replaced by
 ~(~HC + (~m + m')), as in RFC 1624 equation 3. Both adders are 16 bits wide
@@ -156,7 +158,7 @@ The unit testbench (dv/unit/tag) builds the expected frame with a reference
 model that inserts the tags byte by byte and recomputes the IPv4 header
 checksum from scratch. It checks every output byte and the timing of every
 output beat. The runs are listed below. They were run with
-``scripts/run_unit_tests.sh build/unit tag`` and all pass (1,683 frames, 341
+``scripts/run_unit_tests.sh build/unit tag`` and all pass (1,779 frames, 354
 ending in the last lane).
 
 .. list-table::
@@ -168,7 +170,7 @@ ending in the last lane).
      - Every tag mode with frames of 60 to 75 bytes, so the last input beat
        ends in every lane, IPv4 and ARP
    * - DSCP
-     - 400 random frames with DSCP rewrite on and off, and 64 IPv4 headers
+     - 400 random frames with ``desc.dscp_en`` on and off, and 64 IPv4 headers
        whose checksum sits near the one's complement wrap
    * - Engine segments
      - 240 IPv4 segments of 60, 74, 160 and 182 bytes in every tag mode, TOS
@@ -185,6 +187,10 @@ ending in the last lane).
        class's table entry, the entry is inverted before beat 0 and the whole
        table is rewritten inside the frame, and the frame must carry the
        descriptor's PCP, DEI and DSCP
+   * - DSCP_EN change
+     - 96 IPv4 frames in every tag mode whose descriptor has DSCP_EN set or
+       clear. glb_cfg.dscp_en holds the other value except for one cycle at
+       beat 0, 1 or 2, and the rewrite must follow the descriptor
    * - Back to back
      - 300 frames of up to 1,514 bytes with two idle cycles between them
    * - Reset

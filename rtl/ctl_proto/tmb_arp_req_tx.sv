@@ -112,6 +112,7 @@ module tmb_arp_req_tx
       target_ip_q      <= req.ip;
       tx_desc          <= '0;
       tx_desc.prio     <= glb_cfg.urgency[glb_cfg.ctrl_urgency];
+      tx_desc.dscp_en  <= glb_cfg.dscp_en;
       tx_desc.tag_mode <= req.tags.tag_mode;
       tx_desc.vid      <= req.tags.vid;
       tx_desc.svid     <= req.tags.svid;

@@ -566,6 +566,7 @@ module tmb_ctl_proto
     if (offer) begin
       reply_desc          <= '0;
       reply_desc.prio     <= glb_cfg.urgency[glb_cfg.ctrl_urgency];
+      reply_desc.dscp_en  <= glb_cfg.dscp_en;
       reply_desc.tag_mode <= TAG_NONE;
       reply_desc.len      <= slot_len[head];
     end

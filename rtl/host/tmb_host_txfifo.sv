@@ -309,6 +309,7 @@ module tmb_host_txfifo
     pf_in.beat.last     = iss_last_q;
     pf_in.desc.len      = rd_len_q;
     pf_in.desc.prio     = glb_cfg.urgency[rd_user_q.urgency];
+    pf_in.desc.dscp_en  = glb_cfg.dscp_en;
     pf_in.desc.vid      = rd_user_q.vid;
     pf_in.desc.svid     = rd_user_q.svid;
     pf_in.desc.no_pause = 1'b0;

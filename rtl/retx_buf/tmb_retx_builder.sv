@@ -85,6 +85,7 @@ module tmb_retx_builder
     logic [11:0]      vid;
     logic [11:0]      svid;
     tmb_urgency_t     prio;
+    logic             dscp_en;
     logic [15:0]      local_port;
     logic             ts_ok;
     logic [31:0]      ts_recent;
@@ -250,6 +251,7 @@ module tmb_retx_builder
       snap.vid        <= sel_cfg.vid;
       snap.svid       <= sel_cfg.svid;
       snap.prio       <= glb_cfg.urgency[sel_cfg.urgency];
+      snap.dscp_en    <= glb_cfg.dscp_en;
       snap.local_port <= sel_mirror.local_port;
       snap.ts_ok      <= sel_mirror.ts_ok;
       snap.ts_recent  <= sel_mirror.ts_recent;
@@ -485,6 +487,7 @@ module tmb_retx_builder
     if (offer_go) begin
       retx_desc          <= '0;
       retx_desc.prio     <= snap.prio;
+      retx_desc.dscp_en  <= snap.dscp_en;
       retx_desc.tag_mode <= snap.tag_mode;
       retx_desc.vid      <= snap.vid;
       retx_desc.svid     <= snap.svid;

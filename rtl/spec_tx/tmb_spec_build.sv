@@ -12,12 +12,10 @@ module tmb_spec_build
 ) (
     input  logic                                              clk,
     input  logic                                              rst_n,
-    // Shared structs carry fields for other units
+    // Configuration of this cycle, ahead of the unit's copy of glb_cfg
     // verilator lint_off UNUSEDSIGNAL
-    input  tmb_glb_cfg_t                                      glb_cfg,
+    input  tmb_glb_cfg_t                                      glb_now,
     // verilator lint_on UNUSEDSIGNAL
-    // Urgency table of this cycle, ahead of the unit's copy of glb_cfg
-    input  tmb_urgency_t   [           7:0]                   urgency_now,
     input  logic           [          31:0]                   ts_now,
     // State for the load and grant formed in tmb_spec_ctx, and the load
     output logic                                              state_idle,
@@ -185,7 +183,7 @@ module tmb_spec_build
     tmb_hdr_pkg::tmb_hdr_t fields;
     fields           = '0;
     fields.peer_mac  = load.hdr.peer_mac;
-    fields.local_mac = glb_cfg.local_mac;
+    fields.local_mac = glb_now.local_mac;
     load_beat0       = tmb_hdr_pkg::hdr_beat(tmb_hdr_pkg::hdr_place_ts(fields, 1'b0, '0, '0), 4'd0);
   end
 
@@ -548,20 +546,21 @@ module tmb_spec_build
       last_word_q <= load.geom.last_word;
       read_at_q   <= load.geom.read_at;
       peer_mac_q  <= load.hdr.peer_mac;
-      local_mac_q <= glb_cfg.local_mac;
-      local_ip_q  <= glb_cfg.local_ip;
+      local_mac_q <= glb_now.local_mac;
+      local_ip_q  <= glb_now.local_ip;
       peer_ip_q   <= load.hdr.peer_ip;
       sport_q     <= load.hdr.local_port;
       dport_q     <= load.hdr.peer_port;
       ack_q       <= load.hdr.rcv_nxt;
-      window_q    <= glb_cfg.rcv_window;
+      window_q    <= glb_now.rcv_window;
       tsecr_q     <= load.hdr.ts_recent;
       tsoff_q     <= load.hdr.ts_offset;
       beat_q         <= load_beat0;
       fsel_valid_q   <= '0;
       patch_en_q     <= '0;
       txd_q          <= '0;
-      txd_q.prio     <= urgency_now[load.urgency];
+      txd_q.prio     <= glb_now.urgency[load.urgency];
+      txd_q.dscp_en  <= glb_now.dscp_en;
       txd_q.tag_mode <= load.hdr.tag_mode;
       txd_q.vid      <= load.hdr.vid;
       txd_q.svid     <= load.hdr.svid;

@@ -165,9 +165,9 @@ module tmb_spec_tx
 
   // The global registers change only on APB writes, so a local copy one cycle
   // behind takes them off the paths from the host. Fields that no logic reads
-  // are removed by synthesis. The builder reads the urgency table from the
-  // port instead, because an order takes the entry in force in its load
-  // cycle, and the copy shows it one cycle late.
+  // are removed by synthesis. The builder reads the port instead, because an
+  // order takes the configuration in force in its load cycle, and the copy
+  // shows it one cycle late.
   tmb_glb_cfg_t                                        glb_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -412,8 +412,7 @@ module tmb_spec_tx
   ) u_build (
       .clk          (clk),
       .rst_n        (rst_n),
-      .glb_cfg      (glb_q),
-      .urgency_now  (glb_cfg.urgency),
+      .glb_now      (glb_cfg),
       .ts_now       (ts_now),
       .state_idle   (bld_idle),
       .state_last   (bld_last),

@@ -41,6 +41,7 @@ module tmb_tag
   logic          [     15:0] ctag_tci_q;
   logic          [     15:0] stag_tci_q;
   logic          [      5:0] dscp_q;
+  logic                      dscp_en_q;
   logic                      ipv4_q;
   logic          [     15:0] delta_q;
   logic          [     63:0] carry_q;
@@ -79,7 +80,7 @@ module tmb_tag
   logic [63:0] data;
 
   assign ether_type = {in_beat.data[39:32], in_beat.data[47:40]};
-  assign ipv4 = glb_cfg.dscp_en && (ether_type == ETH_IPV4);
+  assign ipv4 = dscp_en_q && (ether_type == ETH_IPV4);
   assign tos_new = {dscp_q, in_beat.data[57:56]};
   assign word_old = {in_beat.data[55:48], in_beat.data[63:56]};
   assign word_new = {in_beat.data[55:48], tos_new};
@@ -219,6 +220,7 @@ module tmb_tag
       ctag_tci_q   <= '0;
       stag_tci_q   <= '0;
       dscp_q       <= '0;
+      dscp_en_q    <= 1'b0;
       ipv4_q       <= 1'b0;
       delta_q      <= '0;
       carry_q      <= '0;
@@ -244,6 +246,7 @@ module tmb_tag
           ctag_tci_q <= {in_desc.prio.pcp, in_desc.prio.dei, in_desc.vid};
           stag_tci_q <= {in_desc.prio.pcp, in_desc.prio.dei, in_desc.svid};
           dscp_q     <= in_desc.prio.dscp;
+          dscp_en_q  <= in_desc.dscp_en;
           spec_q     <= in_beat.spec;
           ctx_q      <= in_beat.ctx;
           ctx_sel_q  <= in_sel;
@@ -261,7 +264,7 @@ module tmb_tag
     end
   end
 
-  // DSCP enable and tag fields only
+  // No configuration field, and part of the descriptor
   logic unused_cfg;
   assign unused_cfg = ^{glb_cfg, in_desc};
 

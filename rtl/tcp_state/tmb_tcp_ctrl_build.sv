@@ -56,6 +56,7 @@ module tmb_tcp_ctrl_build
     logic [15:0]               ip_csum;
     logic [15:0]               tcp_csum;
     tmb_urgency_t              prio;
+    logic                      dscp_en;
     tmb_sess_cfg_t             scfg;
   } frame_t;
 
@@ -122,6 +123,7 @@ module tmb_tcp_ctrl_build
       f.dst_port = p2_q.dst_port;
       f.window   = p2_q.window;
       f.prio     = p2_q.prio;
+      f.dscp_en  = p2_q.dscp_en;
       f.scfg     = p2_q.scfg;
       case (p2_q.kind)
         SEG_SYN: begin
@@ -336,6 +338,7 @@ module tmb_tcp_ctrl_build
   always_comb begin
     ctrl_desc          = '0;
     ctrl_desc.prio     = out_q.prio;
+    ctrl_desc.dscp_en  = out_q.dscp_en;
     ctrl_desc.tag_mode = out_q.scfg.tag_mode;
     ctrl_desc.vid      = out_q.scfg.vid;
     ctrl_desc.svid     = out_q.scfg.svid;

@@ -406,6 +406,7 @@ module tmb_tcp_ctrl_tx
     gather.wscale = glb_cfg.wscale;
     gather.window = glb_cfg.rcv_window;
     gather.prio = glb_cfg.urgency[sel_cfg.urgency];
+    gather.dscp_en = glb_cfg.dscp_en;
     gather.scfg = sel_cfg;
   end
 

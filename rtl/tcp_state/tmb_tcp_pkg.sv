@@ -269,6 +269,7 @@ package tmb_tcp_pkg;
     logic [3:0]           wscale;
     logic [15:0]          window;
     tmb_urgency_t         prio;
+    logic                 dscp_en;
     tmb_sess_cfg_t        scfg;
   } tmb_ctrl_gather_t;
 

@@ -557,6 +557,7 @@ module tb_ctl_proto;
         end
         if (int'(arp_desc.len) != e.size()) fail("desc.len");
         if (arp_desc.prio != glb_cfg.urgency[glb_cfg.ctrl_urgency]) fail("desc.prio");
+        if (arp_desc.dscp_en != glb_cfg.dscp_en) fail("desc.dscp_en");
         if (arp_desc.tag_mode != TAG_NONE) fail("desc.tag_mode");
         if (arp_desc.spec || arp_beat.spec || arp_beat.patch_en != '0) fail("spec fields set");
         replies++;
@@ -761,6 +762,7 @@ module tb_ctl_proto;
     end
     if (int'(d.len) != 60) fail("request desc.len");
     if (d.prio != glb_cfg.urgency[glb_cfg.ctrl_urgency]) fail("request desc.prio");
+    if (d.dscp_en != glb_cfg.dscp_en) fail("request desc.dscp_en");
     if (d.tag_mode != tags.tag_mode || d.vid != tags.vid || d.svid != tags.svid) begin
       fail("request tags");
     end

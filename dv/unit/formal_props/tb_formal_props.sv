@@ -252,6 +252,7 @@ module tb_formal_props;
     src_desc[src]          = '0;
     src_desc[src].len      = FLEN_W'(bytes);
     src_desc[src].prio     = tmb_urgency_t'($urandom);
+    src_desc[src].dscp_en  = 1'($urandom);
     src_desc[src].tag_mode = tmb_tag_mode_e'($urandom_range(2));
     src_desc[src].no_pause = (src == 0);
     src_desc[src].spec     = (src == 1);

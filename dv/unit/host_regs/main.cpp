@@ -56,8 +56,8 @@ constexpr int HTX_USER_SVID = 3;
 constexpr int HTX_USER_VID = 15;
 constexpr int HTX_USER_TAG_MODE = 27;
 
-// tmb_txd_t: prio[10] (pcp[3], dei, dscp[6]), tag_mode[2], vid[12], svid[12],
-// no_pause, spec, ctx[2], session[SESSION_W], len[11]
+// tmb_txd_t: prio[10] (pcp[3], dei, dscp[6]), dscp_en, tag_mode[2], vid[12],
+// svid[12], no_pause, spec, ctx[2], session[SESSION_W], len[11]
 constexpr int TXD_LEN = 0;
 constexpr int TXD_SESSION = 11;
 constexpr int TXD_CTX = TXD_SESSION + kSessionW;
@@ -66,7 +66,8 @@ constexpr int TXD_NO_PAUSE = TXD_SPEC + 1;
 constexpr int TXD_SVID = TXD_NO_PAUSE + 1;
 constexpr int TXD_VID = TXD_SVID + 12;
 constexpr int TXD_TAG_MODE = TXD_VID + 12;
-constexpr int TXD_PRIO = TXD_TAG_MODE + 2;
+constexpr int TXD_DSCP_EN = TXD_TAG_MODE + 2;
+constexpr int TXD_PRIO = TXD_DSCP_EN + 1;
 
 // tmb_txb_t: data[64], keep[8], first, last, spec, ctx[2], patch_en[4]
 constexpr int TXB_PATCH_EN = 0;
@@ -252,8 +253,9 @@ class Tb {
   Frame host_cur;
   uint64_t host_cur_desc = 0;
 
-  // Urgency table as written, each entry packed as in tmb_urgency_t
+  // Urgency table and DSCP_EN as written, each entry packed as in tmb_urgency_t
   uint32_t urgency_entry[TMB_URGENCY_CLASSES] = {};
+  bool dscp_en = (TMB_CTRL_RESET & TMB_CTRL_DSCP_EN_MASK) != 0;
 
   static uint32_t urgency_pack(uint32_t reg) {
     return ((reg & TMB_URGENCY_PCP_MASK) >> TMB_URGENCY_PCP_SHIFT) << 7 |
@@ -645,6 +647,7 @@ class Tb {
     check(qget(d, layout::TXD_PRIO, 10) ==
               urgency_entry[qget(exp.user, layout::HTX_USER_URGENCY, 3)],
           "host desc.prio");
+    check(qget(d, layout::TXD_DSCP_EN, 1) == uint64_t(dscp_en), "host desc.dscp_en");
     check(qget(d, layout::TXD_VID, 12) == qget(exp.user, layout::HTX_USER_VID, 12), "host desc.vid");
     check(qget(d, layout::TXD_SVID, 12) == qget(exp.user, layout::HTX_USER_SVID, 12), "host desc.svid");
     uint64_t tm = qget(exp.user, layout::HTX_USER_TAG_MODE, 2);
@@ -690,6 +693,7 @@ class Tb {
             addr < TMB_REG_URGENCY(TMB_URGENCY_CLASSES) && (addr & 3u) == 0) {
           urgency_entry[(addr - TMB_REG_URGENCY(0)) / 4u] = urgency_pack(wdata);
         }
+        if (write && !r.error && addr == TMB_REG_CTRL) dscp_en = (wdata & TMB_CTRL_DSCP_EN_MASK) != 0;
         cycle();
         top->psel = 0;
         top->penable = 0;
@@ -744,6 +748,7 @@ class Tb {
     for (unsigned c = 0; c < TMB_URGENCY_CLASSES; c++) {
       urgency_entry[c] = urgency_pack(TMB_URGENCY_RESET(c));
     }
+    dscp_en = (TMB_CTRL_RESET & TMB_CTRL_DSCP_EN_MASK) != 0;
     for (int i = 0; i < n; i++) {
       top->psel = (i & 1);
       top->penable = (i & 1);

@@ -245,6 +245,7 @@ module tb_mac;
       end
 
       if (grant_macctl) begin
+        if (macctl_desc.prio != '0 || macctl_desc.dscp_en) fail("MAC control frame with an urgency entry");
         drv_busy = 1;
         drv_macctl = 1;
         drv_beat = 0;

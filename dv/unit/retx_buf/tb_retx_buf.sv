@@ -455,6 +455,7 @@ module tb_retx_buf;
         end
         if (retx_desc.session != SESSION_W'(e.session)) fail("desc.session");
         if (retx_desc.prio != glb_cfg.urgency[sess_cfg[e.session].urgency]) fail("desc.prio");
+        if (retx_desc.dscp_en != glb_cfg.dscp_en) fail("desc.dscp_en");
         if (retx_desc.tag_mode != sess_cfg[e.session].tag_mode) fail("desc.tag_mode");
         if (retx_desc.vid != sess_cfg[e.session].vid) fail("desc.vid");
         if (retx_desc.spec || retx_beat.spec || retx_beat.patch_en != '0) fail("spec fields set");

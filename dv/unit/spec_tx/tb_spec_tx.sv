@@ -2333,6 +2333,57 @@ module tb_spec_tx;
     $display("urgency cycle: done");
   endtask
 
+  // LOCAL_MAC, LOCAL_IP, RCV_WINDOW and DSCP_EN are taken in the load cycle O
+  // as well. Values presented in O are taken, values presented from O+1 are
+  // not. The committed frame is checked against the values expected of it.
+  // Session 1 is used because the bytes committed here would carry session
+  // 0's snd_max across 2^32 ahead of the pin test.
+  logic grant_dscp_en[CONTEXTS];
+
+  always @(posedge clk) begin
+    if (rst_n && spec_valid && spec_ready && spec_beat.first)
+      grant_dscp_en[spec_desc.ctx] = spec_desc.dscp_en;
+  end
+
+  task automatic test_local_cycle();
+    int a, c0, sa, o;
+    tmb_glb_cfg_t old_cfg;
+    tmb_glb_cfg_t new_cfg;
+    for (int late = 0; late < 2; late++) begin
+      wait_idle();
+      old_cfg            = glb_cfg;
+      new_cfg            = glb_cfg;
+      new_cfg.local_mac  = old_cfg.local_mac ^ 48'h00_5A_A5_5A_A5_5A;
+      new_cfg.local_ip   = old_cfg.local_ip ^ 32'h00_A5_5A_A5;
+      new_cfg.rcv_window = old_cfg.rcv_window ^ 16'h0F0F;
+      new_cfg.dscp_en    = ~old_cfg.dscp_en;
+      a = new_tag();
+      send_req(a, 1, 2, 3, c0);
+      o = c0 + 1;
+      at_cycle(o + late);
+      glb_cfg = new_cfg;
+      send_dec(a, DEC_COMMIT, 0, o + 3);
+      wait_start(a, sa);
+      expect_eq($sformatf("local cycle %0d: grant", late), sa, o + 1);
+      if (start_frame.exists(a)) begin
+        expect_eq($sformatf("local cycle %0d: dscp_en", late),
+                  grant_dscp_en[frames[start_frame[a]].ctx],
+                  late ? old_cfg.dscp_en : new_cfg.dscp_en);
+      end
+      wait_end(a);
+      glb_cfg = late ? old_cfg : new_cfg;
+      expect_end(a, END_COMMITTED, $sformatf("local cycle %0d", late));
+      if (start_frame.exists(a) && frames[start_frame[a]].bytes.size() >= 30) begin
+        expect_eq($sformatf("local cycle %0d: source address", late),
+                  int'({frames[start_frame[a]].bytes[26], frames[start_frame[a]].bytes[27],
+                        frames[start_frame[a]].bytes[28], frames[start_frame[a]].bytes[29]}),
+                  int'(glb_cfg.local_ip));
+      end
+      glb_cfg = old_cfg;
+    end
+    $display("local cycle: done");
+  endtask
+
   // A condition of section 3.6 keeps its code against a change of template
   task automatic test_condition_and_change();
     int a, c0, x, sc;
@@ -3246,6 +3297,7 @@ module tb_spec_tx;
     test_pause_admission();
     test_pause_offer();
     test_urgency_cycle();
+    test_local_cycle();
     test_pin_credit();
     test_abort_every_beat();
     test_deadline();

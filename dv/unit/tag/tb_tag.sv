@@ -77,7 +77,7 @@ module tb_tag;
     logic [15:0] csum;
     u = desc.prio;
     f = frame;
-    if (glb_cfg.dscp_en && f[12] == 8'h08 && f[13] == 8'h00) begin
+    if (desc.dscp_en && f[12] == 8'h08 && f[13] == 8'h00) begin
       f[15] = {u.dscp, f[15][1:0]};
       csum  = ip_checksum(f, 14);
       f[24] = csum[15:8];
@@ -283,6 +283,7 @@ module tb_tag;
     d = '0;
     d.tag_mode = mode;
     d.prio = tmb_urgency_t'($urandom);
+    d.dscp_en = glb_cfg.dscp_en;
     d.vid = 12'($urandom);
     d.svid = 12'($urandom);
     return d;
@@ -427,6 +428,32 @@ module tb_tag;
     end
   endtask
 
+  // The descriptor's dscp_en decides the rewrite. glb_cfg.dscp_en holds the
+  // other value through the frame except for one cycle at beat 0, 1 or 2,
+  // so the type beat, where the TOS byte is rewritten, sees either value.
+  task automatic test_dscp_en_change();
+    byte unsigned f[$];
+    tmb_txd_t d;
+    $display("test: DSCP_EN changed between the descriptor and the type beat");
+    for (int i = 0; i < 96; i++) begin
+      make_frame($urandom_range(60, 120), 1, f);
+      d = make_desc(tmb_tag_mode_e'(i % 3));
+      d.dscp_en = i[0];
+      glb_cfg.dscp_en = ~d.dscp_en;
+      fork
+        send(f, d, -1, 1 + i % 2);
+        begin
+          @(negedge clk);
+          repeat ((i / 2) % 3) @(negedge clk);
+          glb_cfg.dscp_en = d.dscp_en;
+          @(negedge clk);
+          glb_cfg.dscp_en = ~d.dscp_en;
+        end
+      join
+    end
+    glb_cfg.dscp_en = 1'b1;
+  endtask
+
   task automatic test_back_to_back();
     byte unsigned f[$];
     $display("test: frames two cycles apart, the closest the MAC gap allows");
@@ -486,6 +513,7 @@ module tb_tag;
     test_patch();
     test_abort();
     test_table_change();
+    test_dscp_en_change();
     test_back_to_back();
     test_reset();
 

@@ -422,6 +422,7 @@ module tb_tcp_state;
     check(f.b.size() >= 60, "frame shorter than 60 bytes");
     check(int'(f.desc.len) == f.b.size(), "descriptor length differs from frame");
     check(f.desc.prio == glb_cfg.urgency[sess_cfg[si.session].urgency], "descriptor urgency entry");
+    check(f.desc.dscp_en == glb_cfg.dscp_en, "descriptor DSCP_EN");
     check(be16(f.b, 12) == 16'h0800, "EtherType");
     check(f.b[14] == 8'h45 && f.b[23] == 8'd6 && f.b[22] == 8'd64, "IP header constants");
     check(be16(f.b, 20) == 16'h4000, "IP flags");

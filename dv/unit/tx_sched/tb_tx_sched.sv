@@ -348,6 +348,7 @@ module tb_tx_sched;
     f.desc = '0;
     f.desc.len = FLEN_W'(len);
     f.desc.prio = tmb_urgency_t'($urandom);
+    f.desc.dscp_en = 1'($urandom);
     f.desc.tag_mode = tmb_tag_mode_e'($urandom_range(0, 2));
     f.desc.vid = 12'($urandom);
     f.desc.no_pause = (s == S_MACCTL);
