@@ -5,7 +5,8 @@ Tombolo-TOE Known Issues
 1 Status
 ========
 
-No test of ``make test`` is known to fail on the current design. The long
+One test of ``make test`` is known to fail on the current design,
+tcp_fast_retransmit_rx_load (listed below). The long
 soak of ``make perf`` (24 seeds from 101, 1,000,000 cycles each) and seeds
 132 and 149 were run on the final design. 23 of the 24 seeds pass, with a
 longest drain of 566,184 cycles, seeds 132 and 149 pass with drains of
@@ -43,14 +44,6 @@ weakness of the design is listed below, with its reason or effect.
        whose held request was dropped when an ACK left flight 0, which
        interface sections 10.4.4 and 11.1 allow, while the model takes no
        expiry that leaves no frame. Seed 107 was not analysed.
-   * - Failing run
-     - tb_tcp_rx, so ``make coverage`` fails
-     - The segment event carries ``fin_take``, which the RTL sets for a FIN
-       taken in order and the bench's model leaves clear, so the compare of
-       the event fails (all three seeds of the unit test run, and the coverage
-       build). ``make coverage`` stops before its merge. Its figures, merged
-       by hand from the other runs, leave out tb_tcp_rx and its two cover
-       points (``doc/verification/coverage.rst`` section 3).
    * - Weakness of the tests
      - The receive path is queued by stored segments only
      - rx_effect_load checks every effect against the bound E_j of interface
@@ -166,13 +159,43 @@ weakness of the design is listed below, with its reason or effect.
      - It takes 31 cycles for a full-size segment and 30 for a 512-byte
        range, because the scheduler starts a frame on an idle port one cycle
        after its offer and a capture collision in tmb_retx_buf adds a cycle.
-       The loaded case is measured with a 512-byte range only.
+       tcp_fast_retransmit_loaded puts a full-size segment and a stalled
+       ``rxp`` ahead of the third duplicate ACK and measures a 512-byte range
+       only. Behind a hole fill of another session the figure is missed
+       (listed above).
+   * - Missed target
+     - Fast retransmit behind a hole fill of another session
+     - tcp_fast_retransmit_rx_load (``make test``, listed as a known
+       failure) measures 64 cycles from the third duplicate ACK to the /S/
+       of its fast retransmission, against 32, when the segment ahead of it
+       fills the hole of another session that holds seven stored segments
+       (64 or 65 over seeds 1 to 3). The segment holds the header stage of
+       tmb_tcp_rx for 6 cycles and 5 more for each stored segment that it
+       connects (41 cycles for seven), and the duplicate ACK waits behind it,
+       which the bound of interface section 12.6 allows. On an idle receive
+       path the same test measures 30 cycles. Meeting the figure needs the
+       drain of stored segments moved out of the header stage, into a
+       sequencer of its own that keeps a session's later descriptors behind
+       its drains. This is the first attempt.
    * - Weakness
-     - Descriptor interval of tmb_tcp_rx is 6 cycles
-     - A third duplicate ACK queued behind a backlog of descriptors reaches
-       tmb_tcp_state one cycle later for each descriptor ahead of it
-       (review entry TS-19). The fast retransmit tests measure an idle
-       receive path.
+     - SYN in a synchronized state is dropped without a challenge ACK
+     - A SYN without ACK in a synchronized state meets the row "ACK not set"
+       of interface section 12.5.2 and changes nothing. TCP (RFC 9293
+       section 3.10.7.4) asks for a challenge ACK.
+   * - Weakness
+     - A FIN taken in order can be acknowledged twice
+     - tmb_tcp_rx requests an ACK at once for the FIN and the write-back of
+       the close requests another, so the peer can see one duplicate ACK
+       (interface sections 10.4.6 and 12.5.2).
+   * - Not specified
+     - Entry of a commit into the TCB pipeline under load
+     - Interface section 10.4.5 gives the latest entry D + 8 only when no
+       segment enters from D + 1 on, and the cost of each segment ahead.
+       Segments are taken before commits, so a run of segments of the
+       commit's own session, each holding the session for 7 cycles, delays
+       the entry further, and no bound under the load rule of section 12.6
+       is stated. An acknowledgment of the commit's bytes that enters
+       before the commit is above snd_max and is ignored.
    * - Weakness
      - Keepalive probe count saturates at 15
      - The count of unanswered probes is 4 bits, which is also the largest
