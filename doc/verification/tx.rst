@@ -329,6 +329,15 @@ The tests and what each checks are listed below. Each runs with the seeds in
        ends. Both frames must carry the destination, tags, DSCP and IP
        header checksum of the configuration of their build, and an ACK
        requested after the writes the new configuration
+   * - cfg_urgency_host_edge, cfg_urgency_echo_edge
+     - A write of URGENCY[c] with its last access cycle A swept over every
+       cycle around a host frame of class c (S-tag and C-tag) and around an
+       echo reply of CTRL_URGENCY = c. The cycles of interface section 6.5
+       do not show at the ports, so the tests check their bounds. A write
+       in force by the last htx beat L, or by the request's last FCS byte E,
+       must apply, and one with A >= X-3 (host) or A >= X-4 (echo) must not,
+       where X is the cycle of /S/. The values must flip once over the sweep
+       and each frame must carry one entry whole
    * - spec_window_release_edge
      - Peer window of 200 bytes. Order A (100 bytes) commits, and B (128
        bytes, then 101 bytes) is requested in every cycle from A's request to

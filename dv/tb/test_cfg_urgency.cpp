@@ -5,6 +5,7 @@
 #include <cstdio>
 #include <string>
 
+#include "echo_run.h"
 #include "tcp_env.h"
 #include "tmb_regs.h"
 #include "tx_bench.h"
@@ -193,6 +194,96 @@ const FrameConfig& config_at(const std::vector<FrameConfig>& log, uint64_t cycle
 uint32_t mac_low(const Mac& mac) {
   return uint32_t(mac[2]) << 24 | uint32_t(mac[3]) << 16 | uint32_t(mac[4]) << 8 | mac[5];
 }
+
+uint32_t urgency_word(const UrgencyModel& u) {
+  return uint32_t(u.pcp) << TMB_URGENCY_PCP_SHIFT | (u.dei ? TMB_URGENCY_DEI_MASK : 0) |
+         uint32_t(u.dscp) << TMB_URGENCY_DSCP_SHIFT;
+}
+
+UrgencyModel fresh_urgency(tmb_tb::TbEnv& env, const UrgencyModel& old_value) {
+  UrgencyModel value;
+  value.pcp  = uint8_t((old_value.pcp + 1 + env.random(0, 6)) & 7);
+  value.dei  = !old_value.dei;
+  value.dscp = uint8_t((old_value.dscp + 1 + env.random(0, 62)) & 0x3F);
+  return value;
+}
+
+// Posts a global write whose last access cycle is `access`, two cycles after
+// its setup (interface section 6.1), and returns the cycle it completed in
+uint64_t timed_write(TcpEnv& t, uint32_t address, uint32_t data, uint64_t access) {
+  if (t.env.cycle() + 2 > access) t.env.fail("timed write planned in the past");
+  t.env.step(access - 2 - t.env.cycle());
+  if (!t.apb.idle()) t.env.fail("APB busy before a timed write");
+  tmb_tb::ApbResult result;
+  bool              done = false;
+  t.apb.post(true, address, data, [&](const tmb_tb::ApbResult& r) {
+    result = r;
+    done   = true;
+  });
+  t.env.wait_until([&] { return done; }, 64, "timed write");
+  if (result.error) t.env.error("timed write refused");
+  return result.cycle;
+}
+
+// Host frame driven on htx from a planned cycle, one beat per cycle
+class HostSender {
+ public:
+  explicit HostSender(tmb_tb::TbEnv& env) : env_(env) {
+    drive_ = env.on_drive([this]() { drive(); });
+    sample_ = env.on_sample([this]() { sample(); });
+  }
+  ~HostSender() {
+    env_.remove_hook(drive_);
+    env_.remove_hook(sample_);
+  }
+
+  void send(const Bytes& frame, tmb_tb::u128 user, uint64_t first_cycle) {
+    frame_ = frame;
+    user_ = user;
+    at_ = 0;
+    from_ = first_cycle;
+    last_cycle = 0;
+    busy_ = true;
+  }
+  bool     idle() const { return !busy_; }
+  uint64_t last_cycle = 0;  // transfer of the last beat
+
+ private:
+  void drive() {
+    Vtmb_top& d = env_.dut();
+    d.htx_tvalid = 0;
+    if (!busy_ || env_.cycle() < from_) return;
+    uint64_t data = 0;
+    uint8_t  keep = 0;
+    for (size_t i = 0; i < 8 && at_ + i < frame_.size(); i++) {
+      data |= uint64_t(frame_[at_ + i]) << (8 * i);
+      keep |= uint8_t(1u << i);
+    }
+    d.htx_tvalid = 1;
+    d.htx_tdata = data;
+    d.htx_tkeep = keep;
+    d.htx_tlast = at_ + 8 >= frame_.size();
+    tmb_tb::put_bits(d.htx_tuser, user_);
+  }
+  void sample() {
+    Vtmb_top& d = env_.dut();
+    if (!busy_ || !d.htx_tvalid || !d.htx_tready) return;
+    if (at_ + 8 >= frame_.size()) {
+      busy_ = false;
+      last_cycle = env_.cycle();
+    }
+    at_ += 8;
+  }
+
+  tmb_tb::TbEnv&       env_;
+  Bytes        frame_;
+  tmb_tb::u128 user_ = 0;
+  size_t       at_ = 0;
+  uint64_t     from_ = 0;
+  bool         busy_ = false;
+  int          drive_ = 0;
+  int          sample_ = 0;
+};
 
 }  // namespace
 
@@ -384,6 +475,194 @@ TB_TEST(cfg_urgency_held_frames) {
   env.check(t.stat(TMB_STAT_RETX_TIMEOUT) >= 1, "no retransmission timeout counted");
   t.pcap_tx.allow("tcp.analysis.out_of_order", 2);
   t.pcap_tx.allow("tcp.analysis.lost_segment", 2);
+  t.final_checks(true);
+}
+
+// =============================================================================
+// Host frames and echo replies around their urgency cycle
+// =============================================================================
+
+// Interface section 6.5 gives a host frame the URGENCY entry of the cycle in
+// which its first beat enters the output buffer of the host FIFO, and an
+// echo reply that of the cycle in which it leaves the head of the reply
+// queue. Neither cycle shows at the ports. A host frame takes its class with
+// its last beat L on htx (section 4.2), so its cycle is L or later, and it
+// is at least one cycle before the offer, which is no later than the grant,
+// two cycles before /S/ in cycle X (section 5.2.1). A write whose last
+// access cycle A is L - 1 or earlier must therefore apply, and one with
+// A >= X - 3 must not. A reply can leave the queue only after the request's
+// last FCS byte E on XGMII RX and at least two cycles before its offer, so
+// A <= E - 1 must apply and A >= X - 4 must not. Between the bounds either
+// value is allowed, but the values must flip once over a sweep of A and a
+// frame must carry one entry whole.
+struct EdgeRun {
+  int64_t     delta = 0;     // A relative to L or E
+  int64_t     to_start = 0;  // A relative to X
+  bool        must_new = false;
+  bool        must_old = false;
+  const char* seen = "neither";
+};
+
+static void check_edge_runs(tmb_tb::TbEnv& env, const char* what, const std::vector<EdgeRun>& runs) {
+  int  flips = 0;
+  bool last_new = true;
+  int64_t flip_at = 0, flip_to_start = 0;
+  for (const EdgeRun& run : runs) {
+    bool is_new = std::string(run.seen) == "new";
+    bool is_old = std::string(run.seen) == "old";
+    if (!is_new && !is_old)
+      env.error(text("%s, A at %+lld: the frame carries neither entry whole", what, (long long)run.delta));
+    if (run.must_new && !is_new)
+      env.error(text("%s, A at %+lld (X%+lld): %s values, the new ones must apply", what,
+                     (long long)run.delta, (long long)run.to_start, run.seen));
+    if (run.must_old && !is_old)
+      env.error(text("%s, A at %+lld (X%+lld): %s values, the old ones must stay", what,
+                     (long long)run.delta, (long long)run.to_start, run.seen));
+    if (is_old && last_new) {
+      flips++;
+      flip_at = run.delta;
+      flip_to_start = run.to_start;
+    }
+    if (is_new && !last_new) flips++;
+    last_new = is_new;
+  }
+  env.check(flips == 1, text("%s: the values flip %d times over the sweep", what, flips));
+  env.note("%s: the old values stay from A at %+lld (X%+lld) on", what, (long long)flip_at,
+           (long long)flip_to_start);
+}
+
+TB_TEST(cfg_urgency_host_edge) {
+  TcpEnv t(env);
+  t.start();
+  t.apb.write_ok(TMB_REG_CTRL, TMB_CTRL_DSCP_EN_MASK);
+  tmb_tb::OrderReference tagger;
+  tagger.global.dscp_enable = true;
+  HostSender host(env);
+  struct Frame {
+    uint64_t start;
+    Bytes    body;
+  };
+  std::vector<Frame> frames;
+  t.on_any_frame = [&](const tmb_tb::TxFrame& frame) {
+    if (frame.fcs_ok && !frame.aborted) frames.push_back({frame.start_cycle, frame.payload_without_fcs()});
+  };
+
+  // UDP frame of 120 bytes, 15 beats
+  Bytes frame(120, 0);
+  Mac   peer = mac_bytes(PEER_MAC), local = mac_bytes(LOCAL_MAC);
+  for (int i = 0; i < 6; i++) {
+    frame[size_t(i)]     = peer[size_t(i)];
+    frame[size_t(6 + i)] = local[size_t(i)];
+  }
+  tmb_tb::put16(frame, 12, tmb_tb::TYPE_IPV4);
+  frame[14] = 0x45;
+  tmb_tb::put16(frame, 16, 106);
+  tmb_tb::put16(frame, 20, 0x4000);
+  frame[22] = 64;
+  frame[23] = 17;
+  tmb_tb::put32(frame, 26, LOCAL_IP);
+  tmb_tb::put32(frame, 30, peer_ip(3));
+  tmb_tb::put16(frame, 24, tmb_tb::ip_header_checksum(&frame[14], 20));
+  for (size_t i = 34; i < frame.size(); i++) frame[i] = uint8_t(i * 7);
+  const uint16_t vid = 0x1A2, svid = 0x3B4;
+
+  for (unsigned c : {2u, 7u}) {
+    std::vector<EdgeRun> runs;
+    UrgencyModel value{uint8_t(c), false, uint8_t(c + 20)};
+    t.apb.write_ok(TMB_REG_URGENCY(c), urgency_word(value));
+    tmb_tb::u128 user = tmb_tb::BitPacker().field(2, 2).field(vid, 12).field(svid, 12).field(c, 3).value();
+    for (int64_t delta = -3; delta <= 12; delta++) {
+      UrgencyModel old_value = value;
+      UrgencyModel new_value = fresh_urgency(env, old_value);
+      uint64_t     first     = env.cycle() + 20;
+      uint64_t     planned   = first + 14;  // last beat when htx_tready stays high
+      size_t       seen_from = frames.size();
+      host.send(frame, user, first);
+      uint64_t access = timed_write(t, TMB_REG_URGENCY(c), urgency_word(new_value),
+                                    uint64_t(int64_t(planned) + delta));
+      value = new_value;
+      env.wait_until([&] { return host.idle() && frames.size() > seen_from; }, 2000, "host frame sent");
+      env.step(100);
+      if (frames.size() != seen_from + 1) env.fail("one host frame expected on XGMII TX");
+      const Frame& out = frames.back();
+      EdgeRun run;
+      run.delta    = int64_t(access) - int64_t(host.last_cycle);
+      run.to_start = int64_t(access) - int64_t(out.start);
+      run.must_new = access + 1 <= host.last_cycle;
+      run.must_old = access + 3 >= out.start;
+      Bytes with_new = tagger.tag_frame(frame, 2, vid, svid, new_value);
+      Bytes with_old = tagger.tag_frame(frame, 2, vid, svid, old_value);
+      run.seen = out.body == with_new ? "new" : out.body == with_old ? "old" : "neither";
+      runs.push_back(run);
+    }
+    check_edge_runs(env, text("host frame, class %u", c).c_str(), runs);
+  }
+}
+
+TB_TEST(cfg_urgency_echo_edge) {
+  TcpEnv t(env);
+  t.start();
+  const unsigned c = 4;
+  t.apb.write_ok(TMB_REG_CTRL, TMB_CTRL_DSCP_EN_MASK | c << TMB_CTRL_CTRL_URGENCY_SHIFT);
+  struct Frame {
+    uint64_t start;
+    Bytes    body;
+  };
+  std::vector<Frame> frames;
+  t.on_any_frame = [&](const tmb_tb::TxFrame& frame) {
+    if (frame.fcs_ok && !frame.aborted) frames.push_back({frame.start_cycle, frame.payload_without_fcs()});
+  };
+  uint64_t request_end = 0;
+  t.on_rx_frame = [&](const tmb_tb::RxSent& sent) { request_end = sent.end_cycle; };
+
+  echo::Echo e;
+  e.data = 40;
+  Bytes request = echo::echo_request(e, env);
+
+  // Probe: cycles from the injection to the request's last FCS byte
+  uint64_t injected = env.cycle();
+  t.inject(request);
+  env.wait_until([&] { return request_end != 0 && !frames.empty(); }, 2000, "probe echo reply");
+  uint64_t lead = request_end - injected;
+  env.note("request ends %llu cycles after injection, reply /S/ %llu cycles after its end",
+           (unsigned long long)lead, (unsigned long long)(frames.back().start - request_end));
+  env.step(200);
+
+  UrgencyModel         value{uint8_t(c), false, 9};
+  t.apb.write_ok(TMB_REG_URGENCY(c), urgency_word(value));
+  std::vector<EdgeRun> runs;
+  for (int64_t delta = -3; delta <= 48; delta++) {
+    UrgencyModel old_value = value;
+    UrgencyModel new_value = fresh_urgency(env, old_value);
+    size_t       seen_from = frames.size();
+    uint64_t     inject_at = env.cycle() + 10;
+    env.step(inject_at - env.cycle());
+    request_end = 0;
+    t.inject(request);
+    uint64_t planned = inject_at + lead;
+    uint64_t access  = 0;
+    if (int64_t(planned) + delta < int64_t(env.cycle()) + 2) {
+      env.fail("echo write planned in the past");
+    }
+    access = timed_write(t, TMB_REG_URGENCY(c), urgency_word(new_value), uint64_t(int64_t(planned) + delta));
+    value = new_value;
+    env.wait_until([&] { return request_end != 0 && frames.size() > seen_from; }, 2000, "echo reply");
+    env.step(100);
+    if (frames.size() != seen_from + 1) env.fail("one echo reply expected on XGMII TX");
+    const Frame& out = frames.back();
+    EdgeRun run;
+    run.delta    = int64_t(access) - int64_t(request_end);
+    run.to_start = int64_t(access) - int64_t(out.start);
+    run.must_new = access + 1 <= request_end;
+    run.must_old = access + 4 >= out.start;
+    size_t  ip   = 14;
+    uint8_t dscp = uint8_t(out.body[ip + 1] >> 2);
+    bool    sum  = tmb_tb::ip_header_checksum(&out.body[ip], 20) == 0;
+    if (!sum) env.error(text("echo reply with A at %+lld: bad IP header checksum", (long long)run.delta));
+    run.seen = dscp == new_value.dscp ? "new" : dscp == old_value.dscp ? "old" : "neither";
+    runs.push_back(run);
+  }
+  check_edge_runs(env, "echo reply", runs);
   t.final_checks(true);
 }
 
