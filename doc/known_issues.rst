@@ -266,16 +266,6 @@ weakness of the design is listed below, with its reason or effect.
        between an OPEN in ARP mode and the reply leaves the session bound to
        the entry of the VLAN it was opened with, while its frames carry the
        new VLAN. Software must open the session again after such a write.
-   * - Weakness of the tests
-     - Longest order wait of the scheduler not reached in simulation
-     - The cover point c_order_waits of the scheduler props (an order that
-       waits the longest time a_order_grant allows) is no longer hit by the
-       random stimulus of tb_formal_props since the order source is picked
-       ahead on an idle port whenever it offers no frame, and is excluded in
-       ``dv/coverage/exclusions.txt``. A SymbiYosys cover run of the props,
-       made by hand and not part of ``make formal``, reached it at 4 and 6
-       beats, so the bound of a_order_grant is tight. A directed case in the
-       bench would bring it back.
    * - Weakness
      - Duplicate-ACK count saturates at 15
      - A 16th queued duplicate ACK is not sent (stated in the interface
