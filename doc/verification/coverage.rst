@@ -159,14 +159,11 @@ causes. The eight cover points of the formal property modules
 3 Results
 =========
 
-The figures below were measured by ``make coverage`` with three jobs on the
-RTL of 959c01d. Its tests took 1,007 seconds. Twelve of the thirteen unit
-testbenches and all 159 top-level runs of the lists in ``dv/tests`` passed.
-tb_tcp_rx failed, because its model leaves clear the ``fin_take`` field of
-the segment event, which the RTL sets for a FIN taken in order, so the run
-stopped before the merge. The data of the passing runs was merged and
-reported with the commands of ``scripts/run_coverage.sh``, and tb_tcp_rx is
-not part of the figures.
+The figures below were measured by ``make coverage`` in ``.ci/run`` on the
+RTL of 7ec5430, with eight jobs. Its tests took 622 seconds. Every unit
+testbench and every top-level run of the lists in ``dv/tests`` passed,
+except tcp_fast_retransmit_rx_load, a known failure whose data is merged
+with the rest.
 
 .. list-table::
    :header-rows: 1
@@ -227,41 +224,38 @@ not part of the figures.
      - 34 of 34
      - 100.0%
    * - tcp_rx
-     - 55 of 56
-     - 98.2%
-     - 125 of 132
-     - 94.7%
+     - 57 of 58
+     - 98.3%
+     - 135 of 136
+     - 99.3%
    * - tcp_state
-     - 216 of 226
-     - 95.6%
-     - 459 of 474
-     - 96.8%
+     - 223 of 229
+     - 97.4%
+     - 468 of 480
+     - 97.5%
    * - timer
      - 26 of 26
      - 100.0%
      - 44 of 44
      - 100.0%
    * - tx_sched
-     - 40 of 40
+     - 37 of 37
      - 100.0%
-     - 34 of 34
+     - 32 of 32
      - 100.0%
    * - Total
-     - 1,370 of 1,389
-     - 98.6%
-     - 2,136 of 2,166
-     - 98.6%
+     - 1,376 of 1,391
+     - 98.9%
+     - 2,153 of 2,174
+     - 99.0%
 
 Every unit and the total meet the target. The three exclusions removed 9
 line points and 2 branch points of ``tmb_crc32_step``, none of which was hit
 in either of its instances.
 
-119 of the 120 cover points in the data were hit. The other is the known
-miss ``c_order_waits`` of the scheduler props. The two cover points of the
-reorder slot props of tmb_tcp_rx (``c_drained``, ``c_reset_owned``) are
-bound in tb_tcp_rx only, so they have no data from this run.
-tcp_rto_bank_sweep (seed 1) alone hits ``c_rto_order_overlap`` and
-``c_rto_bank_contention`` 183 and 16 times.
+All 123 cover points were hit, and none is excluded. ``c_order_waits`` of
+the scheduler props, an order that waits the longest time that
+``a_order_grant`` allows, is hit once by tb_formal_props.
 
 4 Running
 =========
