@@ -196,6 +196,25 @@ weakness of the design is listed below, with its reason or effect.
        the entry further, and no bound under the load rule of section 12.6
        is stated. An acknowledgment of the commit's bytes that enters
        before the commit is above snd_max and is ignored.
+   * - Weakness of the tests
+     - Urgency cycle of host frames and echo replies checked by port bounds
+     - Interface section 6.5 gives the cycle by an internal event (the first
+       beat entering the host FIFO's output buffer, the reply leaving the
+       head of its queue). cfg_urgency_host_edge and cfg_urgency_echo_edge
+       check only the bounds that follow at the ports: a write in force by
+       the last ``htx`` beat or the request's last FCS byte applies, one
+       whose last access cycle is 3 (host) or 4 (echo) cycles before /S/ or
+       later does not, and each frame carries one entry whole.
+   * - Weakness of the tests
+     - DSCP_EN of host frames in the host register bench
+     - tb_host_regs checks the DSCP_EN bit of host frame descriptors, but it
+       was not checked that the bench sends a host frame with DSCP_EN set.
+   * - Weakness
+     - Missing M4 to M5 vias along one macro edge of tmb_retx_buf
+     - The power grid step reported 218 PDN-0110 warnings ("No via inserted
+       between M4 and M5"), all on VDD along the pin edge of one macro
+       (``make synth-unit UNIT=tmb_retx_buf`` on 39738c6). The flow goes on,
+       and the effect on the supply of the cells there was not analysed.
    * - Weakness
      - Keepalive probe count saturates at 15
      - The count of unanswered probes is 4 bits, which is also the largest
