@@ -6,19 +6,17 @@ Tombolo-TOE Known Issues
 ========
 
 One test of ``make test`` is known to fail on the current design,
-tcp_fast_retransmit_rx_load (listed below). The long
-soak of ``make perf`` (24 seeds from 101, 1,000,000 cycles each) and seeds
-132 and 149 were run on the final design. 23 of the 24 seeds pass, with a
-longest drain of 566,184 cycles, seeds 132 and 149 pass with drains of
-25,131 and 2,329,157 cycles, and seed 107 fails (listed below). Seed 132 had failed the same way on
-an earlier merge of the timeout recovery. The two soak failures listed
-before, tcp_soak seed 13 and soak seed 202 with ``+rxp_stall=1``, were faults
-of the soak's model and are fixed (``doc/verification/soak.rst``, section
-1.5). A test that fails is named there, alone or with its seed, and is listed
-below with its reason. The other seeds of the long soak were not run on the
-current design. It passed seeds 101 to 172 on the design before the
-per-session tables moved into register files and before the soak's model was
-tightened to the cycles of interface sections 10.5.5 and 12.6. The limits of
+tcp_fast_retransmit_rx_load (listed below). A test that fails is named in
+``dv/tests/known_failures.list``, alone or with its seed, and is listed
+below with its reason. The long soak of ``make perf`` (24 seeds from 101,
+1,000,000 cycles each) was run on the current RTL (7ec5430). 23 of the 24
+seeds pass, with a longest drain of 566,184 cycles, and seed 107 fails
+(listed below). Seeds 132 and 149 passed with drains of 25,131 and 2,329,157
+cycles at 4866b10 and were not run on the current RTL. The 200,000-frame
+receive run of ``make perf`` was also run on it (37.20 Mpps, no drop).
+The two soak failures listed before, tcp_soak seed 13 and soak seed 202 with
+``+rxp_stall=1``, were faults of the soak's model and are fixed
+(``doc/verification/soak.rst``, section 1.5). The limits of
 the testbench's models are listed in ``doc/verification/limits.rst``.
 
 2 Issues
@@ -67,10 +65,10 @@ weakness of the design is listed below, with its reason or effect.
    * - Not measured
      - Unit figures of the earlier macro halo
      - Macros are now placed with a halo of 5 um (``doc/timing.rst`` section
-       7.2). Only tmb_retx_buf was run with it, on 39738c6 (``make synth-unit
-       UNIT=tmb_retx_buf``, +49.5 ps). The unit timing of the other units with
-       macros and the layouts of tmb_timer, tmb_rx_parse and tmb_tcp_rx were
-       run with a halo of 2 um and not run again.
+       7.2). tmb_retx_buf was timed with it on 39738c6 (``make synth-unit
+       UNIT=tmb_retx_buf``, +49.5 ps) and tmb_tcp_rx was laid out with it.
+       The unit timing of the other units with macros and the layout of
+       tmb_rx_parse were run with a halo of 2 um and not run again.
    * - Missed target
      - Paths between units fail by 999.8 ps
      - The top level with the model of every unit (``make synth`` glue step,
@@ -88,20 +86,18 @@ weakness of the design is listed below, with its reason or effect.
        ``make synth`` was not run as one target. tmb_top was not synthesized
        in one run on the register-file RTL.
    * - Missed target
-     - ``make pnr`` not passed on the current RTL by ten units and the
+     - ``make pnr`` not passed on the current RTL by six units and the
        top-level glue
-     - Only tmb_timer has a passing layout of its current RTL, at full size
-       on f8d085d (``doc/timing.rst`` section 7.5). tmb_rx_parse at 8
-       sessions was laid out on its current RTL at 40da236 and routed with
-       no DRC violation, but fails hold at BC by 2.5 ps (TNS -5.2 ps).
-       tmb_tag (5adce71), tmb_tx_sched (034c6cc) and tmb_mac (0d15a2c)
-       passed at full size and tmb_tcp_rx (f8d085d) at 8 sessions on the
-       commits given, and each has changed since, so none of these layouts
-       is of the current RTL.
-       The layout of tmb_tx_sched is also of the constraints before the
-       checksum patch got its split budget. tmb_ctl_proto, tmb_host,
-       tmb_retx_buf, tmb_spec_tx, tmb_tcp_state and the top-level glue were
-       not laid out at any size.
+     - tmb_tag, tmb_tx_sched and tmb_mac pass at full size on 7ec5430,
+       tmb_timer at full size on f8d085d and tmb_tcp_rx at 8 sessions on
+       32ae2fb, each its current RTL (``doc/timing.rst`` section 7.5).
+       tmb_rx_parse at 8 sessions (40da236, its current RTL) routes with no
+       DRC violation but fails hold at BC by 2.5 ps (TNS -5.2 ps). The
+       layout of tmb_tcp_state at 8 sessions on 7ec5430 was ended by the
+       kernel for lack of memory in detailed routing, while other builds
+       ran. tmb_ctl_proto and tmb_host were in detailed routing when their
+       runs were ended to free the machine. tmb_retx_buf, tmb_spec_tx and
+       the top-level glue were not laid out at any size.
    * - Missed target
      - ``make gate`` not run as one command, and its netlist is of fea18ee
      - The steps of ``make gate`` passed one by one on the 8-session netlist
@@ -113,15 +109,12 @@ weakness of the design is listed below, with its reason or effect.
        flatten and Verilator steps need about 12 GB and 14 GB of free
        memory.
    * - Not measured
-     - Layouts on the earlier minimum port delays
-     - tmb_tx_sched, tmb_mac, tmb_timer and tmb_tcp_rx were laid out with
-       minimum port delays of 80 ps from the ideal clock edge, against the
-       insertion delay of the unit's own clock tree, so the repair added
-       hold buffers to nearly every input that enters a flop (9,092 in
-       tmb_tcp_rx at 8 sessions, 728 in tmb_timer). The delays are now
-       taken from the clock tree (``doc/timing.rst`` section 2), and tmb_tag
-       needs none where it needed 117. These four layouts were not run
-       again.
+     - Layout of tmb_timer on the earlier minimum port delays
+     - tmb_timer was laid out with minimum port delays of 80 ps from the
+       ideal clock edge, against the insertion delay of its own clock tree,
+       so the repair added 728 hold buffers to inputs that enter a flop. The
+       delays are now taken from the clock tree (``doc/timing.rst`` section
+       2). Its layout was not run again.
    * - Not proved
      - Progress of the reorder slots of tmb_tcp_rx
      - ``make formal`` proves that no slot is lost or handed out twice, but
@@ -416,11 +409,10 @@ weakness of the design is listed below, with its reason or effect.
        unit bench checks the 16-cycle offer bound (15 cycles at most over
        208 replies).
    * - Not measured
-     - Antenna, slew, capacitance and fanout of the earlier layouts
-     - ``scripts/pnr_report.py`` reads these checks since the layouts of
-       tmb_tx_sched, tmb_mac, tmb_timer and tmb_tcp_rx were made. They were
-       read by hand for tmb_mac and found clean, and were not read for the
-       other three. tmb_tag passes all of them.
+     - Antenna, slew, capacitance and fanout of the layout of tmb_timer
+     - ``scripts/pnr_report.py`` reads these checks since the layout of
+       tmb_timer was made, and they were not read for it. Every other layout
+       of ``doc/timing.rst`` section 7.5 passes them.
    * - Weakness
      - No fanout limit
      - The ASAP7 libraries and ``syn/constraint.sdc`` set no maximum

@@ -305,80 +305,82 @@ of them, and that an APB read of the ID register returns 0x544D0100.
 
 Every figure below names the make target that measured it and the commit
 whose RTL it was measured on, and it holds for that RTL only. The commits of
-each unit's figures are listed below. The last column says whether the
-unit's RTL changed after the latest of them, counting its own files and the
-package types and common modules that it uses. A layout of RTL that changed after it is
-not counted as a pass of ``make pnr`` on the current RTL.
+each unit's figures are listed below. The synthesis and unit timing figures
+of every unit but tmb_timer and tmb_rx_parse are of RTL that changed after
+them, counting the unit's own files and the package types and common
+modules that it uses. The last column says whether the unit has a layout
+of its current RTL. A layout of RTL that changed after it is not counted as
+a pass of ``make pnr`` on the current RTL.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 17 17 28 20
+   :widths: 18 14 14 32 22
 
    * - Unit
      - Synthesis
      - Unit timing
      - Layout
-     - RTL changed after
+     - Layout of the current RTL
    * - tmb_tag
      - f8d085d
      - f8d085d
-     - 5adce71
+     - 7ec5430
      - Yes
    * - tmb_tx_sched
      - f8d085d
      - f8d085d
-     - 034c6cc
+     - 7ec5430
      - Yes
    * - tmb_mac
      - f8d085d
      - f8d085d
-     - 0d15a2c
+     - 7ec5430
      - Yes
    * - tmb_ctl_proto
      - f8d085d
      - f8d085d
-     - Not laid out
-     - Yes
+     - Stopped in detailed routing
+     - No
    * - tmb_timer
      - f8d085d
      - f8d085d
      - f8d085d
-     - No
+     - Yes
    * - tmb_rx_parse
      - f8d085d
      - f8d085d
      - 40da236 (8 sessions)
-     - No
+     - Yes, fails hold at BC
    * - tmb_tcp_rx
      - f8d085d
      - f8d085d
-     - f8d085d (8 sessions)
+     - 32ae2fb (8 sessions)
      - Yes
    * - tmb_host
      - f8d085d
      - f8d085d
-     - Not laid out
-     - Yes
+     - Stopped in detailed routing (8 sessions)
+     - No
    * - tmb_retx_buf
-     - 023aa79
-     - 5dd79ae
+     - 39738c6
+     - 39738c6
      - Not laid out
-     - Yes
+     - No
    * - tmb_spec_tx
      - 6187f79
      - cd2430f
      - Not laid out
-     - Yes
+     - No
    * - tmb_tcp_state
      - a30a5dc
      - a30a5dc
-     - Not laid out
-     - Yes
+     - Stopped in detailed routing (8 sessions)
+     - No
    * - Top-level glue
      - f685416
      - f685416
      - Not laid out
-     - Yes
+     - No
 
 Setup slack is the worst slack at the slow corner (WC), and path classes are
 register to register (reg2reg), input to register (in2reg), register to
@@ -814,15 +816,16 @@ fed logic, was removed. The table above is of f685416 and was not run again.
 The routed results of ``make pnr`` are listed below. Cells count every leaf
 instance of the final layout, tap, fill and hold buffer cells included, and
 nets count the signal nets with at least two pins. Slack is read with the
-parasitics that OpenRCX extracted. The RTL column gives the commit each
-layout was made on. Of these, only the layout of tmb_timer is of its unit's
-current RTL. tmb_tag, tmb_tx_sched, tmb_mac and tmb_tcp_rx passed on the
-commit given and have changed since, so their layouts are not of the current
-RTL.
+parasitics that OpenRCX extracted. Every layout of the table routed every
+net with no DRC violation, and every one but that of tmb_timer was checked
+by ``scripts/pnr_report.py`` and has no antenna, slew or capacitance
+violation. The RTL column gives the commit each layout was made on. Every
+layout but that of tmb_rx_parse, which fails hold at BC by 2.5 ps, meets
+setup and hold at both corners.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 10 8 8 9 6 14 14 17
+   :widths: 14 8 9 8 8 6 15 15 17
 
    * - Unit
      - Size
@@ -835,31 +838,31 @@ RTL.
      - RTL
    * - tmb_tag
      - 64
-     - 4,722
-     - 2,151
+     - 4,681
+     - 2,008
      - 0
      - 0
-     - +298.9 / +659.8
-     - +28.9 / +4.6
-     - 5adce71
+     - +232.0 / +634.2
+     - +26.5 / +4.2
+     - 7ec5430
    * - tmb_tx_sched
      - 64
-     - 19,627
-     - 9,741
+     - 17,011
+     - 8,045
      - 0
      - 0
-     - +429.3 / +724.1
-     - +17.4 / +10.7
-     - 034c6cc, before the checksum patch budget
+     - +433.9 / +733.0
+     - +2.4 / +2.7
+     - 7ec5430
    * - tmb_mac
      - 64
-     - 31,759
-     - 13,401
+     - 31,746
+     - 12,839
      - 0
      - 0
-     - +174.3 / +616.7
-     - +26.1 / +11.9
-     - 0d15a2c
+     - +15.5 / +533.1
+     - +13.3 / +5.5
+     - 7ec5430
    * - tmb_timer
      - 64
      - 81,791
@@ -869,108 +872,101 @@ RTL.
      - +78.0 / +520.4
      - +82.7 / +1.2
      - f8d085d
+   * - tmb_rx_parse
+     - 8
+     - 104,999
+     - 35,431
+     - 0
+     - 0
+     - +474.6 / +712.4
+     - +10.3 / -2.5
+     - 40da236
    * - tmb_tcp_rx
      - 8
-     - 132,195
-     - 47,852
+     - 126,678
+     - 39,096
      - 0
      - 0
-     - +88.3 / +520.1
-     - +61.4 / +15.8
-     - f8d085d
+     - +367.5 / +709.7
+     - +36.3 / +14.8
+     - 32ae2fb
 
-tmb_tag was laid out on the constraints of section 2 at 5adce71, whose
-choice of reference pin differs from the current one only in units with
-RAM macros, and tmb_tag has none. It was
-also laid out on the earlier minimum delays of 80 ps and -80 ps from the
-ideal edge at aa7df91, with the same placement, to count the hold buffers
-that the port delays cost. The other units of the table were laid out on
-the earlier minimum delays. The two runs of tmb_tag are compared below. The
-hold buffers are those that the repair after the clock tree (``4_1_cts``)
-and the repair after global routing (``5_1_grt``) reported inserting (RSZ-0032),
-and those that ``syn/pnr_timing.tcl`` counted in the final layout.
+The layouts of the current RTL were run on the constraints of section 2
+and the macro halo of section 7.2, each with two or three cores on a build
+machine shared with other runs. Their hold buffers, counted in the final
+layout by ``syn/pnr_timing.tcl``, their run times and peak memory, and the
+port bits that have no timed path are listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 12 12 12 21 21
+   :widths: 18 8 14 14 14 32
 
-   * - Minimum port delays
-     - Hold buffers 4_1_cts
-     - Hold buffers 5_1_grt
-     - Hold buffers final
-     - Setup WNS WC / BC (ps)
-     - Hold WNS WC / BC (ps)
-   * - 80 ps from the ideal edge
-     - 106
-     - 11
-     - 117
-     - +415.9 / +721.6
-     - +4.9 / +11.3
-   * - 30 ps from the earliest leaf
+   * - Unit
+     - Size
+     - Hold buffers
+     - Run time
+     - Peak memory
+     - Port bits without a timed path
+   * - tmb_tag
+     - 64
      - 0
-     - 0
-     - 0
-     - +298.9 / +659.8
-     - +28.9 / +4.6
+     - 5 min
+     - 1.2 GB
+     - 774 of 991
+   * - tmb_tx_sched
+     - 64
+     - 127
+     - 13 min
+     - 1.7 GB
+     - 642 of 1,863
+   * - tmb_mac
+     - 64
+     - 140
+     - 22 min
+     - 2.4 GB
+     - 825 of 1,334
+   * - tmb_tcp_rx
+     - 8
+     - 299
+     - 38 min
+     - 7.9 GB
+     - 762 of 1,718
 
-The setup slack at WC fell by 117 ps because the worst path starts at
-``in_beat``, whose maximum delay is now counted from the leaf (119 ps at WC)
-instead of the ideal edge. The worst hold path at BC ends at the output
-``out_beat``, whose minimum delay is checked against the same leaf. Both
-runs took about 15 minutes.
+On 5adce71, before its current layout, tmb_tag was laid out twice with the
+same placement to count the hold buffers that the minimum port delays cost:
+117 with 80 ps and -80 ps from the ideal clock edge, and none with the
+delays of section 2, taken from the earliest flop leaf of the unit's clock
+tree.
 
-Every check of ``scripts/pnr_report.py`` (section 5) was read on both runs
-of tmb_tag. Neither has an antenna violation, and neither has a slew,
-capacitance or fanout violation in the final step. The least slew margin
-was 117.2 ps against a limit of 320 ps (114.9 ps in the earlier run), and
-the least capacitance margin 11.0 fF against 23.04 fF in both. The other
-layouts of the table were checked before the script read these reports.
+tmb_timer was laid out at f8d085d, with the minimum port delays of 80 ps
+from the ideal edge and the configuration before ``syn/cts_repair.tcl``,
+in 2 hours 36 minutes. Its repair after the clock tree inserted 728 hold
+buffers. Of its 827 port bits, 733 have no timed path. Its antenna, slew,
+capacitance and fanout reports were not read.
 
-tmb_tx_sched was laid out with the check script of commit 034c6cc, which
-did not yet check the port delays, and with the port budget of the patch
-before section 2 gave it its own. In tmb_tag and tmb_mac every timed port
-has both a minimum and a maximum delay. Of the 998 port bits of tmb_tag, 269
-are timed and 729 have no timed path (``rst_n``, 667 bits of ``glb_cfg``,
-41 bits of ``in_beat`` and ``in_desc`` and 20 bits of ``out_beat``). Of the
-1,344 port bits of tmb_mac, 508 are timed and 836 have no timed path
-(``rst_n``, 652 bits of ``glb_cfg``, 79 bits of ``tx_beat`` and
-``tx_start``, ``tx_valid`` and 103 output bits of ``macctl_beat``,
-``macctl_desc`` and ``stat_out``).
+tmb_rx_parse at 8 sessions (35,448 cells after synthesis) was laid out on
+the constraints of section 2 at 40da236, with a macro halo of 2 um. Its
+repair inserted 354 hold buffers after the clock tree and 11 after global
+routing (RSZ-0032), every one of them in a chain that starts at an input
+port, and 180 remain in the final layout. The worst endpoints of the repair
+were the write registers of the session CAM and the line register of the
+dispatch stage. Detailed routing left 9,618 violations after its first
+iteration and 1,311 after its second, and ended with none. The layout fails
+``make pnr`` by 2.5 ps of hold at BC (TNS -5.2 ps). Of its 1,574 port bits,
+701 have no timed path.
 
-The layout of tmb_timer took 2 hours 36 minutes and that of tmb_tcp_rx at 8
-sessions 2 hours 23 minutes on a shared build machine. Of the 827 port bits
-of tmb_timer, 94 are timed with both delays and 733 have no timed path. Of
-the 1,717 port bits of tmb_tcp_rx at 8 sessions, 955 are timed with both
-delays and 762 have no timed path. tmb_timer was laid out with the
-configuration before ``syn/cts_repair.tcl``, and its repair after the clock
-tree inserted 728 hold buffers within the resizer's default allowance.
 tmb_tcp_rx shrinks only from 54,548 to 38,065 cells at 8 sessions, because
-its reorder buffer does not depend on the session count. Its repair after
-the clock tree inserted 9,092 hold buffers (section 5), and a first run with
-the resizer's default allowance stopped there with RSZ-0060.
+its reorder buffer does not depend on the session count.
 
-tmb_rx_parse at 8 sessions (35,448 cells after synthesis) was first laid
-out on the earlier minimum delays. It passed clock tree synthesis and was
-stopped in the second iteration of detailed routing, with 9,974 violations
-left after the first, to free the build machine. Its second layout, on the
-constraints of section 2 at 40da236, inserted 354 hold buffers after the
-clock tree and 11 after global routing (RSZ-0032). The database after the
-clock tree step holds 179 instances under the resizer's hold buffer names,
-and every one of them is in a chain that starts at an input port. The worst
-endpoints of the repair were the write registers of the session CAM and the
-line register of the dispatch stage. The flop leaves of the unit span about
-60 ps at BC (from 218 ps), and an input is assumed to change 30 ps after the
-earliest of them. With a RAM macro as the reference, as the script first
-chose, the same repair inserted 809. The antenna check after global routing found no
-violation. Detailed routing left 9,618 violations after its first
-iteration and 1,311 after its second, and ended with none. The routed
-layout has 104,999 cells (tap, fill and 180 hold buffers included) and
-35,431 nets, none unrouted, no DRC or antenna violation, no slew or
-capacitance violation, setup +474.6 ps at WC and +712.4 ps at BC, and hold
-+10.3 ps at WC and -2.5 ps at BC (TNS -5.2 ps), so it fails ``make pnr`` by
-2.5 ps of hold at BC. Of its 1,574 port bits, 701 have no timed path.
-tmb_ctl_proto, tmb_host, tmb_retx_buf, tmb_spec_tx, tmb_tcp_state and the
-top-level glue were not laid out at any size.
+The layout of tmb_tcp_state at 8 sessions on 7ec5430 passed clock tree
+synthesis and global routing and was stopped in the first iteration of
+detailed routing, 1 hour 19 minutes into the run, when the kernel ended it for lack
+of memory (10.2 GB) while other builds ran. tmb_ctl_proto at full size and
+tmb_host at 8 sessions on 7ec5430 were in detailed routing when the runs
+were ended to free the build machine, and have no result.
+
+tmb_retx_buf, tmb_spec_tx and the top-level glue were not laid out at any
+size.
 
 7.6 Gate-level test
 -------------------

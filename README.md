@@ -132,26 +132,27 @@ buffers where it needed 117 before.
 The last column names the commit whose RTL the figures of each unit were
 made on, the synthesis and placement figures first and then the layout, and
 `doc/timing.rst` section 7 gives the commit of every figure. A figure holds
-for that RTL only. The RTL of tmb_timer and tmb_rx_parse has not changed
-since their figures. Every other unit has changed after its figures, so its
-layout is not counted as a pass of `make pnr` on the current RTL. On the
-current RTL, tmb_timer passes `make pnr` at full size, tmb_rx_parse fails it
-at 8 sessions by 2.5 ps of hold at BC, and no other unit has a layout of
-its current RTL.
+for that RTL only. The synthesis and placement figures of every unit but
+tmb_timer and tmb_rx_parse are of earlier RTL. On the current RTL, tmb_tag,
+tmb_tx_sched, tmb_mac and tmb_timer pass `make pnr` at full size and
+tmb_tcp_rx at 8 sessions, and tmb_rx_parse fails it at 8 sessions by 2.5 ps
+of hold at BC. The layout of tmb_tcp_state at 8 sessions stopped in
+detailed routing for lack of memory, and the other units have no layout of
+their current RTL.
 
 | Unit | Cells before / after | Area before / after (um2) | Setup WNS after placement | Layout size | Routed setup WNS WC / BC | Routed hold WNS WC / BC | RTL |
 |---|---|---|---|---|---|---|---|
-| tmb_tag | 1,558 / 1,558 | 207.0 / 207.0 | +295.1 ps | 64 sessions | +298.9 / +659.8 ps | +28.9 / +4.6 ps | f8d085d, layout 5adce71 |
-| tmb_tx_sched | 6,300 / 6,301 | 836.2 / 836.3 | +205.4 ps | 64 sessions | +429.3 / +724.1 ps | +17.4 / +10.7 ps | f8d085d, layout 034c6cc |
-| tmb_mac | 11,167 / 10,876 | 1,635.0 / 1,609.8 | +33.2 ps | 64 sessions | +174.3 / +616.7 ps | +26.1 / +11.9 ps | f8d085d, layout 0d15a2c |
-| tmb_timer | 26,529 / 27,300 | 5,083.2 / 5,194.7 | +98.8 ps | 64 sessions | +78.0 / +520.4 ps | +82.7 / +1.2 ps | f8d085d, layout f8d085d, unchanged since |
+| tmb_tag | 1,558 / 1,558 | 207.0 / 207.0 | +295.1 ps | 64 sessions | +232.0 / +634.2 ps | +26.5 / +4.2 ps | f8d085d, layout 7ec5430 |
+| tmb_tx_sched | 6,300 / 6,301 | 836.2 / 836.3 | +205.4 ps | 64 sessions | +433.9 / +733.0 ps | +2.4 / +2.7 ps | f8d085d, layout 7ec5430 |
+| tmb_mac | 11,167 / 10,876 | 1,635.0 / 1,609.8 | +33.2 ps | 64 sessions | +15.5 / +533.1 ps | +13.3 / +5.5 ps | f8d085d, layout 7ec5430 |
+| tmb_timer | 26,529 / 27,300 | 5,083.2 / 5,194.7 | +98.8 ps | 64 sessions | +78.0 / +520.4 ps | +82.7 / +1.2 ps | f8d085d, layout f8d085d |
 | tmb_ctl_proto | 31,671 / 69,444 | 4,937.3 / 9,123.4 | +157.0 ps | not laid out | | | f8d085d |
-| tmb_rx_parse | 53,852 / 53,660 | 11,016.7 / 11,017.1 | +320.0 ps | 8 sessions, fails hold at BC | +474.6 / +712.4 ps | +10.3 / -2.5 ps | f8d085d, layout 40da236, unchanged since |
-| tmb_tcp_rx | 61,030 / 54,548 | 13,252.7 / 12,971.0 | +249.6 ps | 8 sessions | +88.3 / +520.1 ps | +61.4 / +15.8 ps | f8d085d, layout f8d085d |
+| tmb_rx_parse | 53,852 / 53,660 | 11,016.7 / 11,017.1 | +320.0 ps | 8 sessions, fails hold at BC | +474.6 / +712.4 ps | +10.3 / -2.5 ps | f8d085d, layout 40da236 |
+| tmb_tcp_rx | 61,030 / 54,548 | 13,252.7 / 12,971.0 | +249.6 ps | 8 sessions | +367.5 / +709.7 ps | +36.3 / +14.8 ps | f8d085d, layout 32ae2fb |
 | tmb_host | 123,070 / 55,559 | 18,012.7 / 11,015.8 | +150.5 ps | not laid out | | | f8d085d |
 | tmb_retx_buf | 213,688 / 108,148 | 114,591.1 / 102,291.4 | +49.5 ps | not laid out | | | 39738c6 |
 | tmb_spec_tx | 281,670 / 174,647 | 51,016.3 / 39,944.3 | -1,297.6 ps | not laid out | | | 6187f79, setup WNS cd2430f |
-| tmb_tcp_state | 318,846 / 134,908 | 42,702.7 / 24,933.1 | +93.2 ps | not laid out | | | a30a5dc |
+| tmb_tcp_state | 318,846 / 134,908 | 42,702.7 / 24,933.1 | +93.2 ps | 8 sessions, stopped in detailed routing | | | a30a5dc, layout 7ec5430 |
 | Sum with the top-level glue | 1,129,505 / 697,076 | 263,302 / 219,155.6 | -999.8 ps between units | | | | glue f685416 |
 
 tmb_ctl_proto grew after 85236bc with the IP options of its echo replies.
