@@ -86,11 +86,13 @@ weakness of the design is listed below, with its reason or effect.
        ``make synth`` was not run as one target. tmb_top was not synthesized
        in one run on the register-file RTL.
    * - Missed target
-     - ``make pnr`` not passed on the current RTL by six units and the
+     - ``make pnr`` not passed on the current RTL by seven units and the
        top-level glue
-     - tmb_tag, tmb_tx_sched and tmb_mac pass at full size on 7ec5430,
-       tmb_timer at full size on f8d085d and tmb_tcp_rx at 8 sessions on
-       32ae2fb, each its current RTL (``doc/timing.rst`` section 7.5).
+     - tmb_tag, tmb_tx_sched and tmb_mac pass at full size on 7ec5430 and
+       tmb_tcp_rx at 8 sessions on 32ae2fb, each its current RTL
+       (``doc/timing.rst`` section 7.5). tmb_timer (f8d085d, its current
+       RTL) meets setup and hold with no DRC violation, but its antenna,
+       slew and capacitance reports were not read.
        tmb_rx_parse at 8 sessions (40da236, its current RTL) routes with no
        DRC violation but fails hold at BC by 2.5 ps (TNS -5.2 ps). The
        layout of tmb_tcp_state at 8 sessions on 7ec5430 was ended by the
