@@ -175,6 +175,18 @@ using tmb_tb::UrgencyModel;
 
 namespace {
 
+// Frames that left with a good FCS, with their /S/ cycle
+struct SentFrame {
+  uint64_t start;
+  Bytes    body;
+};
+
+void capture_sent_frames(TcpEnv& t, std::vector<SentFrame>& frames) {
+  t.on_any_frame = [&frames](const tmb_tb::TxFrame& frame) {
+    if (frame.fcs_ok && !frame.aborted) frames.push_back({frame.start_cycle, frame.payload_without_fcs()});
+  };
+}
+
 // Session configuration that shapes a frame, in force from one cycle on
 struct FrameConfig {
   uint64_t     from_cycle = 0;
@@ -340,14 +352,8 @@ TB_TEST(cfg_urgency_held_frames) {
   env.step(200);
 
   // Every frame of the session, as it left
-  struct Seen {
-    uint64_t start;
-    Bytes    body;
-  };
-  std::vector<Seen> frames;
-  t.on_any_frame = [&](const tmb_tb::TxFrame& frame) {
-    if (frame.fcs_ok && !frame.aborted) frames.push_back({frame.start_cycle, frame.payload_without_fcs()});
-  };
+  std::vector<SentFrame> frames;
+  capture_sent_frames(t, frames);
 
   // The order frame is lost
   bool lost = false;
@@ -401,7 +407,7 @@ TB_TEST(cfg_urgency_held_frames) {
   env.step(500);
 
   // Nothing of the session left during the pause
-  for (const Seen& seen : frames)
+  for (const SentFrame& seen : frames)
     if (seen.start > paused_at + 64)
       env.error(text("a frame of the paused priority left in cycle %llu, during the pause",
                      (unsigned long long)seen.start));
@@ -426,7 +432,7 @@ TB_TEST(cfg_urgency_held_frames) {
   const FrameConfig& new_config = config_at(log, late_request);
   const PeerSession& peer = t.peer.session(s);
   int  held_ack = 0, held_retx = 0, late_ack = 0, wrong = 0;
-  for (const Seen& seen : frames) {
+  for (const SentFrame& seen : frames) {
     if (seen.start <= paused_at + 64) continue;
     tmb_tb::ParsedSegment parsed = tmb_tb::parse_segment(seen.body);
     if (!parsed.ok) continue;
@@ -538,14 +544,8 @@ TB_TEST(cfg_urgency_host_edge) {
   tmb_tb::OrderReference tagger;
   tagger.global.dscp_enable = true;
   HostSender host(env);
-  struct Frame {
-    uint64_t start;
-    Bytes    body;
-  };
-  std::vector<Frame> frames;
-  t.on_any_frame = [&](const tmb_tb::TxFrame& frame) {
-    if (frame.fcs_ok && !frame.aborted) frames.push_back({frame.start_cycle, frame.payload_without_fcs()});
-  };
+  std::vector<SentFrame> frames;
+  capture_sent_frames(t, frames);
 
   // UDP frame of 120 bytes, 15 beats
   Bytes frame(120, 0);
@@ -584,7 +584,7 @@ TB_TEST(cfg_urgency_host_edge) {
       env.wait_until([&] { return host.idle() && frames.size() > seen_from; }, 2000, "host frame sent");
       env.step(100);
       if (frames.size() != seen_from + 1) env.fail("one host frame expected on XGMII TX");
-      const Frame& out = frames.back();
+      const SentFrame& out = frames.back();
       EdgeRun run;
       run.delta    = int64_t(access) - int64_t(host.last_cycle);
       run.to_start = int64_t(access) - int64_t(out.start);
@@ -604,14 +604,8 @@ TB_TEST(cfg_urgency_echo_edge) {
   t.start();
   const unsigned c = 4;
   t.apb.write_ok(TMB_REG_CTRL, TMB_CTRL_DSCP_EN_MASK | c << TMB_CTRL_CTRL_URGENCY_SHIFT);
-  struct Frame {
-    uint64_t start;
-    Bytes    body;
-  };
-  std::vector<Frame> frames;
-  t.on_any_frame = [&](const tmb_tb::TxFrame& frame) {
-    if (frame.fcs_ok && !frame.aborted) frames.push_back({frame.start_cycle, frame.payload_without_fcs()});
-  };
+  std::vector<SentFrame> frames;
+  capture_sent_frames(t, frames);
   uint64_t request_end = 0;
   t.on_rx_frame = [&](const tmb_tb::RxSent& sent) { request_end = sent.end_cycle; };
 
@@ -649,7 +643,7 @@ TB_TEST(cfg_urgency_echo_edge) {
     env.wait_until([&] { return request_end != 0 && frames.size() > seen_from; }, 2000, "echo reply");
     env.step(100);
     if (frames.size() != seen_from + 1) env.fail("one echo reply expected on XGMII TX");
-    const Frame& out = frames.back();
+    const SentFrame& out = frames.back();
     EdgeRun run;
     run.delta    = int64_t(access) - int64_t(request_end);
     run.to_start = int64_t(access) - int64_t(out.start);
