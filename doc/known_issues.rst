@@ -200,10 +200,6 @@ weakness of the design is listed below, with its reason or effect.
        the last ``htx`` beat or the request's last FCS byte applies, one
        whose last access cycle is 3 (host) or 4 (echo) cycles before /S/ or
        later does not, and each frame carries one entry whole.
-   * - Weakness of the tests
-     - DSCP_EN of host frames in the host register bench
-     - tb_host_regs checks the DSCP_EN bit of host frame descriptors, but it
-       was not checked that the bench sends a host frame with DSCP_EN set.
    * - Weakness
      - Missing M4 to M5 vias along one macro edge of tmb_retx_buf
      - The power grid step reported 218 PDN-0110 warnings ("No via inserted

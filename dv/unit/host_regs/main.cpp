@@ -265,6 +265,7 @@ class Tb {
   int host_cur_beats = 0;
   std::deque<Frame> host_expect;
   int host_frames_ok = 0;
+  std::array<int, 2> host_dscp_en_checks{};  // descriptors checked, by expected DSCP_EN
   uint64_t host_offer_cycle = 0;
 
   // htx driver
@@ -648,6 +649,7 @@ class Tb {
               urgency_entry[qget(exp.user, layout::HTX_USER_URGENCY, 3)],
           "host desc.prio");
     check(qget(d, layout::TXD_DSCP_EN, 1) == uint64_t(dscp_en), "host desc.dscp_en");
+    host_dscp_en_checks[dscp_en]++;
     check(qget(d, layout::TXD_VID, 12) == qget(exp.user, layout::HTX_USER_VID, 12), "host desc.vid");
     check(qget(d, layout::TXD_SVID, 12) == qget(exp.user, layout::HTX_USER_SVID, 12), "host desc.svid");
     uint64_t tm = qget(exp.user, layout::HTX_USER_TAG_MODE, 2);
@@ -1929,6 +1931,45 @@ static void test_host_tx(Tb& tb) {
   tb.check(tb.host_expect.empty(), "short frames lost");
 }
 
+static void test_host_dscp_en(Tb& tb) {
+  // Urgency entries that differ from their reset values in every field
+  for (unsigned c = 0; c < TMB_URGENCY_CLASSES; c++) {
+    uint32_t pcp = 7 - c, dei = c & 1, dscp = 46 - 5 * c;
+    tb.wr(TMB_REG_URGENCY(c), pcp << TMB_URGENCY_PCP_SHIFT | dei << TMB_URGENCY_DEI_SHIFT |
+                                  dscp << TMB_URGENCY_DSCP_SHIFT);
+  }
+
+  // Host frames of every class with DSCP_EN set, then cleared
+  const int frames = 3 * int(TMB_URGENCY_CLASSES);
+  for (uint32_t enable : {1u, 0u}) {
+    uint32_t ctrl = enable ? TMB_CTRL_DSCP_EN_MASK : TMB_CTRL_RESET;
+    tb.wr(TMB_REG_CTRL, ctrl);
+    tb.expect_rd(TMB_REG_CTRL, ctrl, "CTRL.DSCP_EN read back");
+    int checked = tb.host_dscp_en_checks[enable];
+    for (int k = 0; k < frames; k++) {
+      Frame f = random_frame(tb, 1 + 61 * k);
+      uint64_t urgency = uint64_t(k) % TMB_URGENCY_CLASSES;
+      f.user = uint32_t(qput(random_htx_user(tb), layout::HTX_USER_URGENCY, 3, urgency));
+      tb.htx_queue.push_back(f);
+      tb.host_expect.push_back(f);
+    }
+    wait_idle(tb, 50000);
+    tb.check(tb.host_expect.empty(), "host frames missing with DSCP_EN " + std::to_string(enable));
+    tb.check(tb.host_dscp_en_checks[enable] - checked == frames,
+             "host descriptors checked with DSCP_EN " + std::to_string(enable));
+  }
+
+  for (unsigned c = 0; c < TMB_URGENCY_CLASSES; c++) tb.wr(TMB_REG_URGENCY(c), TMB_URGENCY_RESET(c));
+}
+
+// Both values of DSCP_EN must have reached a checked host descriptor
+static void test_host_dscp_en_seen(Tb& tb) {
+  for (int value = 0; value < 2; value++) {
+    tb.check(tb.host_dscp_en_checks[value] > 0,
+             "no host descriptor checked with DSCP_EN " + std::to_string(value));
+  }
+}
+
 static void test_host_rx(Tb& tb) {
   std::uniform_int_distribution<int> len_any(60, 1518);
   std::uniform_int_distribution<int> user(0, 7);
@@ -2217,10 +2258,12 @@ int main(int argc, char** argv) {
       {"interrupts", test_interrupts},
       {"arp", test_arp},
       {"host_tx", test_host_tx},
+      {"host_dscp_en", test_host_dscp_en},
       {"host_rx", test_host_rx},
       {"reset_mid_traffic", test_reset_mid_traffic},
       {"session_read_after_reset", test_session_read_after_reset},
       {"reset_sweep", test_reset_sweep},
+      {"host_dscp_en_seen", test_host_dscp_en_seen},
   };
   int failed_steps = 0;
   for (const auto& st : steps) {
@@ -2234,8 +2277,10 @@ int main(int argc, char** argv) {
   delete top;
 
   if (tb.errors == 0) {
-    std::printf("PASS host_regs: %d sessions, %zu steps, %d checks, %llu cycles\n", kSessions,
-                sizeof(steps) / sizeof(steps[0]), tb.checks, (unsigned long long)tb.cyc);
+    std::printf("PASS host_regs: %d sessions, %zu steps, %d checks, %llu cycles, "
+                "host descriptors with DSCP_EN 0 and 1: %d and %d\n",
+                kSessions, sizeof(steps) / sizeof(steps[0]), tb.checks, (unsigned long long)tb.cyc,
+                tb.host_dscp_en_checks[0], tb.host_dscp_en_checks[1]);
     return 0;
   }
   std::printf("FAILED host_regs: %d of %zu steps, %d errors in %d checks\n", failed_steps,
