@@ -2162,8 +2162,8 @@ their order is free.
      - The later event waits until the earlier one has been written back,
        so each sees the other's result. Segments are taken before order
        outcomes, timer expiries, host commands and ARP results, so a commit
-       waits for the segments of its session that reach tmb_tcp_state
-       before it (section 10.4.5)
+       waits for the segments that reach tmb_tcp_state before it enters,
+       within the bound of section 10.4.5
    * - An APB write to the configuration of an open session
      - PSLVERR for PEER_IP and PORTS, applied for every other register
        (section 6.5)
@@ -2680,16 +2680,48 @@ epoch does not match it is presented with the mirror unchanged. When flight
 was 0 the RTO is restarted. Without timestamps, a commit starts RTT timing of
 its last byte when no segment is being timed.
 
-A commit enters the TCB pipeline no later than D + 8, where D is the
-decision deadline of its frame (section 3.3), when from D + 1 on no segment
-enters the pipeline, no other event of its session is in it and no earlier
-commit waits. This figure is not checked by a test of ``make test``.
-Segments are taken first (section 9), so a commit also waits 7 cycles from
-the entry of each segment of its session that reaches tmb_tcp_state before
-it, and one cycle for each segment of another session that enters in a cycle
-in which it could. A segment of the session that enters the pipeline
-before the commit finds an acknowledgment of the commit's bytes above
-snd_max (section 10.4.2), and does not count those bytes in flight for the
+Commits enter the TCB pipeline in the order of their decision deadlines. At
+most ten committed frames wait for tmb_tcp_state at a time, eight in
+tmb_spec_tx and two at the ``commit`` port. A commit is ready to enter no
+later than D + 8, where D is the decision deadline of its frame (section
+3.3). A ready commit enters in the first cycle in which no segment enters,
+no event of its session is in the pipeline and no earlier commit waits,
+because segments are taken first (section 9). It therefore enters no later
+than
+
+.. code-block:: text
+
+   D + 8 + h + 7 (a + m) + b
+
+where the following are counted from cycle D + 8 until its entry:
+
+* a, the segments that enter and belong to its session or to the session of
+  an earlier commit that still waits.
+* b, the other segments that enter.
+* m, the earlier commits that enter. The commit after one of them can find
+  its session held by that commit or by an event of lower priority that
+  entered while it waited, so each costs up to 7 cycles.
+* h, at most 6, the cycles in which an event that entered before D + 8 still
+  holds the session of the commit or of an earlier commit that waits.
+
+With a, b, m and h all 0 the commit enters no later than D + 8. This figure
+is not checked by a test of ``make test``.
+
+The wait is bounded under any load that section 12.6 allows. The last FCS
+bytes of two session segments are at least 9 cycles apart on XGMII RX,
+because each segment is at least 64 bytes long and follows an 8-byte preamble
+and the /T/ of the frame before (section 5.3.1). A segment enters the
+pipeline no earlier than F + 17 + d and no later than F + 195 + d, 8 cycles
+after the latest write of its final R (section 12.6). Every segment counted
+in a or b therefore has its F between D - 188 and t - 18, where t is the
+cycle of the commit's entry, and m is at most 9. The largest t that meets
+these limits is D + 973, and D + 686 when no earlier commit waits in cycle
+D + 8. These bounds are derived from the design and are not measured.
+
+Until the commit enters, an acknowledgment of its bytes is above snd_max. A
+segment of its session that enters the pipeline before the commit and
+acknowledges those bytes therefore requests an ACK and is otherwise ignored
+(section 10.4.2), and the bytes are not counted in flight for the
 duplicate-ACK test.
 
 10.4.6 Close

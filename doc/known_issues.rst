@@ -182,15 +182,6 @@ weakness of the design is listed below, with its reason or effect.
      - tmb_tcp_rx requests an ACK at once for the FIN and the write-back of
        the close requests another, so the peer can see one duplicate ACK
        (interface sections 10.4.6 and 12.5.2).
-   * - Not specified
-     - Entry of a commit into the TCB pipeline under load
-     - Interface section 10.4.5 gives the latest entry D + 8 only when no
-       segment enters from D + 1 on, and the cost of each segment ahead.
-       Segments are taken before commits, so a run of segments of the
-       commit's own session, each holding the session for 7 cycles, delays
-       the entry further, and no bound under the load rule of section 12.6
-       is stated. An acknowledgment of the commit's bytes that enters
-       before the commit is above snd_max and is ignored.
    * - Weakness of the tests
      - Urgency cycle of host frames and echo replies checked by port bounds
      - Interface section 6.5 gives the cycle by an internal event (the first
