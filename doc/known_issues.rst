@@ -5,10 +5,10 @@ Tombolo-TOE Known Issues
 1 Status
 ========
 
-One test of ``make test`` is known to fail on the current design,
-tcp_fast_retransmit_rx_load (listed below). A test that fails is named in
-``dv/tests/known_failures.list``, alone or with its seed, and is listed
-below with its reason. The long soak of ``make perf`` (24 seeds from 101,
+Two tests of ``make test`` are known to fail on the current design,
+tcp_fast_retransmit_rx_load and tcp_fast_retransmit_drain (listed below).
+A test that fails is named in ``dv/tests/known_failures.list``, alone or
+with its seed, and is listed below with its reason. The long soak of ``make perf`` (24 seeds from 101,
 1,000,000 cycles each) was run on the current RTL (7ec5430). 23 of the 24
 seeds pass, with a longest drain of 566,184 cycles, and seed 107 fails
 (listed below). Seeds 132 and 149 passed with drains of 25,131 and 2,329,157
@@ -172,6 +172,18 @@ weakness of the design is listed below, with its reason or effect.
        drain of stored segments moved out of the header stage, into a
        sequencer of its own that keeps a session's later descriptors behind
        its drains. This is the first attempt.
+   * - Missed target
+     - Fast retransmit behind fills that drain 1 to 8 stored segments
+     - tcp_fast_retransmit_drain (``make test``, listed as a known failure)
+       puts the fill of another session 9 or 10 cycles ahead of the third
+       duplicate ACK, with gaps of 5 lanes and ``rxp`` held low, and
+       measures 35, 40, 50 and 70 cycles to the /S/ of the fast
+       retransmission when the fill connects 1, 2, 4 and 8 stored segments,
+       and 63 and 65 cycles behind two fills that connect 4 + 4 and 1 + 7
+       (seed 1), against 32. The figure grows by 5 cycles for each stored
+       segment ahead, the cost that interface section 12.5.4 gives a
+       descriptor for each stored segment it connects, and is missed even
+       for one.
    * - Weakness
      - SYN in a synchronized state is dropped without a challenge ACK
      - A SYN without ACK in a synchronized state meets the row "ACK not set"

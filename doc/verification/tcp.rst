@@ -282,6 +282,51 @@ ICMP tests are listed in ``dv/tests/cfg.list``.
        carries the final R as ACK, and one offered in E_j + 15 + 5 c_j the
        segment's TSval as TSecr. The log gives the largest queueing term
        E_j - (F_j + 15 + d_j) and the lane-4 segments with N mod 8 of 1 to 4
+   * - rx_drain_interleave
+     - Four sessions for eight rounds. In each round three or four of them
+       hold 1 to 8 stored segments in all above holes of 2 to 300 bytes. A
+       burst with gaps of 5 lanes then interleaves at random the one to
+       three pieces that fill each hole, up to two in-order segments of
+       each such session after its stored segments, two to five in-order
+       segments of a session without a hole and up to two pure ACKs of each
+       session. rxp is held low for 0 to 400 cycles from the burst's start
+       and then stalled in 0 to 90% of cycles. RCV_NXT of the four sessions
+       is read back to back throughout
+     - Each session's bytes on rxp once and in order against the model and
+       the peer, tlast at the end of every run of interface section 12.5.4
+       (the model's run ends), tuser constant within a run, tkeep all ones
+       without tlast; the ACK rules of section 12.5.2, every ACK number a
+       value R takes and never lower than the one before; every RCV_NXT
+       read a value R takes, in order, no higher than the model's R at the
+       read and no lower than its R of 203 cycles before (the final R write
+       of section 12.6 by F + 187 + d and a mirror write up to 14 cycles
+       after it); RCV_NXT after each round equal to the model's;
+       RX_SEGMENTS, RX_OUT_OF_ORDER and no drop counted
+   * - rx_drain_same_session
+     - Session B holds eight stored segments of 16 to 200 bytes, so the
+       reorder slots are full. Its fill is followed with gaps of 5 lanes,
+       behind none to two in-order segments of session D, by a segment of B
+       at the final R, an exact copy of one drained slot, or the last bytes
+       of the last slot with new bytes after them, rxp held low. Nine cases,
+       each probe ending within F + 15 + 5 c of the fill
+     - New bytes of the first and third kind on rxp as one run after the
+       drained slots; the copy delivers nothing, counts RX_UNACCEPTABLE
+       and is answered by an ACK of the final R (section 12.5.2); an ACK of
+       at least the final R within 400 cycles of the fill, RCV_NXT equal to
+       the model's, runs, ACK numbers and counts as in rx_drain_interleave
+   * - rx_drain_reset
+     - Session B holds six stored segments and session C two. B's fill, C's
+       fill and an in-order segment of session D follow each other with
+       gaps of 5 lanes, rxp held low. A RESET of B is written 0 to 64 cycles
+       after the last FCS byte of B's fill in steps of 4 (a drain takes 5
+       cycles per slot), and a CLOSE at 0, 16 and 32 cycles, on a new B each
+       time
+     - After a RESET, B's bytes on rxp are its stream up to a run end with
+       tlast at each run end (section 12.5.5), B sends nothing after its
+       RST and is CLOSED, a later RESET never drains fewer slots, and at
+       least one RESET stops a drain between its first and last slot. After
+       a CLOSE, which sends no ``rx_ctl`` (section 10.4.6), all of B's bytes.
+       C and D delivered in full, with runs, ACK numbers and ACK rules
    * - tcp_ring_before_window
      - The link loses every engine data segment while 32 orders of 128
        bytes fill the ring (cwnd 4,380), then 40 requests come every 27
@@ -379,6 +424,16 @@ ICMP tests are listed in ``dv/tests/cfg.list``.
        of the fast retransmission (target ``fast_retransmit_rx_load``, at
        most 32), the retransmission within min(SMSS, flight), B's bytes on
        rxp, recovery
+   * - tcp_fast_retransmit_drain
+     - Six cases, each on new sessions. Session A loses the first of four
+       orders and the peer receives the other three. One session holds
+       c = 1, 2, 4 or 8 stored segments above a hole, or two sessions hold
+       4 + 4 or 1 + 7. Two duplicate ACKs of A, then the fills and A's third
+       duplicate ACK with gaps of 5 lanes, rxp held low
+     - Cycles from the third duplicate ACK's last FCS byte to /S/ of the
+       fast retransmission in every case, the worst against 32 (target
+       ``fast_retransmit_drain``), the retransmission within min(SMSS,
+       flight), the fillers' bytes on rxp, recovery
    * - tcp_fast_retransmit_full
      - Twelve orders sent one after the other and lost, so the retransmission
        is a full-size segment of 1,460 bytes
@@ -814,6 +869,11 @@ and no drop counter moved. The test prints ``target rx_rate_64b`` with
      - tcp_fast_retransmit_full (make test)
      - at most 32 cycles
      - 31 cycles
+   * - Same behind fills that drain 1, 2, 4, 8, 4 + 4 and 1 + 7 stored
+       segments
+     - tcp_fast_retransmit_drain (make test)
+     - at most 32 cycles
+     - 35, 40, 50, 70, 63 and 65 cycles (missed)
 
 7 Runs
 ======

@@ -94,6 +94,7 @@ AckRule TcpModel::receive(int s, const Segment& f) {
       uint32_t take  = limit - session.rcv_nxt;
       session.delivered.insert(session.delivered.end(), f.payload.begin() + skip,
                                f.payload.begin() + skip + take);
+      if (take) session.run_ends.push_back(session.delivered.size());
       session.rcv_nxt += take;
       bool filled = false;
       for (const auto& held : session.held)
@@ -123,6 +124,7 @@ AckRule TcpModel::receive(int s, const Segment& f) {
             uint32_t from = session.rcv_nxt - it->first;
             session.delivered.insert(session.delivered.end(), it->second.begin() + from,
                                      it->second.end());
+            session.run_ends.push_back(session.delivered.size());
             session.rcv_nxt = held_end;
             session.held.erase(it);
             if (free_on_delivery) session.draining.push_back(session.delivered.size());

@@ -36,6 +36,7 @@ struct ModelSession {
   std::map<uint32_t, Bytes> held;  // reorder slots by sequence number
   std::vector<size_t> draining;    // stream ends of drained slots not yet on rxp
   Bytes    delivered;            // expected on rxp, in order
+  std::vector<size_t> run_ends;  // stream ends of the delivered runs (tlast)
 
   uint32_t iss         = 0;
   uint32_t snd_una     = 0;

@@ -1,0 +1,917 @@
+// =============================================================================
+// test_rx_drain.cpp : drains of stored segments under receive load
+// =============================================================================
+
+#include <algorithm>
+#include <functional>
+#include <map>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "tcp_env.h"
+
+using tmb_tb::TbEnv;
+using tmb_tb::text;
+
+namespace tmb_tcp_tb {
+
+namespace {
+
+constexpr int      PACKED_GAP            = 5;    // lanes from /T/ to /S/
+constexpr uint64_t FAST_RETRANSMIT_LIMIT = 32;   // cycles, requirements
+constexpr size_t   REORDER_SLOTS         = 8;
+// A register read in cycle c shows the final R of a segment whose last FCS
+// byte came in F <= c - 203: the rx_mirror write of the final R by F + 187 + d
+// (interface section 12.6) and a mirror_wr of the same event up to 14 cycles
+// after it
+constexpr uint64_t RCV_NXT_SEEN_AFTER    = RX_LOAD_FINAL_R + 1 + 14 + 1;
+
+Bytes random_bytes(TbEnv& env, size_t length) {
+  Bytes data(length);
+  for (uint8_t& byte : data) byte = uint8_t(env.random(0, 255));
+  return data;
+}
+
+tmb_tb::RxOptions packed() {
+  tmb_tb::RxOptions options;
+  options.min_gap = PACKED_GAP;
+  options.deficit = false;
+  return options;
+}
+
+SessionSetup drain_setup(TbEnv& env, int s) {
+  SessionSetup setup = order_setup(env, s);
+  setup.peer.rto     = 400000;
+  return setup;
+}
+
+// =============================================================================
+// Run boundaries on rxp
+// =============================================================================
+
+// Stream offset at every tlast, per session, and the beats that break the
+// run rules of interface section 12.5.4
+class RunWatch {
+ public:
+  explicit RunWatch(TcpEnv& t) : t_(t) {
+    auto chained  = t.rxp.on_beat;
+    t.rxp.on_beat = [this, chained](const tmb_tb::AxisBeat& beat) {
+      if (chained) chained(beat);
+      seen(beat);
+    };
+  }
+
+  std::map<int, std::vector<size_t>> ends;
+  unsigned mixed       = 0;  // tuser differs from the run's first beat
+  unsigned short_beats = 0;  // tkeep not all ones without tlast
+
+  // tlast positions of session s against the model's runs
+  void check(int s) {
+    const std::vector<size_t>& want = t_.model.session(s).run_ends;
+    check(s, want);
+  }
+
+  void check(int s, const std::vector<size_t>& want) {
+    const std::vector<size_t>& got = ends[s];
+    if (got == want) return;
+    size_t i = 0;
+    while (i < got.size() && i < want.size() && got[i] == want[i]) i++;
+    t_.env.error(text("session %d: rxp run %zu ends at stream byte %s, expected %s (%zu runs seen, %zu expected)",
+                      s, i, i < got.size() ? std::to_string(got[i]).c_str() : "none",
+                      i < want.size() ? std::to_string(want[i]).c_str() : "none", got.size(), want.size()));
+  }
+
+  void check_beats() {
+    t_.env.check(mixed == 0, text("rxp: %u beats with a tuser other than their run's", mixed));
+    t_.env.check(short_beats == 0, text("rxp: %u beats without tlast and with tkeep not all ones", short_beats));
+  }
+
+ private:
+  void seen(const tmb_tb::AxisBeat& beat) {
+    int s = int(beat.user);
+    if (run_ >= 0 && s != run_) mixed++;
+    if (beat.last) {
+      ends[s].push_back(t_.delivered(s).size());
+      run_ = -1;
+      return;
+    }
+    if (beat.keep != 0xFF) short_beats++;
+    if (run_ < 0) run_ = s;
+  }
+
+  TcpEnv& t_;
+  int     run_ = -1;
+};
+
+// =============================================================================
+// RCV_NXT and ACK numbers
+// =============================================================================
+
+// RCV_NXT of the watched sessions read back to back
+class ReceivePoll {
+ public:
+  struct Read {
+    uint64_t cycle;  // first access cycle
+    int      session;
+    uint32_t value;
+  };
+
+  ReceivePoll(TcpEnv& t, std::vector<int> sessions) : t_(t), sessions_(std::move(sessions)) {}
+
+  void start() {
+    if (running_) return;
+    running_ = true;
+    next();
+  }
+
+  void stop() {
+    running_ = false;
+    t_.env.wait_until([&] { return t_.apb.idle(); }, 200, "RCV_NXT reads ended");
+  }
+
+  std::vector<Read> reads;
+
+ private:
+  void next() {
+    if (!running_) return;
+    int s = sessions_[turn_++ % sessions_.size()];
+    t_.apb.post(false, TMB_SESS_BASE(s) + TMB_SREG_RCV_NXT, 0, [this, s](const tmb_tb::ApbResult& r) {
+      reads.push_back({r.cycle - 2, s, r.data});
+      next();
+    });
+  }
+
+  TcpEnv&          t_;
+  std::vector<int> sessions_;
+  size_t           turn_    = 0;
+  bool             running_ = false;
+};
+
+// R of session s set by its open
+uint32_t receive_start(TcpEnv& t, int s) {
+  const ModelSession& m = t.model.session(s);
+  return m.rcv_nxt - uint32_t(m.delivered.size()) - (m.fin_rcvd ? 1 : 0);
+}
+
+// Values R of session s may take: R at the open and the end of every run the
+// model delivered, which covers the rx_mirror writes between the slots of a
+// drain
+std::set<uint32_t> receive_points(TcpEnv& t, int s) {
+  const ModelSession& m     = t.model.session(s);
+  uint32_t            start = receive_start(t, s);
+  std::set<uint32_t>  points{start};
+  for (size_t end : m.run_ends) points.insert(start + uint32_t(end));
+  if (m.fin_rcvd) points.insert(m.rcv_nxt);
+  return points;
+}
+
+// Model R of session s after every segment with its last FCS byte up to
+// `cycle`
+uint32_t model_r_at(const TcpEnv& t, int s, uint64_t cycle, uint32_t start) {
+  uint32_t r = start;
+  for (const RxEvent& event : t.received)
+    if (event.session == s && event.cycle <= cycle) r = event.rcv_nxt;
+  return r;
+}
+
+// Every RCV_NXT read of session s is a value R takes, never behind an earlier
+// read, never ahead of the model and never behind a segment that ended
+// RCV_NXT_SEEN_AFTER cycles before it
+unsigned judge_reads(TcpEnv& t, const ReceivePoll& poll, int s) {
+  std::set<uint32_t> points = receive_points(t, s);
+  uint32_t           start  = receive_start(t, s);
+  uint32_t           last   = start;
+  unsigned wrong   = 0;
+  unsigned checked = 0;
+  for (const ReceivePoll::Read& read : poll.reads) {
+    if (read.session != s) continue;
+    checked++;
+    uint32_t high = model_r_at(t, s, read.cycle, start);
+    uint32_t low  = read.cycle > RCV_NXT_SEEN_AFTER ? model_r_at(t, s, read.cycle - RCV_NXT_SEEN_AFTER, start)
+                                                    : start;
+    std::string fault;
+    if (!points.count(read.value)) fault = "a value R never takes";
+    else if (seq_lt(read.value, last)) fault = text("behind the earlier read 0x%08x", last);
+    else if (seq_gt(read.value, high)) fault = text("ahead of the model's 0x%08x", high);
+    else if (seq_lt(read.value, low)) fault = text("behind 0x%08x, final more than %llu cycles before", low,
+                                                   (unsigned long long)RCV_NXT_SEEN_AFTER);
+    if (!fault.empty() && wrong++ < 4)
+      t.env.error(text("session %d: RCV_NXT read 0x%08x in cycle %llu is %s", s, read.value,
+                       (unsigned long long)read.cycle, fault.c_str()));
+    last = read.value;
+  }
+  return checked;
+}
+
+// ACK number of every engine frame of session s is a value R takes, and
+// never goes back
+void judge_acks(TcpEnv& t, int s) {
+  std::set<uint32_t> points = receive_points(t, s);
+  bool               any    = false;
+  uint32_t           last   = 0;
+  unsigned           wrong  = 0;
+  for (const EngineSegment& seen : t.segments) {
+    if (seen.session != s || !(seen.segment.flags & FLAG_ACK) || (seen.segment.flags & FLAG_SYN)) continue;
+    uint32_t ack = seen.segment.ack;
+    std::string fault;
+    if (!points.count(ack)) fault = "a value R never takes";
+    else if (any && seq_lt(ack, last)) fault = text("behind the earlier 0x%08x", last);
+    if (!fault.empty() && wrong++ < 4)
+      t.env.error(text("session %d: frame with /S/ in %llu carries ACK 0x%08x, %s", s,
+                       (unsigned long long)seen.cycle, ack, fault.c_str()));
+    any  = true;
+    last = ack;
+  }
+}
+
+// Waits until rxp has carried every in-order byte of the model
+void wait_delivered(TcpEnv& t, const std::vector<int>& sessions, const std::string& what) {
+  t.env.wait_until(
+      [&] {
+        for (int s : sessions)
+          if (t.model.is_open(s) && t.delivered(s).size() < t.model.session(s).delivered.size()) return false;
+        return true;
+      },
+      20000, what);
+}
+
+// Stored segments above a hole: the bytes of the hole and of each piece
+struct HoleLayout {
+  uint32_t           base = 0;  // R before the hole
+  Bytes              hole;
+  std::vector<Bytes> pieces;
+  Bytes stream() const {
+    Bytes all = hole;
+    for (const Bytes& piece : pieces) all.insert(all.end(), piece.begin(), piece.end());
+    return all;
+  }
+  uint32_t end() const { return base + uint32_t(stream().size()); }
+};
+
+// Pieces above the hole sent in a random order, not yet booked with the
+// peer, so that their duplicate ACKs start no resend
+HoleLayout store_pieces(TcpEnv& t, int s, size_t hole, int count, size_t low, size_t high) {
+  TbEnv&       env  = t.env;
+  PeerSession& peer = t.peer.session(s);
+  HoleLayout   layout;
+  layout.base = peer.snd_nxt;
+  layout.hole = random_bytes(env, hole);
+  for (int i = 0; i < count; i++) layout.pieces.push_back(random_bytes(env, size_t(env.random(low, high))));
+  std::vector<int> order(size_t(count), 0);
+  for (int i = 0; i < count; i++) order[size_t(i)] = i;
+  std::shuffle(order.begin(), order.end(), env.rng());
+  for (int i : order) {
+    uint32_t at = layout.base + uint32_t(layout.hole.size());
+    for (int j = 0; j < i; j++) at += uint32_t(layout.pieces[size_t(j)].size());
+    t.inject(t.peer.frame(s, at, FLAG_ACK | FLAG_PSH, layout.pieces[size_t(i)]));
+  }
+  return layout;
+}
+
+}  // namespace
+
+// =============================================================================
+// Fast retransmit behind drains
+// =============================================================================
+
+// Session A loses one order frame and the peer receives three later ones.
+// One or two other sessions hold c stored segments above a hole. After two
+// duplicate ACKs of A, the segments that fill those holes and A's third
+// duplicate ACK follow each other with gaps of 5 lanes while rxp is stalled.
+// The requirements allow 32 cycles from the last FCS byte of the third
+// duplicate ACK to /S/ of the fast retransmission, whatever the receive path
+// holds. Cases: c = 1, 2, 4 and 8 in one session, and 4 + 4 and 1 + 7 in two.
+TB_TEST(tcp_fast_retransmit_drain) {
+  TcpEnv t(env);
+  t.enable_orders();
+  t.start();
+  const std::vector<std::vector<int>> cases = {{1}, {2}, {4}, {8}, {4, 4}, {1, 7}};
+  uint64_t                 worst = 0;
+  std::vector<std::string> figures;
+  unsigned                 stored_sent = 0;
+  unsigned                 holes_sent  = 0;
+
+  for (size_t n = 0; n < cases.size(); n++) {
+    const std::vector<int>& counts = cases[n];
+    int                     a      = 5 + int(n);
+    std::vector<int>        fillers;
+    for (size_t f = 0; f < counts.size(); f++) fillers.push_back(21 + int(n) + 8 * int(f));
+    t.write_template(a, 0, order_template(128, uint8_t(0x61 + n)));
+    t.open(a, order_setup(env, a));
+    for (int b : fillers) t.open(b, drain_setup(env, b));
+
+    // One order frame of A lost, three received; the peer's own duplicate
+    // ACKs are held and discarded
+    int data_frames   = 0;
+    t.to_peer.drop_if = [&](const Bytes&) { return data_frames++ == 0; };
+    t.hold_link       = true;
+    for (int i = 0; i < 4; i++) t.submit_order(uint8_t(1 + 10 * n + i), a, 0);
+    t.orders->drain(20000);
+    env.step(500);
+    PeerSession& pa = t.peer.session(a);
+    env.check(pa.out_of_order.size() == 3,
+              text("case %zu: peer of A holds %zu segments above the loss, expected 3", n, pa.out_of_order.size()));
+
+    // Stored segments of the filler sessions
+    std::vector<HoleLayout> layouts;
+    for (size_t f = 0; f < fillers.size(); f++) {
+      layouts.push_back(store_pieces(t, fillers[f], size_t(env.random(1, 100)), counts[f], 16, 256));
+      stored_sent += unsigned(counts[f]);
+      holes_sent++;
+    }
+    env.step(1500);
+    for (size_t f = 0; f < fillers.size(); f++)
+      env.check(t.model.session(fillers[f]).held.size() == size_t(counts[f]),
+                text("case %zu: session %d holds %zu stored segments in the model, %d sent", n, fillers[f],
+                     t.model.session(fillers[f]).held.size(), counts[f]));
+    t.to_engine.clear();
+
+    // Two duplicate ACKs of A, then the fills and the third, packed, with
+    // rxp stalled
+    Bytes dup = t.peer.frame(a, pa.snd_nxt, FLAG_ACK, {});
+    t.inject(dup);
+    env.step(120);
+    t.inject(dup);
+    env.step(120);
+    t.rxp.set_stall_chance(1.0);
+    for (size_t f = 0; f < fillers.size(); f++) {
+      t.peer.record_sent(fillers[f], layouts[f].stream(), env.cycle());
+      t.inject(t.peer.frame(fillers[f], layouts[f].base, FLAG_ACK | FLAG_PSH, layouts[f].hole), packed());
+    }
+    t.inject(dup, packed());
+    env.step(400);
+
+    const RxEvent*              third = nullptr;
+    std::vector<const RxEvent*> fills(fillers.size(), nullptr);
+    for (const RxEvent& event : t.received) {
+      if (event.session == a && event.due.due) third = &event;
+      for (size_t f = 0; f < fillers.size(); f++)
+        if (event.session == fillers[f] && event.seq == layouts[f].base &&
+            event.length == uint32_t(layouts[f].hole.size()))
+          fills[f] = &event;
+    }
+    if (!third) env.fail(text("case %zu: the model saw no third duplicate ACK", n));
+    std::string ahead;
+    for (size_t f = 0; f < fillers.size(); f++) {
+      if (!fills[f] || fills[f]->cycle >= third->cycle) {
+        env.error(text("case %zu: the fill of session %d did not end before the third duplicate ACK", n, fillers[f]));
+        continue;
+      }
+      ahead += text("%s%d stored, fill F - %llu", ahead.empty() ? "" : "; ", counts[f],
+                    (unsigned long long)(third->cycle - fills[f]->cycle));
+    }
+    const EngineSegment* retx = nullptr;
+    for (const EngineSegment& seen : t.segments)
+      if (seen.session == a && seen.cycle >= third->cycle && !seen.segment.payload.empty() &&
+          seen.segment.seq == third->due.seq) {
+        retx = &seen;
+        break;
+      }
+    uint64_t latency = retx ? retx->cycle - third->cycle : 9999;
+    worst            = std::max(worst, latency);
+    std::string label;
+    for (size_t f = 0; f < counts.size(); f++) label += text("%s%d", f ? "+" : "", counts[f]);
+    figures.push_back(text("c=%s: %llu", label.c_str(), (unsigned long long)latency));
+    env.note("case %zu (c = %s): %s; third duplicate ACK ends in F = %llu with the transmit link %s, /S/ of the "
+             "fast retransmission in F + %llu",
+             n, label.c_str(), ahead.c_str(), (unsigned long long)third->cycle, third->tx_busy ? "busy" : "idle",
+             (unsigned long long)latency);
+    if (retx) {
+      uint32_t length = uint32_t(retx->segment.payload.size());
+      env.check(length > 0 && length <= third->due.length,
+                text("case %zu: retransmission of %u bytes, at most %u allowed", n, length, third->due.length));
+    }
+
+    // Recovery with rxp running again
+    t.rxp.set_stall_chance(0.0);
+    t.to_peer.drop_if = nullptr;
+    t.hold_link       = false;
+    t.run_until_quiet(600000, "lost order and the filler data recovered");
+    for (size_t f = 0; f < fillers.size(); f++)
+      env.check(t.delivered(fillers[f]) == layouts[f].stream(),
+                text("case %zu: session %d: rxp carried %zu bytes, expected %zu", n, fillers[f],
+                     t.delivered(fillers[f]).size(), layouts[f].stream().size()));
+  }
+
+  std::string all;
+  for (const std::string& figure : figures) all += (all.empty() ? "" : ", ") + figure;
+  env.note("fast retransmission /S/ after the third duplicate ACK, in cycles: %s", all.c_str());
+  if (worst > FAST_RETRANSMIT_LIMIT)
+    env.error(text("fast retransmit behind drains in %s cycles, limit %llu", all.c_str(),
+                   (unsigned long long)FAST_RETRANSMIT_LIMIT));
+  env.target("fast_retransmit_drain", double(worst), double(FAST_RETRANSMIT_LIMIT), "cycles", true, "test");
+  t.pcap_tx.allow("tcp.analysis.out_of_order", unsigned(16 * cases.size()));
+  t.pcap_rx.allow("tcp.analysis.lost_segment", stored_sent + holes_sent);
+  t.pcap_rx.allow("tcp.analysis.out_of_order", stored_sent + holes_sent);
+  t.final_checks(true);
+}
+
+// =============================================================================
+// Drains among other sessions' segments
+// =============================================================================
+
+namespace {
+
+constexpr int INTERLEAVE_SESSIONS = 4;
+constexpr int INTERLEAVE_BASE     = 24;
+
+struct SessionRound {
+  int                s      = 0;
+  bool               holes  = false;
+  HoleLayout         layout;       // hole split into fill pieces below
+  std::vector<Bytes> fill;         // pieces of the hole, in order
+  std::vector<Bytes> after;        // in-order data after the stored pieces
+  int                pure_acks = 0;
+};
+
+}  // namespace
+
+// Four sessions; in each round three or four of them hold stored segments
+// above a hole, up to eight in all. A burst with gaps of 5 lanes then
+// carries, in a random interleaving, the pieces that fill each hole (the
+// last one connects the stored segments), further in-order data of those
+// sessions, in-order data of a session without a hole and pure ACKs. rxp is
+// stalled outright for a random time from the start of the burst and at
+// random after that. RCV_NXT of the four sessions is read back to back
+// throughout. Each session must get every byte exactly once and in order,
+// tlast at the end of every run of interface section 12.5.4 and its own
+// tuser, the ACKs of section 12.5.2, ACK numbers and RCV_NXT values that R
+// takes, in order, and RX_OUT_OF_ORDER for every stored segment.
+TB_TEST(rx_drain_interleave) {
+  TcpEnv t(env);
+  t.start();
+  RunWatch         runs(t);
+  std::vector<int> sessions;
+  for (int i = 0; i < INTERLEAVE_SESSIONS; i++) sessions.push_back(INTERLEAVE_BASE + i);
+  for (int s : sessions) t.open(s, drain_setup(env, s));
+  t.run_until_quiet(20000, "opens settled");
+
+  ReceivePoll poll(t, sessions);
+  int         rounds       = int(env.plusarg_int("rounds", 8));
+  unsigned    stored_sent  = 0;
+  unsigned    holes_sent   = 0;
+  unsigned    fills_sent   = 0;
+  unsigned    frames_sent  = 0;
+  uint64_t    longest_stall = 0;
+  uint64_t    out_of_order  = t.stat(TMB_STAT_RX_OUT_OF_ORDER);
+  uint64_t    events_before = t.stat(TMB_STAT_RX_SEGMENTS);
+  size_t      received_before = t.received.size();
+
+  for (int round = 0; round < rounds; round++) {
+    // Roles and stored counts
+    std::vector<SessionRound> plan(sessions.size());
+    std::vector<size_t>       order(sessions.size());
+    for (size_t i = 0; i < sessions.size(); i++) order[i] = i;
+    std::shuffle(order.begin(), order.end(), env.rng());
+    size_t with_holes = size_t(env.random(3, 4));
+    size_t stored     = size_t(env.random(with_holes, REORDER_SLOTS));
+    std::vector<int> counts(with_holes, 1);
+    for (size_t extra = with_holes; extra < stored; extra++) counts[size_t(env.random(0, with_holes - 1))]++;
+    for (size_t i = 0; i < sessions.size(); i++) {
+      SessionRound& r = plan[order[i]];
+      r.s             = sessions[order[i]];
+      r.holes         = i < with_holes;
+      r.pure_acks     = int(env.random(0, 2));
+      if (r.holes) {
+        r.layout = store_pieces(t, r.s, size_t(env.random(2, 300)), counts[i], 1, 300);
+        // The hole in one to three pieces
+        size_t parts = std::min<size_t>(r.layout.hole.size(), size_t(env.random(1, 3)));
+        size_t from  = 0;
+        for (size_t p = 0; p < parts; p++) {
+          size_t left = r.layout.hole.size() - from;
+          size_t take = p + 1 == parts ? left : size_t(env.random(1, left - (parts - p - 1)));
+          r.fill.push_back(Bytes(r.layout.hole.begin() + long(from), r.layout.hole.begin() + long(from + take)));
+          from += take;
+        }
+        int later = int(env.random(0, 2));
+        for (int k = 0; k < later; k++) r.after.push_back(random_bytes(env, size_t(env.random(1, 300))));
+        stored_sent += unsigned(counts[i]);
+        holes_sent++;
+      } else {
+        r.layout.base = t.peer.session(r.s).snd_nxt;
+        int pieces    = int(env.random(2, 5));
+        for (int p = 0; p < pieces; p++) r.after.push_back(random_bytes(env, size_t(env.random(1, 600))));
+      }
+    }
+    env.step(1500);
+    for (const SessionRound& r : plan)
+      if (r.holes)
+        env.check(t.model.session(r.s).held.size() == r.layout.pieces.size(),
+                  text("round %d: session %d holds %zu stored segments in the model, %zu sent", round, r.s,
+                       t.model.session(r.s).held.size(), r.layout.pieces.size()));
+
+    // Frames of each session in sequence order, booked with the peer
+    std::vector<std::vector<Bytes>> lists(plan.size());
+    for (size_t i = 0; i < plan.size(); i++) {
+      SessionRound& r   = plan[i];
+      Bytes         all = r.layout.stream();
+      uint32_t      at  = r.layout.base;
+      for (const Bytes& piece : r.fill) {
+        lists[i].push_back(t.peer.frame(r.s, at, FLAG_ACK | FLAG_PSH, piece));
+        at += uint32_t(piece.size());
+        fills_sent++;
+      }
+      for (const Bytes& piece : r.layout.pieces) at += uint32_t(piece.size());
+      for (const Bytes& piece : r.after) {
+        lists[i].push_back(t.peer.frame(r.s, at, FLAG_ACK | FLAG_PSH, piece));
+        at += uint32_t(piece.size());
+        all.insert(all.end(), piece.begin(), piece.end());
+      }
+      t.peer.record_sent(r.s, all, env.cycle());
+      for (int k = 0; k < r.pure_acks; k++) {
+        size_t where = size_t(env.random(0, lists[i].size()));
+        lists[i].insert(lists[i].begin() + long(where), t.peer.frame(r.s, at, FLAG_ACK, {}));
+      }
+    }
+    std::vector<Bytes> burst;
+    std::vector<size_t> next(plan.size(), 0);
+    for (;;) {
+      std::vector<size_t> open;
+      for (size_t i = 0; i < plan.size(); i++)
+        if (next[i] < lists[i].size()) open.push_back(i);
+      if (open.empty()) break;
+      size_t i = open[size_t(env.random(0, open.size() - 1))];
+      burst.push_back(lists[i][next[i]++]);
+    }
+
+    // The burst with rxp stalled outright, then at random
+    uint64_t stall      = env.random(0, 400);
+    double   chances[]  = {0.0, 0.25, 0.5, 0.75, 0.9};
+    double   later      = chances[env.random(0, 4)];
+    longest_stall       = std::max(longest_stall, stall);
+    poll.start();
+    t.rxp.set_stall_chance(1.0);
+    for (const Bytes& frame : burst) t.inject(frame, packed());
+    frames_sent += unsigned(burst.size());
+    env.step(stall);
+    t.rxp.set_stall_chance(later);
+    env.wait_until([&] { return t.rx.idle(); }, 20000, "burst on XGMII RX");
+    env.step(600);
+    t.rxp.set_stall_chance(0.0);
+    wait_delivered(t, sessions, "round delivered on rxp");
+    poll.stop();
+    t.run_until_quiet(100000, "round acknowledged");
+    for (int s : sessions) {
+      uint32_t r = t.session_register(s, TMB_SREG_RCV_NXT);
+      env.check(r == t.model.session(s).rcv_nxt,
+                text("round %d: session %d RCV_NXT 0x%08x after the round, the model's 0x%08x", round, s, r,
+                     t.model.session(s).rcv_nxt));
+    }
+    if (round == 0)
+      env.note("round 0: %zu frames, %zu stored segments in %zu sessions, rxp stalled %llu cycles then %.2f",
+               burst.size(), stored, with_holes, (unsigned long long)stall, later);
+  }
+
+  // Counts
+  env.check(!t.receive_drops(), "receive drops counted; the stimulus must stay inside the limits of section 12.3.3");
+  uint64_t events = t.received.size() - received_before;
+  env.check(t.stat(TMB_STAT_RX_SEGMENTS) - events_before == events,
+            text("RX_SEGMENTS counted %llu, %llu session segments reached the engine",
+                 (unsigned long long)(t.stat(TMB_STAT_RX_SEGMENTS) - events_before), (unsigned long long)events));
+  env.check(t.stat(TMB_STAT_RX_OUT_OF_ORDER) - out_of_order == stored_sent,
+            text("RX_OUT_OF_ORDER counted %llu, %u segments stored",
+                 (unsigned long long)(t.stat(TMB_STAT_RX_OUT_OF_ORDER) - out_of_order), stored_sent));
+
+  // Runs, ACKs and RCV_NXT
+  unsigned reads = 0;
+  size_t   run_count = 0;
+  for (int s : sessions) {
+    runs.check(s);
+    run_count += t.model.session(s).run_ends.size();
+    judge_acks(t, s);
+    reads += judge_reads(t, poll, s);
+  }
+  runs.check_beats();
+  t.check_ack_rules();
+  env.note("%d rounds, %u frames in bursts, %u stored segments above %u holes filled by %u pieces, longest full "
+           "stall %llu cycles, %zu runs and %u RCV_NXT reads checked",
+           rounds, frames_sent, stored_sent, holes_sent, fills_sent, (unsigned long long)longest_stall, run_count,
+           reads);
+  t.pcap_rx.allow("tcp.analysis.lost_segment", stored_sent + holes_sent);
+  t.pcap_rx.allow("tcp.analysis.out_of_order", stored_sent + fills_sent);
+  t.final_checks(true);
+}
+
+// =============================================================================
+// Segment of the draining session during its drain
+// =============================================================================
+
+namespace {
+
+enum class DrainProbe { AT_FINAL_R, DUPLICATE, ACROSS_FINAL_R };
+
+const char* probe_name(DrainProbe kind) {
+  return kind == DrainProbe::AT_FINAL_R ? "at the final R"
+         : kind == DrainProbe::DUPLICATE ? "duplicate of a drained slot"
+                                         : "across the final R";
+}
+
+}  // namespace
+
+// Session B holds eight stored segments above a hole, so the drain takes the
+// whole reorder buffer. The segment that fills the hole is followed, with
+// gaps of 5 lanes and none to two in-order segments of session D between
+// them, by a probe segment of B: new bytes at the final R, an exact copy of
+// one drained slot, or the last bytes of the last slot and new bytes after
+// them. rxp is stalled while it arrives. By interface section 12.5.2 the
+// first and third are delivered (DELAYED ACK) as one run after the drained
+// slots, and the copy is not acceptable: it delivers nothing, counts
+// RX_UNACCEPTABLE and asks for a duplicate ACK of the final R.
+TB_TEST(rx_drain_same_session) {
+  TcpEnv t(env);
+  t.start();
+  RunWatch  runs(t);
+  const int b = 33, d = 34;
+  t.open(b, drain_setup(env, b));
+  t.open(d, drain_setup(env, d));
+  t.run_until_quiet(20000, "opens settled");
+  uint64_t unacceptable = t.stat(TMB_STAT_RX_UNACCEPTABLE);
+  uint64_t out_of_order = t.stat(TMB_STAT_RX_OUT_OF_ORDER);
+  uint64_t events_before = t.stat(TMB_STAT_RX_SEGMENTS);
+  size_t   received_before = t.received.size();
+  unsigned duplicates    = 0;
+  unsigned cases         = 0;
+  unsigned stored_sent   = 0;
+  unsigned out_of_range  = 0;
+  std::vector<std::string> timing;
+
+  for (DrainProbe kind : {DrainProbe::AT_FINAL_R, DrainProbe::DUPLICATE, DrainProbe::ACROSS_FINAL_R}) {
+    for (int between = 0; between <= 2; between++) {
+      t.run_until_quiet(100000, "quiet before the case");
+      env.step(uint64_t(t.delack_ticks) * t.tick_cycles + 500);
+      HoleLayout layout = store_pieces(t, b, size_t(env.random(1, 100)), int(REORDER_SLOTS), 16, 200);
+      stored_sent += unsigned(REORDER_SLOTS);
+      env.step(1500);
+      env.check(t.model.session(b).held.size() == REORDER_SLOTS, "session B: eight stored segments not held");
+
+      uint32_t final_r = layout.end();
+      Bytes    fresh   = random_bytes(env, size_t(env.random(1, 200)));
+      Bytes    probe;
+      uint32_t probe_seq = final_r;
+      if (kind == DrainProbe::AT_FINAL_R) {
+        probe = fresh;
+      } else if (kind == DrainProbe::DUPLICATE) {
+        size_t   slot = size_t(env.random(0, REORDER_SLOTS - 1));
+        uint32_t at   = layout.base + uint32_t(layout.hole.size());
+        for (size_t j = 0; j < slot; j++) at += uint32_t(layout.pieces[j].size());
+        probe     = layout.pieces[slot];
+        probe_seq = at;
+      } else {
+        const Bytes& last = layout.pieces.back();
+        size_t       keep = size_t(env.random(1, last.size()));
+        probe.assign(last.end() - long(keep), last.end());
+        probe.insert(probe.end(), fresh.begin(), fresh.end());
+        probe_seq = final_r - uint32_t(keep);
+      }
+
+      Bytes booked = layout.stream();
+      if (kind != DrainProbe::DUPLICATE) booked.insert(booked.end(), fresh.begin(), fresh.end());
+      t.peer.record_sent(b, booked, env.cycle());
+      t.rxp.set_stall_chance(1.0);
+      t.inject(t.peer.frame(b, layout.base, FLAG_ACK | FLAG_PSH, layout.hole), packed());
+      for (int k = 0; k < between; k++) {
+        Bytes data = random_bytes(env, size_t(env.random(1, 40)));
+        t.peer.record_sent(d, data, env.cycle());
+        PeerSession& pd = t.peer.session(d);
+        t.inject(t.peer.frame(d, pd.snd_nxt - uint32_t(data.size()), FLAG_ACK | FLAG_PSH, data), packed());
+      }
+      t.inject(t.peer.frame(b, probe_seq, FLAG_ACK | FLAG_PSH, probe), packed());
+      env.wait_until([&] { return t.rx.idle(); }, 4000, "case on XGMII RX");
+      env.step(300);
+      t.rxp.set_stall_chance(0.0);
+
+      // The probe must end while the drain may still run: before the
+      // latest final R write of the fill, E + 5 c of interface section 12.6
+      const RxEvent* fill = nullptr;
+      const RxEvent* seen = nullptr;
+      for (size_t i = received_before; i < t.received.size(); i++) {
+        const RxEvent& event = t.received[i];
+        if (event.session == b && event.seq == layout.base && event.length == layout.hole.size()) fill = &event;
+        if (event.session == b && event.seq == probe_seq && event.length == probe.size()) seen = &event;
+      }
+      if (!fill || !seen) env.fail("fill or probe segment not seen on XGMII RX");
+      uint64_t after = seen->cycle - fill->cycle;
+      if (after > 15 + 5 * REORDER_SLOTS) out_of_range++;
+      timing.push_back(text("%s/%d: F + %llu", kind == DrainProbe::AT_FINAL_R ? "at" :
+                            kind == DrainProbe::DUPLICATE ? "dup" : "across", between, (unsigned long long)after));
+      if (kind == DrainProbe::DUPLICATE) {
+        duplicates++;
+        env.check(seen->rule == AckRule::DUPLICATE && seen->rcv_nxt == final_r,
+                  "the model did not take the copy as a duplicate at the final R");
+      }
+
+      // The fill asks for an ACK at once, and a copy for a duplicate ACK of
+      // the final R, which the fill's may be merged into (interface section
+      // 10.3.2)
+      wait_delivered(t, {b, d}, "case delivered on rxp");
+      t.run_until_quiet(100000, "case acknowledged");
+      bool acked = false;
+      for (const EngineSegment& frame : t.segments)
+        if (frame.session == b && frame.cycle > fill->cycle && frame.cycle <= fill->cycle + 400 &&
+            frame.segment.payload.empty() &&
+            (kind == DrainProbe::DUPLICATE ? frame.segment.ack == final_r : seq_ge(frame.segment.ack, final_r)))
+          acked = true;
+      if (!acked)
+        env.error(text("%s, %d segments between: no ACK of the final R within 400 cycles of the fill",
+                       probe_name(kind), between));
+      uint32_t r = t.session_register(b, TMB_SREG_RCV_NXT);
+      env.check(r == t.model.session(b).rcv_nxt,
+                text("%s, %d segments between: RCV_NXT 0x%08x, the model's 0x%08x", probe_name(kind), between, r,
+                     t.model.session(b).rcv_nxt));
+      cases++;
+    }
+  }
+
+  env.check(out_of_range == 0, text("%u probes ended after E + 5 c of their fill", out_of_range));
+  env.check(!t.receive_drops(), "receive drops counted");
+  env.check(t.stat(TMB_STAT_RX_UNACCEPTABLE) - unacceptable == duplicates,
+            text("RX_UNACCEPTABLE counted %llu for %u copies of drained slots",
+                 (unsigned long long)(t.stat(TMB_STAT_RX_UNACCEPTABLE) - unacceptable), duplicates));
+  env.check(t.stat(TMB_STAT_RX_OUT_OF_ORDER) - out_of_order == stored_sent,
+            text("RX_OUT_OF_ORDER counted %llu, %u segments stored",
+                 (unsigned long long)(t.stat(TMB_STAT_RX_OUT_OF_ORDER) - out_of_order), stored_sent));
+  uint64_t events = t.received.size() - received_before;
+  env.check(t.stat(TMB_STAT_RX_SEGMENTS) - events_before == events,
+            text("RX_SEGMENTS counted %llu, %llu session segments reached the engine",
+                 (unsigned long long)(t.stat(TMB_STAT_RX_SEGMENTS) - events_before), (unsigned long long)events));
+  runs.check(b);
+  runs.check(d);
+  runs.check_beats();
+  judge_acks(t, b);
+  judge_acks(t, d);
+  t.check_ack_rules();
+  std::string all;
+  for (const std::string& item : timing) all += (all.empty() ? "" : ", ") + item;
+  env.note("%u cases, %zu runs of B checked, probe end after the fill's end: %s", cases,
+           t.model.session(b).run_ends.size(), all.c_str());
+  t.pcap_rx.allow("tcp.analysis.lost_segment", stored_sent + cases);
+  t.pcap_rx.allow("tcp.analysis.out_of_order", stored_sent + 2 * cases);
+  t.final_checks(true);
+}
+
+// =============================================================================
+// CLOSE and RESET during a drain
+// =============================================================================
+
+namespace {
+
+constexpr int RESET_FIRST    = 40;
+constexpr int RESET_STORED   = 6;
+constexpr int OTHER_STORED   = 2;
+
+}  // namespace
+
+// Session B holds six stored segments above a hole and session C two. The
+// fill of B, the fill of C and an in-order segment of session D follow each
+// other with gaps of 5 lanes, rxp stalled. A RESET of B is written at
+// offsets of 0 to 64 cycles after the last FCS byte of B's fill, a fresh B
+// each time, in steps of 4, below the 5 cycles a drain takes for each slot
+// (section 12.5.4). A RESET closes the session, so rx_ctl CLOSE
+// reaches the receive path (interface section 10.4.6) and a drain still
+// running stops after the slot in progress (section 12.5.5). rxp must then
+// carry for B a prefix of its stream that ends at a run end, with tlast at
+// each run end; no frame of B but the RST may follow; and C and D must be
+// delivered in full with their ACKs. The offsets must put at least one stop
+// inside the drain, and a later RESET never drains fewer slots. A CLOSE
+// command moves B to FIN_WAIT_1 without rx_ctl, so at three offsets the drain
+// must complete and every byte of B arrive.
+TB_TEST(rx_drain_reset) {
+  TcpEnv t(env);
+  t.start();
+  RunWatch  runs(t);
+  const int c = 20, d = 21;
+  t.open(c, drain_setup(env, c));
+  t.open(d, drain_setup(env, d));
+  std::vector<int>  offsets;
+  for (int offset = 0; offset <= 64; offset += 4) offsets.push_back(offset);
+  std::vector<int>  closes = {0, 16, 32};
+  std::vector<std::string> figures;
+  int      inside      = 0;
+  int      last_slots  = -1;  // most slots drained so far, -1 for nothing of the fill
+  int      last_offset = 0;
+  unsigned holes_sent  = 0;
+  unsigned stored_sent = 0;
+
+  for (size_t n = 0; n < offsets.size() + closes.size(); n++) {
+    bool     reset  = n < offsets.size();
+    int      offset = reset ? offsets[n] : closes[n - offsets.size()];
+    int      b      = RESET_FIRST + int(n);
+    t.open(b, drain_setup(env, b));
+    t.run_until_quiet(100000, "quiet before the case");
+    env.step(uint64_t(t.delack_ticks) * t.tick_cycles + 500);
+
+    HoleLayout lb = store_pieces(t, b, size_t(env.random(1, 100)), RESET_STORED, 16, 200);
+    HoleLayout lc = store_pieces(t, c, size_t(env.random(1, 100)), OTHER_STORED, 16, 200);
+    holes_sent += 2;
+    stored_sent += RESET_STORED + OTHER_STORED;
+    env.step(1500);
+    env.check(t.model.session(b).held.size() == size_t(RESET_STORED) &&
+                  t.model.session(c).held.size() == size_t(OTHER_STORED),
+              "stored segments of B and C not held by the model");
+
+    // Run ends of B's stream: its fill, then each slot
+    std::vector<size_t> ends{lb.hole.size()};
+    for (const Bytes& piece : lb.pieces) ends.push_back(ends.back() + piece.size());
+
+    Bytes data = random_bytes(env, size_t(env.random(1, 100)));
+    t.peer.record_sent(b, lb.stream(), env.cycle());
+    t.peer.record_sent(c, lc.stream(), env.cycle());
+    t.peer.record_sent(d, data, env.cycle());
+    PeerSession& pd = t.peer.session(d);
+    Bytes    fill     = t.peer.frame(b, lb.base, FLAG_ACK | FLAG_PSH, lb.hole);
+    uint64_t fill_end = 0;
+    auto     chained  = t.on_rx_frame;
+    size_t   seen_at  = t.received.size();
+    t.on_rx_frame     = [&](const tmb_tb::RxSent& sent) {
+      if (chained) chained(sent);
+      if (!fill_end && sent.bytes.size() == fill.size() + 4 &&
+          std::equal(fill.begin(), fill.end(), sent.bytes.begin()))
+        fill_end = sent.end_cycle;
+    };
+    t.rxp.set_stall_chance(1.0);
+    t.inject(fill, packed());
+    t.inject(t.peer.frame(c, lc.base, FLAG_ACK | FLAG_PSH, lc.hole), packed());
+    t.inject(t.peer.frame(d, pd.snd_nxt - uint32_t(data.size()), FLAG_ACK | FLAG_PSH, data), packed());
+
+    // The command's setup cycle at the fill's last FCS byte plus the offset
+    env.wait_until([&] { return fill_end != 0; }, 400, "fill on XGMII RX");
+    while (env.cycle() < fill_end + uint64_t(offset)) env.step();
+    uint64_t rst_mark = env.cycle();
+    t.command(b, reset ? TMB_CMD_RESET : TMB_CMD_CLOSE);
+    t.on_rx_frame = chained;
+    env.step(600);
+    t.rxp.set_stall_chance(0.0);
+    wait_delivered(t, {c, d}, "C and D delivered on rxp");
+    env.step(2000);
+
+    const Bytes& got  = t.delivered(b);
+    Bytes        want = lb.stream();
+    bool         prefix = got.size() <= want.size() && std::equal(got.begin(), got.end(), want.begin());
+    int          slots  = -2;  // -1: nothing of the fill
+    if (got.empty()) slots = -1;
+    for (size_t k = 0; k < ends.size(); k++)
+      if (got.size() == ends[k]) slots = int(k);
+    std::string where = text("%s %+d cycles from the fill's last FCS byte (B = %d)", reset ? "RESET" : "CLOSE",
+                             offset, b);
+    if (!prefix || slots == -2)
+      env.error(where + text(": rxp carried %zu bytes of B, not its stream up to a run end", got.size()));
+    std::vector<size_t> run_want;
+    for (size_t k = 0; k < ends.size() && int(k) <= slots; k++) run_want.push_back(ends[k]);
+    runs.check(b, run_want);
+
+    if (reset) {
+      const EngineSegment* rst = nullptr;
+      for (const EngineSegment& frame : t.segments)
+        if (frame.session == b && frame.cycle > rst_mark && (frame.segment.flags & FLAG_RST)) {
+          rst = &frame;
+          break;
+        }
+      if (!rst) {
+        env.error(where + ": no RST");
+      } else {
+        for (const EngineSegment& frame : t.segments)
+          if (frame.session == b && frame.cycle > rst->cycle)
+            env.error(where + text(": frame with flags 0x%02x after the RST", frame.segment.flags));
+      }
+      env.check(t.state(b) == TMB_TCP_CLOSED, where + ": B not CLOSED");
+      if (slots > 0 && slots < RESET_STORED) inside++;
+      if (slots >= -1 && slots < last_slots)
+        env.error(where + text(": %d slots drained, %d with the RESET at %+d", slots, last_slots, last_offset));
+      if (slots >= -1) {
+        last_slots  = slots;
+        last_offset = offset;
+      }
+      figures.push_back(text("%+d: %d", offset, slots));
+      // B's events from the fill on are no longer the model's
+      for (size_t i = seen_at; i < t.received.size();) {
+        if (t.received[i].session == b) t.received.erase(t.received.begin() + long(i));
+        else i++;
+      }
+      t.model.close(b);
+    } else {
+      env.check(slots == RESET_STORED, where + text(": the drain stopped after %d of %d slots", slots, RESET_STORED));
+      figures.push_back(text("CLOSE %+d: %d", offset, slots));
+    }
+    t.run_until_quiet(100000, "case settled");
+    env.check(t.delivered(c) == t.model.session(c).delivered && t.delivered(d) == t.model.session(d).delivered,
+              where + ": C or D not delivered in full");
+  }
+
+  env.check(inside > 0, "no RESET stopped a drain between its first and last slot");
+  env.check(!t.receive_drops(), "receive drops counted");
+  runs.check(c);
+  runs.check(d);
+  runs.check_beats();
+  judge_acks(t, c);
+  judge_acks(t, d);
+  t.check_ack_rules();
+  std::string all;
+  for (const std::string& item : figures) all += (all.empty() ? "" : ", ") + item;
+  env.note("slots of B drained by command offset (-1: nothing of the fill): %s", all.c_str());
+  t.pcap_rx.allow("tcp.analysis.lost_segment", stored_sent + holes_sent);
+  t.pcap_rx.allow("tcp.analysis.out_of_order", stored_sent + holes_sent);
+  t.final_checks(false);
+}
+
+}  // namespace tmb_tcp_tb
