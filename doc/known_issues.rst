@@ -180,7 +180,7 @@ weakness of the design is listed below, with its reason or effect.
        measures 35, 40, 50 and 70 cycles to the /S/ of the fast
        retransmission when the fill connects 1, 2, 4 and 8 stored segments,
        and 63 and 65 cycles behind two fills that connect 4 + 4 and 1 + 7
-       (seed 1), against 32. The figure grows by 5 cycles for each stored
+       (seed 1, and 69 and 66 for c = 8 and 4 + 4 with seed 2), against 32. The figure grows by 5 cycles for each stored
        segment ahead, the cost that interface section 12.5.4 gives a
        descriptor for each stored segment it connects, and is missed even
        for one.

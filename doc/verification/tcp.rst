@@ -946,6 +946,19 @@ cycles. rx_effect_latency and tcp_rx_latency with ``+start_lane=4`` found
 the new ACK number from F + 17 and the new TSecr from F + 25 (d = 1) on
 both RTLs.
 
+The drain tests (tcp_fast_retransmit_drain, rx_drain_interleave,
+rx_drain_same_session and rx_drain_reset) were written from interface
+sections 12.5 and 12.6 and run on the current RTL. rx_drain_interleave
+passes with seeds 1 to 3, checking 150 runs and over 2,000 RCV_NXT reads
+with each of seeds 2 and 3. rx_drain_same_session passes with seeds 1 and
+2, its probes ending 12 to 50 cycles after the fill. rx_drain_reset passes
+with seeds 1 and 2. A RESET written 0 or 4 cycles after the fill's last FCS
+byte left nothing of the fill on rxp, one at 8 cycles the fill alone, and
+the slots drained then rose by one for about every 5 cycles of delay, to
+all six from 40 cycles. tcp_fast_retransmit_drain fails (section 6).
+A copy of rx_drain_interleave with each expected tlast moved by one byte
+and a 20-cycle RCV_NXT bound failed on both checks.
+
 The list runs in ``make test`` with 20,000 frames in rx_rate_64b. The
 200,000-frame run is ``make perf`` (``+frames=200000``), which took about
 eight minutes including the capture check. The figures above come from runs
