@@ -956,7 +956,7 @@ with seeds 1 and 2. A RESET written 0 or 4 cycles after the fill's last FCS
 byte left nothing of the fill on rxp, one at 8 cycles the fill alone, and
 the slots drained then rose by one for about every 5 cycles of delay, to
 all six from 40 cycles. tcp_fast_retransmit_drain fails (section 6).
-A copy of rx_drain_interleave with each expected tlast moved by one byte
+A copy of rx_drain_interleave that moved some seen tlast positions by one byte
 and a 20-cycle RCV_NXT bound failed on both checks.
 
 The list runs in ``make test`` with 20,000 frames in rx_rate_64b. The
