@@ -209,7 +209,7 @@ RetransmitDue TcpModel::acknowledge(ModelSession& session, const Segment& f) {
         session.cwnd    = (session.cwnd > acked ? session.cwnd - acked : 0) + session.mss;
         due.partial     = flight != 0;
         if (due.partial) {
-          session.owed.push_back({session.snd_una, entry});
+          session.owed.push_back({session.snd_una, entry, now});
           session.owed_at = now;
         }
         due.seq         = session.snd_una;
@@ -252,7 +252,7 @@ RetransmitDue TcpModel::acknowledge(ModelSession& session, const Segment& f) {
     session.acked_bytes = 0;
     session.recovery = true;
     session.recover  = session.snd_max;
-    session.owed.assign(1, {session.snd_una, entry});
+    session.owed.assign(1, {session.snd_una, entry, now});
     session.owed_at = now;
     due.due          = true;
     due.seq          = session.snd_una;
@@ -303,6 +303,18 @@ void TcpModel::timeout_recovery_ack(ModelSession& session, uint32_t ack, uint32_
 // retransmission starts 19 cycles later on an idle port
 constexpr uint64_t EXPIRY_ENTRY    = 81;
 constexpr uint64_t EXPIRY_TO_START = 19;
+// Largest idle span between two frames sent back to back: the 12-byte gap
+// and the alignment of /S/ to lane 0 or 4
+constexpr uint64_t BACK_TO_BACK    = 3;
+// Interface section 11.1: a retransmission's build starts no earlier than
+// the last FCS byte of the segment that raised it, and at least this many
+// cycles before its /S/
+constexpr uint64_t BUILD_TO_START  = 9;
+
+void TcpModel::note_tx_frame(uint64_t start, uint64_t end) {
+  tx_frames_.push_back({start, end});
+  while (tx_frames_.size() > 32) tx_frames_.pop_front();
+}
 
 uint64_t TcpModel::expiry_entry(uint64_t start) const {
   uint64_t lead = EXPIRY_ENTRY + EXPIRY_TO_START;
@@ -311,10 +323,29 @@ uint64_t TcpModel::expiry_entry(uint64_t start) const {
   return start - EXPIRY_TO_START;
 }
 
+uint64_t TcpModel::timeout_entry(uint64_t start) const {
+  uint64_t lead = EXPIRY_ENTRY + EXPIRY_TO_START;
+  if (tick_cycles == 0 || start < tick_zero + lead) return 0;
+  uint64_t late = (start - tick_zero - lead) % tick_cycles;
+  if (late == 0) return start - EXPIRY_TO_START;
+
+  // Walk back over the frames ahead while they ran back to back
+  uint64_t grid  = start - late;
+  uint64_t since = start;
+  for (auto it = tx_frames_.rbegin(); it != tx_frames_.rend(); ++it) {
+    if (it->first >= start) continue;
+    if (it->second + BACK_TO_BACK < since) break;
+    since = it->first;
+    if (since + tick_cycles <= grid) break;
+  }
+  if (since > grid || grid < tick_zero + lead + tick_cycles || since <= grid - tick_cycles) return 0;
+  return grid - EXPIRY_TO_START;
+}
+
 RetransmitDue TcpModel::timeout(int s, uint32_t seq, uint64_t start) {
   ModelSession& session = sessions_.at(s);
   bool          replay  = seq_lt(seq, session.snd_una);
-  uint64_t      placed  = expiry_entry(start);
+  uint64_t      placed  = timeout_entry(start);
   RetransmitDue due;
 
   // New ACKs that entered after an expiry placed on the grid follow it
@@ -422,7 +453,10 @@ bool TcpModel::classify(int s, uint32_t seq, uint64_t start, uint32_t length) {
   bool     bound  = min_timeout_cycles != 0 && at_una;
   bool     late   = bound && start >= session.rto_start + min_timeout_cycles;
   uint64_t placed = expiry_entry(start);
-  if (late && (owed.empty() || start >= session.owed_at + min_timeout_cycles)) {
+  // A request whose ACK ended too late for this frame's build did not make
+  // it, and that ACK entered after the expiry that did
+  bool     unmade = !owed.empty() && owed.front().end + BUILD_TO_START > start;
+  if (late && (owed.empty() || unmade || start >= session.owed_at + min_timeout_cycles)) {
     owed.clear();
     return true;
   }
@@ -432,7 +466,7 @@ bool TcpModel::classify(int s, uint32_t seq, uint64_t start, uint32_t length) {
     session.pieces_seen++;
     return false;
   }
-  if (!owed.empty() && seq_le(owed.front().seq, seq)) {
+  if (!owed.empty() && !unmade && seq_le(owed.front().seq, seq)) {
     // The expiry entered before the ACK that would have asked for it, which
     // then counted after the expiry's clear and asked for nothing
     if (late && placed && owed.back().entry > placed) {

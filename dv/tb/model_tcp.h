@@ -64,11 +64,13 @@ struct ModelSession {
   uint32_t pieces_end       = 0;
   uint64_t pieces_asked     = 0;
   uint64_t pieces_seen      = 0;
-  // Fast and partial-ACK retransmit requests not yet seen: start and the
-  // cycle in which the ACK that asked for it entered the pipeline
+  // Fast and partial-ACK retransmit requests not yet seen: start, the
+  // cycle in which the ACK that asked for it entered the pipeline, and the
+  // cycle of that ACK's last FCS byte on XGMII RX
   struct Owed {
     uint32_t seq;
     uint64_t entry;
+    uint64_t end;
   };
   std::deque<Owed> owed;
   // Last cycle from which the RTO ran anew: the end of a new ACK that left
@@ -150,8 +152,9 @@ class TcpModel {
   // 10.5.5). A frame on that grid places the expiry there: duplicate ACKs
   // that entered after it count after its clear of the duplicate-ACK count,
   // and new ACKs that entered after it are applied after it. A frame off
-  // the grid waited behind other frames, and the duplicate ACKs that ended
-  // within expiry_window cycles before it count after the clear.
+  // the grid waited behind other frames. It is placed by timeout_entry()
+  // when it can be, and otherwise the duplicate ACKs that ended within
+  // expiry_window cycles before it count after the clear.
   RetransmitDue timeout(int session, uint32_t seq, uint64_t start);
   uint64_t expiry_window = 0;
   // Tick grid: cycle 0 and TICK.CYCLES (interface section 10.1)
@@ -160,15 +163,24 @@ class TcpModel {
   // Entry of the expiry whose retransmission starts in `start` on an idle
   // port, or 0 when `start` is off the grid
   uint64_t expiry_entry(uint64_t start) const;
+  // As above, and for a timeout off the grid the last grid cycle before it
+  // when frames on XGMII TX ran back to back from that cycle up to its /S/
+  // and began after the grid cycle before, so that it waited behind them
+  // alone. Only a frame already taken as a timeout is placed so.
+  uint64_t timeout_entry(uint64_t start) const;
+  // Every frame on XGMII TX, /S/ and last cycle, for the placement above
+  void note_tx_frame(uint64_t start, uint64_t end);
   // End cycle of the segment passed to acknowledged(), and its entry into
   // the pipeline (F + 17 + d of interface section 12.6)
   uint64_t now   = 0;
   uint64_t entry = 0;
   // A retransmission with its /S/ in cycle `start`, seen on the wire, is a
   // timeout's unless an owed request of a third duplicate ACK or partial
-  // ACK explains it. A request held while the channel is busy is formed
-  // again from the mirror (interface section 10.4.4), so the oldest owed
-  // request that starts at or below the frame is taken. With
+  // ACK explains it. An owed request whose ACK ended less than 9 cycles
+  // before `start` does not (interface section 11.1). A request held while
+  // the channel is busy is formed again from the mirror (interface section
+  // 10.4.4), so the oldest owed request that starts at or below the frame
+  // is taken. With
   // min_timeout_cycles set, a frame at snd_una that starts sooner than that
   // after rto_start can't be a timeout, because every RTO is at least
   // RTO_MIN, and owed requests are dropped once both the RTO start and the
@@ -182,7 +194,7 @@ class TcpModel {
   bool     retransmission_is_timeout(int session, uint32_t seq, uint64_t start, uint32_t length = 0);
   uint64_t min_timeout_cycles = 0;
   uint64_t retransmissions_by_rto_bound = 0;  // explained by no owed request
-  uint64_t expiries_placed = 0;               // timeouts placed on the grid by the order rule
+  uint64_t expiries_placed = 0;               // timeouts placed ahead of an ACK by the order rule
 
  private:
   RetransmitDue acknowledge(ModelSession& session, const Segment& segment);
@@ -193,6 +205,7 @@ class TcpModel {
 
   int                          reorder_slots_;
   uint32_t                     slot_bytes_;
+  std::deque<std::pair<uint64_t, uint64_t>> tx_frames_;
   std::map<int, ModelSession>  sessions_;
 };
 

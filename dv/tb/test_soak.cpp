@@ -266,6 +266,13 @@ Soak::Soak(TbEnv& environment)
 
   env_.set_watchdog(uint64_t(env_.plusarg_int("watchdog", int64_t(run_cycles_ + DRAIN_WATCHDOG))));
   t_.enable_orders();
+  // Every frame on XGMII TX, aborted orders too, so that a timeout off the
+  // expiry grid can be placed behind the frames it waited for
+  std::function<void(const tmb_tb::TxFrame&)> wire = t_.tx.on_frame;
+  t_.tx.on_frame = [this, wire](const tmb_tb::TxFrame& frame) {
+    t_.model.note_tx_frame(frame.start_cycle, frame.end_cycle);
+    if (wire) wire(frame);
+  };
   known_issues_ = env_.plusarg_int("known_issues", 0) != 0;
   rxp_stall_    = env_.plusarg_int("rxp_stall", 0) != 0;
   t_.orders->slip = true;
@@ -1521,7 +1528,7 @@ void Soak::final_checks() {
               (unsigned long long)t_.stat(TMB_STAT_RETX_TIMEOUT), (unsigned long long)t_.stat(TMB_STAT_RETX_FRAMES));
   std::printf("soak: retransmissions taken as requests by the RTO_MIN bound alone %llu\n",
               (unsigned long long)t_.model.retransmissions_by_rto_bound);
-  std::printf("soak: timeouts placed on the expiry grid by the order of expiry and ACKs %llu\n",
+  std::printf("soak: timeouts placed ahead of an ACK, on the expiry grid or behind frames, %llu\n",
               (unsigned long long)t_.model.expiries_placed);
   uint64_t pieces_asked = 0, pieces_seen = 0;
   for (int s = 0; s < SESSIONS; s++)
