@@ -34,14 +34,24 @@ weakness of the design is listed below, with its reason or effect.
      - Reason or effect
    * - Failing run
      - Long soak seed 107 (``make perf``)
-     - Order tag 246 of session 4 is refused WINDOW in cycle 615,168 where the
-       soak's model accepts it, and the model finds no credit change or
-       retransmission that explains it. RETX_TIMEOUT counts 66 expiries and
-       RETX_FRAMES 84 frames with 17 fast retransmits. The same failure was
-       seen at seed 132 on an earlier merge and analysed there as an expiry
-       whose held request was dropped when an ACK left flight 0, which
-       interface sections 10.4.4 and 11.1 allow, while the model takes no
-       expiry that leaves no frame. Seed 107 was not analysed.
+     - Failed on the soak's model, which is fixed, and not on the design.
+       The retransmission of session 4 from SND_UNA (420 bytes) started in
+       cycle 607,987, the cycle in which the third duplicate ACK ended on
+       XGMII RX, and the model took it as that ACK's fast retransmit. A
+       retransmission starts at least 9 cycles after the segment that raises
+       it (interface section 11.1), so it was the frame of an RTO expiry,
+       which entered the pipeline by cycle 607,968 (section 10.5.5) and
+       waited behind two frames on XGMII TX. The expiry cleared the
+       duplicate count before the third duplicate ACK entered and set cwnd
+       to one SMSS of 612 bytes (section 10.4.3), so the request of order
+       tag 246 in cycle 612,140, with 548 bytes in flight, was refused
+       WINDOW as section 3.2 requires. The model found no retransmission for
+       it by cycle 615,168. CREDIT then read 904, the 612 bytes grown by the
+       420 acknowledged in slow start, less 128 in flight. With the fix
+       (``doc/verification/soak.rst`` section 1.4) seed 107 passes with a
+       drain of 26,044 cycles, and seeds 101 to 124 pass 24 of 24 with a
+       longest drain of 566,184 cycles, with the model of 131559b on the RTL
+       of 7ec5430
    * - Weakness of the tests
      - The receive path is queued by stored segments only
      - rx_effect_load checks every effect against the bound E_j of interface

@@ -42,7 +42,10 @@ any outcome inside a window. The windows are listed below.
      - 128 cycles before the retransmission's /S/
      - Interface section 10.5.5 gives the cycle of an expiry and of its
        retransmission on an idle link only, so a retransmission off that
-       grid is placed by this window (118 cycles seen)
+       grid is placed by this window (118 cycles seen). A timeout that
+       followed frames sent back to back from the last grid cycle, which
+       began after the grid cycle of the tick before, is placed on that
+       grid cycle instead
    * - RX_INGRESS_DROP pulse after a segment
      - 64 cycles after its last FCS byte
      - No cycle from a segment's /T/ to its drop pulse is specified
@@ -66,10 +69,13 @@ The limits of the model that remain are listed below with their effect.
      - The model follows one reading, ordering an expiry and an ACK of one
        session by their cycles of entry into the TCB pipeline (interface
        section 10.5.5). It places an expiry exactly only when its
-       retransmission starts on the grid of cycle 100 of a tick. A
-       retransmission of a request that lands on that grid by chance (one
-       cycle in TICK.CYCLES) with its ACK entered less than 19 cycles before
-       it is taken as the expiry's.
+       retransmission starts on the grid of cycle 100 of a tick, or when
+       it is taken as a timeout behind frames sent back to back from that
+       cycle. Behind frames, an expiry that entered after c(T) + 81, held in
+       tmb_timer or behind another event of its session, is still placed in
+       c(T) + 81. A retransmission of a request that lands on that grid by
+       chance (one cycle in TICK.CYCLES) with its ACK entered less than 19
+       cycles before it is taken as the expiry's.
    * - Ingress drops not placed
      - A drop among several segments that ended within the 64-cycle window
        is placed only when the drops equal the segments with payload.
@@ -95,8 +101,10 @@ The limits of the model that remain are listed below with their effect.
      - The model learns an RTO expiry only from its retransmission, or from
        a WINDOW answer within 3,000 cycles of one. An expiry whose request
        or frame is dropped (interface sections 10.4.4 and 11.1) leaves the
-       model's cwnd too high, and a later WINDOW answer fails the soak (long
-       soak seed 132, ``doc/known_issues.rst``).
+       model's cwnd too high, and a later WINDOW answer fails the soak. A
+       failure of long soak seed 132 on an earlier merge was read so. That
+       seed passes on 7ec5430 with the model of ``doc/verification/soak.rst``
+       section 1.4, so the reading was not confirmed.
    * - Pieces of timeout recovery
      - The model takes the range that the ACKs since the expiry asked for
        from its own snd_una, cwnd and send window, and does not follow the

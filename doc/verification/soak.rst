@@ -335,9 +335,11 @@ classified by the rules below, in order.
      - Taken as
    * - Starts at or above SND_UNA, at least 59 ticks (RTO_MIN less one tick,
        because ticks are counted whole) after the last RTO restart, with no
-       kept request or with the ACK of the newest one at least as far back
+       kept request, with the ACK of the newest one at least as far back, or
+       with the ACK of the oldest one ended less than 9 cycles before its /S/
      - A timeout. The kept requests are dropped
-   * - Starts at or above the oldest kept request
+   * - Starts at or above the oldest kept request, whose ACK ended at least
+       9 cycles before its /S/
      - That request
    * - Starts at or above SND_UNA, sooner than 59 ticks after the last RTO
        restart
@@ -345,6 +347,13 @@ classified by the rules below, in order.
        summary
    * - Any other
      - A timeout
+
+Interface section 11.1 starts the build of a retransmission no earlier
+than the last FCS byte of the segment that raises it, and at least 9 cycles
+before its /S/, so a frame that starts sooner after an ACK was not asked
+for by that ACK. The ACK entered the pipeline after the expiry whose frame
+it is, so a third duplicate ACK counted as the first of a new series
+(interface section 10.5.5).
 
 The last RTO restart is the end on XGMII RX of a new ACK that leaves data
 outstanding, or the /S/ of data sent with nothing outstanding (interface
@@ -388,18 +397,25 @@ tcp_rto_dupack_order checks the order and the bound on an idle port.
      - Duplicate ACKs that entered after the placed expiry count after its
        clear
 
-A retransmission off the grid waited behind other frames, and the soak
-does not count that wait, so it is taken by the first table, and the
-duplicate ACKs that ended within 128 cycles before its /S/ count after the
-clear (the engine was seen to count one that ended 118 cycles before).
-The number of timeouts placed on the grid is printed at the end of the run.
+A retransmission off the grid waited behind other frames and is taken by
+the first table. When that table takes it as a timeout, and the frames on
+XGMII TX ran back to back (at most 3 idle cycles between them) from the last
+grid cycle c(T) + 100 before its /S/ up to that /S/, and began after
+c(T) - 28 (the grid cycle of the tick before), it waited for those frames
+alone. Its expiry is then placed in c(T) + 81, and the ACKs are ordered
+against it as in the table above. A fast retransmit can wait behind frames
+as well, so this placement never turns a kept request into a timeout. For
+any other timeout off the grid, the duplicate ACKs that ended within 128
+cycles before its /S/ count after the clear (the engine was seen to count
+one that ended 118 cycles before). The number of timeouts placed ahead of
+an ACK is printed at the end of the run.
 
 The model still can't follow a request whose frame is held for 59 ticks or
 more, for example behind a long pause of its priority, which is taken as a
-timeout, nor, off the grid, an expiry next to a third duplicate ACK. A
-retransmission of a request that lands on the grid by chance (one cycle in
-TICK.CYCLES) and whose ACK entered less than 19 cycles before it is taken as
-the expiry's.
+timeout, nor, off the grid and not behind frames, an expiry next to a third
+duplicate ACK. A retransmission of a request that lands on the grid by
+chance (one cycle in TICK.CYCLES) and whose ACK entered less than 19 cycles
+before it is taken as the expiry's.
 
 1.5 Runs
 --------
@@ -621,10 +637,29 @@ of the top-level list not run with them.
    * - Long soak seeds 132, 133 and 149 (``scripts/run_soak.sh``, 1,000,000
        cycles, ``+known_issues=1``) after the merge
      - 133 and 149 pass. Seed 132 fails on an admission WINDOW of session
-       57 that the model takes for no expiry (``doc/known_issues.rst``)
+       57 that the model takes for no expiry (it passes on 7ec5430, below)
      - Drains of 7,724 (133), 5,320,157 (149, 7,734,269 before timeout
        recovery) and 38,121 (132, after its stimulus stopped)
      - About 10 minutes for 132 and 133 together, 20 minutes for 149
+   * - Long soak seed 107 (1,000,000 cycles, ``+known_issues=1``) with the
+       9-cycle rule of section 1.4 and the placement behind frames, on
+       7ec5430
+     - Pass. Before, the model took the expiry's retransmission of session 4
+       that started in cycle 607,987 as the fast retransmit of the third
+       duplicate ACK that ended in that cycle, and failed on a WINDOW answer
+       (``doc/known_issues.rst``)
+     - 1,145,193, drain 26,044
+     - 59 s
+   * - Seeds 101 to 124 (``scripts/run_soak.sh``, ``SOAK_JOBS=2``), as above
+     - 24 of 24 pass, longest drain 566,184 cycles (seed 124). Seed 132
+       also passes, with a drain of 25,131 cycles
+     - 1,126,000 to 1,685,404
+     - 12 minutes for the 24 seeds, two at a time
+   * - tcp_soak 1, 2, 3, 11, 12, 13 and 202 with ``+rxp_stall=1`` (``make
+       test``), as above
+     - 7 of 7 pass, with drains of 7,825 to 29,841 cycles
+     - 376,702 to 399,209
+     - 4.4 minutes with the TCP test plan's list, two at a time
 
 2 Busy target
 =============
