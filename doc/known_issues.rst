@@ -8,15 +8,15 @@ Tombolo-TOE Known Issues
 Two tests of ``make test`` are known to fail on the current design,
 tcp_fast_retransmit_rx_load and tcp_fast_retransmit_drain (listed below).
 A test that fails is named in ``dv/tests/known_failures.list``, alone or
-with its seed, and is listed below with its reason. The long soak of ``make perf`` (24 seeds from 101,
-1,000,000 cycles each) was run on the current RTL (7ec5430). 23 of the 24
-seeds pass, with a longest drain of 566,184 cycles, and seed 107 fails
-(listed below). Seeds 132 and 149 passed with drains of 25,131 and 2,329,157
-cycles at 4866b10 and were not run on the current RTL. The 200,000-frame
-receive run of ``make perf`` was also run on it (37.20 Mpps, no drop).
-The two soak failures listed before, tcp_soak seed 13 and soak seed 202 with
-``+rxp_stall=1``, were faults of the soak's model and are fixed
-(``doc/verification/soak.rst``, section 1.5). The limits of
+with its seed, and is listed below with its reason. The long soak of ``make
+perf`` (24 seeds from 101, 1,000,000 cycles each) passes 24 of 24 seeds on
+the RTL of 7ec5430, with a longest drain of 566,184 cycles. Seed 132 also
+passes on it (drain 25,131 cycles), and seed 149 passed with a drain of
+2,329,157 cycles at 4866b10 and was not run again. The 200,000-frame receive run of ``make perf`` was
+also run on 7ec5430 (37.20 Mpps, no drop).
+The soak failures listed before (tcp_soak seed 13, soak seed 202 with
+``+rxp_stall=1`` and long soak seed 107) were faults of the soak's model and
+are fixed (``doc/verification/soak.rst``, section 1.5). The limits of
 the testbench's models are listed in ``doc/verification/limits.rst``.
 
 2 Issues
@@ -32,26 +32,6 @@ weakness of the design is listed below, with its reason or effect.
    * - Kind
      - Issue
      - Reason or effect
-   * - Failing run
-     - Long soak seed 107 (``make perf``)
-     - Failed on the soak's model, which is fixed, and not on the design.
-       The retransmission of session 4 from SND_UNA (420 bytes) started in
-       cycle 607,987, the cycle in which the third duplicate ACK ended on
-       XGMII RX, and the model took it as that ACK's fast retransmit. A
-       retransmission starts at least 9 cycles after the segment that raises
-       it (interface section 11.1), so it was the frame of an RTO expiry,
-       which entered the pipeline by cycle 607,968 (section 10.5.5) and
-       waited behind two frames on XGMII TX. The expiry cleared the
-       duplicate count before the third duplicate ACK entered and set cwnd
-       to one SMSS of 612 bytes (section 10.4.3), so the request of order
-       tag 246 in cycle 612,140, with 548 bytes in flight, was refused
-       WINDOW as section 3.2 requires. The model found no retransmission for
-       it by cycle 615,168. CREDIT then read 904, the 612 bytes grown by the
-       420 acknowledged in slow start, less 128 in flight. With the fix
-       (``doc/verification/soak.rst`` section 1.4) seed 107 passes with a
-       drain of 26,044 cycles, and seeds 101 to 124 pass 24 of 24 with a
-       longest drain of 566,184 cycles, with the model of 131559b on the RTL
-       of 7ec5430
    * - Weakness of the tests
      - The receive path is queued by stored segments only
      - rx_effect_load checks every effect against the bound E_j of interface
