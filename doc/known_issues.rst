@@ -42,16 +42,16 @@ weakness of the design is listed below, with its reason or effect.
        bounds set by the queue. The 8-deep descriptor queue of the bound's
        totals is not reached.
    * - Missed target
-     - tmb_spec_tx misses setup by 1,297.6 ps
-     - Whole unit at cd2430f, the order path pipelined again (``make
-       synth-unit UNIT=tmb_spec_tx``, TNS -825,524.6 ps, was -1,576.0 ps and
-       -2,268,401.7 ps at 6187f79, ``doc/timing.rst`` sections 7.2 and 7.3).
-       The pause and admission paths now pass, and the direct commit path
-       fails by 269.3 ps. The worst path is the bind of the sequence number
-       into the registered output beat (-1,297.6 ps), then the field port
-       into the field registers (-644.6 ps). This is the first attempt on
-       the new pipeline. The fix of the pause rule of a new order offer
-       (6886df3) was made after the run.
+     - tmb_spec_tx misses setup by 838.6 ps
+     - Whole unit on the RTL of 7ec5430 (``make synth-unit
+       UNIT=tmb_spec_tx``, TNS -810,393.7 ps, ``doc/timing.rst`` sections
+       7.2 and 7.3). The field port ``ord_fld`` through the tag compare into
+       the pending field registers fails by 838.6 ps, the commit write-back
+       into the per-session window and reservation sums by 520.6 ps, and the
+       registered configuration to ``spec_valid`` by 443.1 ps. The bind of
+       the sequence number, the worst path on cd2430f (-1,297.6 ps), no
+       longer fails. Because the unit fails timing at placement, it was not
+       laid out.
    * - Not measured
      - Unit figures of the earlier macro halo
      - Macros are now placed with a halo of 5 um (``doc/timing.rst`` section

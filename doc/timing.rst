@@ -367,9 +367,9 @@ a pass of ``make pnr`` on the current RTL.
      - Not laid out
      - No
    * - tmb_spec_tx
-     - 6187f79
-     - cd2430f
-     - Not laid out
+     - 7ec5430
+     - 7ec5430
+     - Not laid out, unit timing fails
      - No
    * - tmb_tcp_state
      - a30a5dc
@@ -474,10 +474,10 @@ replies, which is not related to the tables.
    * - tmb_spec_tx
      - 281,670
      - 51,016.3
-     - 174,647
-     - 39,944.3
+     - 182,477
+     - 40,975.5
      - 10
-     - 6187f79
+     - 7ec5430
    * - tmb_tcp_state
      - 318,846
      - 42,702.7
@@ -495,8 +495,8 @@ replies, which is not related to the tables.
    * - Sum
      - 1,129,505
      - 263,302
-     - 697,076
-     - 219,155.6
+     - 704,906
+     - 220,186.8
      - 94
      -
 
@@ -613,18 +613,19 @@ UNIT=u`` at full size. The cell count is the count after ``repair_design``.
      - none
      - 39738c6
    * - tmb_spec_tx
-     - 202,318
-     - -1,297.6
-     - -825,524.6
-     - -1,297.6
-     - -644.6
-     - -528.1
-     - -269.3
-     - cd2430f, the order path pipelined again (architecture document sections 2 to 6)
+     - 206,529
+     - -838.6
+     - -810,393.7
+     - -153.6
+     - -838.6
+     - -443.1
+     - -213.9
+     - 7ec5430
 
 Every run wrote its timing model after the summary, 30 seconds to 6
 minutes later in the three largest units. The whole runs of tmb_spec_tx took
-77 to 92 minutes and those of tmb_tcp_state and tmb_retx_buf 35 to 88
+77 to 92 minutes on earlier RTL and 40 minutes on one core on 7ec5430, with a
+peak of 1.8 GB, and those of tmb_tcp_state and tmb_retx_buf 35 to 88
 minutes on a shared build machine. The run of tmb_retx_buf on 39738c6 took
 20 minutes, with a peak of 1.2 GB in the resizer step. Its worst path runs
 from ``req_valid`` through the accept of the builder and its buffer tree
@@ -719,55 +720,52 @@ adds a cycle to a figure of the README.
      - Formed for every load source ahead of the pick, which is one flat
        AND-OR (6187f79)
 
-The whole-unit run of tmb_spec_tx on cd2430f was read path by path with
-OpenSTA on its placed database. ``pause_prio`` now reaches its input
-register with +907.0 ps, and the template request port reaches the RAM
-enables with +26.3 ps, so the pause and admission paths of the earlier
-runs pass. The paths that still fail are listed below with their best
-figure.
+The whole-unit run of tmb_spec_tx on cd2430f failed by 1,297.6 ps, worst
+on the bind of the next sequence number into the registered output beat.
+The run on 7ec5430 was read by endpoint group with OpenSTA on its placed
+database. It has 4,101 failing endpoints, 4,086 of them reached from input
+ports, and the bind path is no longer among them. The groups that fail are
+listed below, each with its worst slack and logic depth.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 44 10 30
+   :widths: 16 54 12 18
 
    * - Unit
      - Path
      - Slack (ps)
-     - State
+     - Depth
    * - tmb_spec_tx
-     - Builder's context register (``bind_ctx``, about 30 buffers of fanout)
-       through the session compare of the contexts and the 64:1 select of
-       the next sequence number into beat 4 of the registered output beat
-       ``spec_beat``
-     - -1,297.6
-     - The sequence number is bound in the cycle that builds beat 4, and the
-       output beat is now a register loaded a cycle ahead of its transfer, so
-       the bind select, formed in S+3 before, now ends in a flop of the same
-       cycle. A per-context copy of the next sequence number, as the header
-       fields have, would make the bind a 4:1 select of registers
+     - ``ord_fld`` through the tag compare into the pending field registers
+       (``pend_value_q``, ``pend_bytes_q``, ``pend_swap_q``), the arrival
+       flags and the field registers ``fld_value``
+     - -838.6 to -412.8
+     - 30 to 22
    * - tmb_spec_tx
-     - ``ord_fld`` through the tag compare into the pending field register
-       and the field registers (``pend_value_q``, ``fld_value``)
-     - -644.6
-     - The field port still meets the compare of its tag against every
-       context and the byte enables of the field map within the input budget
+     - ``commit_wb`` into the window and reservation sums of every session
+       (``avail_win_q``, ``win_neg``, ``reserved_q``, ``avail_ring_q``)
+     - -520.6 to -256.7
+     - 27 to 23
    * - tmb_spec_tx
-     - ``spec_desc`` register to its output port, and the context template
-       register through the withdrawal terms to ``spec_abort``
-     - -528.1, -290.4
-     - Not read further. Both leave a register, so the loss is in fanout and
-       wiring after it
+     - The registered configuration ``glb_q`` to ``spec_valid`` and
+       ``spec_abort``, and the context template register to ``spec_abort``
+     - -443.1 to -236.3
+     - 20 to 15
    * - tmb_spec_tx
-     - ``commit_wb`` into ``reserved_q``
-     - -405.6
-     - The write-back's length and session compare reach the four sums of
-       every session's reservation
+     - ``ord_fld_tvalid`` into the output beat, ``ord_req_tvalid`` into the
+       admission select and the template RAM enables, and ``spec_ready``
+       into the builder's stage register
+     - -293.0 to -24.6
+     - 20 to 15
    * - tmb_spec_tx
-     - ``ord_dec`` through the tag compare to ``spec_commit``, with the input
-       delay of 20% of section 2
-     - -269.3
-     - The direct commit term. It was -1,576.0 with the abort candidates of
-       the late field and the pending terms on the same path
+     - ``ord_dec`` through the tag compare to ``spec_commit``
+     - -213.9
+     - 9
+   * - tmb_spec_tx
+     - Descriptor register ``spec_desc`` through the builder into the output
+       beat ``spec_beat``
+     - -153.6
+     - 50
 
 7.4 Paths between units
 -----------------------
