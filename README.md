@@ -152,9 +152,9 @@ their current RTL.
 | tmb_tcp_rx | 61,030 / 54,548 | 13,252.7 / 12,971.0 | +249.6 ps | 8 sessions | +367.5 / +709.7 ps | +36.3 / +14.8 ps | f8d085d, layout 32ae2fb |
 | tmb_host | 123,070 / 55,559 | 18,012.7 / 11,015.8 | +150.5 ps | not laid out | | | f8d085d |
 | tmb_retx_buf | 213,688 / 108,148 | 114,591.1 / 102,291.4 | +49.5 ps | not laid out | | | 39738c6 |
-| tmb_spec_tx | 281,670 / 174,647 | 51,016.3 / 39,944.3 | -1,297.6 ps | not laid out | | | 6187f79, setup WNS cd2430f |
+| tmb_spec_tx | 281,670 / 182,477 | 51,016.3 / 40,975.5 | -838.6 ps | not laid out, unit timing fails | | | 7ec5430 |
 | tmb_tcp_state | 318,846 / 134,908 | 42,702.7 / 24,933.1 | +93.2 ps | 8 sessions, stopped in detailed routing | | | a30a5dc, layout 7ec5430 |
-| Sum with the top-level glue | 1,129,505 / 697,076 | 263,302 / 219,155.6 | -999.8 ps between units | | | | glue f685416 |
+| Sum with the top-level glue | 1,129,505 / 704,906 | 263,302 / 220,186.8 | -999.8 ps between units | | | | glue f685416 |
 
 tmb_ctl_proto grew after 85236bc with the IP options of its echo replies.
 The paths between units are timed with the timing model of every unit
