@@ -3830,8 +3830,10 @@ SL = payload_len + FIN. A segment is acceptable when:
 12.5.2 Segment events
 ~~~~~~~~~~~~~~~~~~~~~
 
-Every descriptor produces exactly one ``seg`` event, in descriptor order.
-The event carries the descriptor's fields with ``accepted``, ``fin_take``
+Every descriptor produces exactly one ``seg`` event. The events of one
+session leave in descriptor order. An event whose segment removes stored
+segments (section 12.5.3) can be passed by events of other sessions, and no
+other event is passed. The event carries the descriptor's fields with ``accepted``, ``fin_take``
 and ``ack_req`` chosen by the first row below that applies, where state is
 ``mirror[s].state`` when the descriptor is taken.
 
@@ -3934,7 +3936,11 @@ largest end among them when that is above R. This repeats until no stored
 segment starts at or below R. The ``seg`` event of the segment that caused
 the advance is presented only after R has its final value, so
 ``rx_mirror[s].rcv_nxt`` seen with an event already includes every connected
-slot. A slot becomes free again once its bytes have been delivered, which can
+slot. R is written to ``rx_mirror`` once for the segment's own bytes and
+once more for each stored segment that extends it. A descriptor of the
+session that is taken while its stored segments are removed waits until the
+event has been transferred, and is then judged against the final R. A slot
+becomes free again once its bytes have been delivered, which can
 be later than the event when ``rxp`` is stalled.
 
 Once the FIN is taken, no stored segment connects. The event that takes the
@@ -3953,10 +3959,13 @@ sequence number of the beat, ``tkeep`` is contiguous from lane 0 and all ones
 except on a beat with ``tlast``, ``tlast`` ends each delivered run (one
 segment's new bytes or one drained slot), and ``tuser`` is the session.
 Stalling ``rxp`` stalls only the payload mover. Segment events continue at
-one descriptor per 6 cycles (measured by tb_tcp_rx, ``make test``), and a
-descriptor whose segment connects stored segments takes 5 cycles more for
-each of them, while the mover holds up to 32 payload descriptors and 8
-drains.
+one descriptor per 6 cycles (measured by tb_tcp_rx, ``make test``), also
+when a descriptor's segment connects stored segments, while the mover holds
+up to 32 payload descriptors and 8 drains. The stored segments are removed
+beside the descriptors of other sessions, one in every 3 or 4 cycles, and
+one session's removal runs at a time. A second segment that connects stored
+segments while a removal runs holds the descriptors behind it until the
+first removal's event has been transferred.
 
 12.5.5 Control changes
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -3967,9 +3976,11 @@ the cycle after that. OPEN sets R of the session to ``rx_ctl.rcv_nxt``, clears
 ``fin_rcvd`` and discards the session's stored segments. CLOSE clears
 ``fin_rcvd`` and discards the stored segments, and R keeps its value in the
 apply cycle. A drain of stored segments still running in the apply cycle of
-a CLOSE stops after the slot in progress, with R at the end of the last slot
-drained. A descriptor of the same session taken in the apply cycle is judged
-against the new state. One taken in the four cycles before the apply cycle
+a CLOSE or OPEN stops after the slot in progress, with R at the end of the
+last slot drained, and its event is then sent. A descriptor of the same
+session taken in the apply cycle is judged against the new state, and so is
+one that waits in the apply cycle for the event of its session's drain
+(section 12.5.3). One taken in the four cycles before the apply cycle
 still produces its event, but changes no state, counts no RX_PAYLOAD_DROP or
 RX_OUT_OF_ORDER, and its payload is discarded. One taken earlier is complete
 and its changes stand until the change overwrites them.
@@ -4040,21 +4051,37 @@ Outside these conditions the effects come later, and the rule below bounds
 them under any load. The session segments that are given a descriptor
 (section 12.3.3) are numbered j = 1, 2, ... in the order of their last FCS
 bytes. F_j and d_j are F and d of segment j, and c_j is the number of stored
-segments that segment j removes when R advances (section 12.5.3). The bound
-E_j is defined by
+segments that segment j removes when R advances (section 12.5.3). For a
+segment with c_j > 0, G_j is the cycle in which its removal starts, D_j the
+cycle of its last ``rx_mirror`` write and X_j the latest cycle of its
+transfer on ``seg``. p(j) is the last segment before j with c > 0, and q(j)
+the last segment before j of the same session with c > 0 (X is 0 when there
+is none). The bound E_j is defined by the lines below, where the term
+G_(j-1) + 5 counts only when c_(j-1) > 0.
 
 .. code-block:: text
 
    E_1 = F_1 + 15 + d_1
-   E_j = max(F_j + 15 + d_j, E_(j-1) + 7 + 5 c_(j-1))
+   E_j = max(F_j + 15 + d_j, E_(j-1) + 7, G_(j-1) + 5, X_q(j) + 4)
+   G_j = max(E_j + 1, X_p(j) + 1)                  when c_j > 0
+   D_j = G_j + 4 c_j,  X_j = D_j + 4               when c_j > 0
+   D_j = E_j                                       when c_j = 0
 
 Each descriptor ahead of a segment costs at most 7 cycles. Six of them are
 the header stage of tmb_tcp_rx, and the seventh covers a ``seg`` transfer
 that tmb_tcp_state holds while an event of the same session is in its
-pipeline. Each stored segment that a descriptor removes costs 5 cycles more.
-A verifier that cannot tell whether a segment was dropped at ingress may
-number it too, because an extra segment only raises the bounds that follow.
-The effects of segment j come no later than the cycles listed below.
+pipeline. A segment that removes stored segments leaves the header stage in
+its sixth cycle (G_j + 5 = E_j + 6) when no earlier removal is in progress,
+and otherwise once the earlier removal's event has been transferred. Each
+stored segment costs the removal 3 cycles, and 4 when its write meets the
+write of a later descriptor. The transfer of the removal's event waits for at
+most one event of another session and one cycle that tmb_tcp_state holds it.
+A descriptor of the same session waits until that transfer and then takes 4
+cycles to its own write. A verifier that cannot tell whether a segment was
+dropped at ingress may number it too, because an extra segment only raises
+the bounds that follow. The effects of segment j come no later than the
+cycles listed below, where T_j is E_j + 1 when c_j = 0 and D_j + 2 when
+c_j > 0.
 
 .. list-table::
    :header-rows: 1
@@ -4065,28 +4092,24 @@ The effects of segment j come no later than the cycles listed below.
      - E_j
    * - ``rx_mirror`` write of the final R, after the stored segments that
        it removes
-     - E_j + 5 c_j
-   * - Transfer on ``seg``
-     - E_j + 1 + 5 c_j
+     - D_j
+   * - Transfer on ``seg``, when tmb_tcp_state takes every event at once
+     - T_j
    * - First order frame offered with the final R as acknowledgment number
-     - E_j + 1 + 5 c_j
+     - D_j + 1
    * - Entry into the TCB pipeline
-     - E_j + 8 + 5 c_j
+     - T_j + 7
    * - ``mirror_wr`` of snd_una, the window, both credits and ts_recent
-     - E_j + 14 + 5 c_j
+     - T_j + 13
    * - First order frame offered with the new TSecr
-     - E_j + 15 + 5 c_j
+     - T_j + 14
    * - First order request that sees the new credits
-     - E_j + 16 + 5 c_j
+     - T_j + 15
 
-Unrolled, E_j is the largest of F_i + 15 + d_i + 7 (j - i) + 5 (c_i + ... +
-c_(j-1)) over every i <= j. Because a segment that finds 8 descriptors
-queued is dropped, at most 8 descriptors are ahead of a segment in
-tmb_tcp_rx when it is queued, and they remove at most 14 stored segments
-between them. The ``rx_mirror`` write for a segment's own bytes therefore
-comes no later than F + 147 + d and the write of its final R no later than
-F + 187 + d, whatever the load. These bounds are derived from the design.
-``make test`` measures only the figures of the first table.
+These bounds are derived from the design. ``make test`` measures only the
+figures of the first table, and tcp_fast_retransmit_rx_load the fast
+retransmission behind a segment that removes seven stored segments of
+another session.
 
 12.7 Reset
 ----------

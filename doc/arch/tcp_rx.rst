@@ -8,17 +8,23 @@ tmb_tcp_rx Microarchitecture
 tmb_tcp_rx owns the receive sequence space. A header stage judges every
 descriptor from tmb_rx_parse against rcv_nxt and the advertised window,
 updates rcv_nxt and the reorder slot table, and sends one segment event to
-tmb_tcp_state. It queues the payload work for a separate mover, which copies
-bytes from the ingress buffer to ``rxp`` or into the reorder buffer and
-drains stored slots. Host backpressure on ``rxp`` stalls only the mover. The
-rules seen at the ports are in the receive path rules (section 4 and 5).
+tmb_tcp_state. When a segment's bytes reach stored segments of its session,
+the header stage hands the event to a drain sequencer, which removes the
+connected slots one at a time and advances rcv_nxt while the header stage
+goes on with the next descriptor. Both queue payload work for a separate
+mover, which copies bytes from the ingress buffer to ``rxp`` or into the
+reorder buffer and drains stored slots. Host backpressure on ``rxp`` stalls
+only the mover. The rules seen at the ports are in the receive path rules
+(section 4 and 5).
 
 The dataflow is shown below.
 
 ::
 
-   rxd --> header stage H1..H4 --> seg (held while slots drain)
-   rx_ctl --> control register  |   (H3 decision in tmb_tcp_rx_decide)
+   rxd --> header stage H1..H4 --> event register --+--> seg
+   rx_ctl --> control register  |        | hand-off   |
+             |                  |        v            |
+             |                  |   drain sequencer --+ (held event)
              |   rcv_nxt, fin_rcvd (64 x flops) --> rxm_wr (2 lanes), rxm_rd
              |   slot table (8 x flops)
              +--> mover queue (40) --> mover --> rxp skid --> rxp
@@ -34,9 +40,12 @@ The sub-modules are listed below.
      - Function
    * - tmb_tcp_rx_hdr
      - Event issue, four-stage header pipeline, control register, slot
-       table, segment register, statistics
+       table, event and held event registers, write lane and command
+       arbitration, statistics
    * - tmb_tcp_rx_decide
-     - Decision of H3 for a descriptor or a slot check
+     - Decision of H3 for a descriptor
+   * - tmb_tcp_rx_drain
+     - Drain sequencer: compare, select and step for one session at a time
    * - tmb_tcp_rx_table
      - rcv_nxt and fin_rcvd table with two write lanes, two read ports
        addressed by registered session lines and the APB read port
@@ -44,7 +53,7 @@ The sub-modules are listed below.
      - Command queue, ingress and reorder reads, byte packer, slot copies,
        ingress frees
    * - tmb_tcp_rx
-     - Connection of the two
+     - Connection of the header stage and the mover
 
 2 Header stage
 ==============
@@ -52,19 +61,15 @@ The sub-modules are listed below.
 2.1 Events
 ----------
 
-The header stage handles one event at a time in four registered stages. An
-event is either a descriptor or a slot check of one session. A slot check
-waits in a one-entry register and has priority, so a descriptor is never
-judged against a rcv_nxt that still has a connected slot to drain. An
-assertion checks that no stored slot of the session starts at or below
-rcv_nxt when a descriptor reaches H3. A descriptor takes six cycles from
-acceptance to the next acceptance when its segment event leaves at once, and
-every slot check adds five (issue and the four stages).
+The header stage handles one descriptor at a time in four registered
+stages. A descriptor takes six cycles from acceptance to the next
+acceptance when its segment event leaves at once, and also when its event
+is handed to the drain sequencer.
 
-``rxd_ready`` is formed from flops only: the run flop set, no event in the
-stages, no slot check waiting and the segment register empty. A descriptor is
-therefore taken in the cycle after the previous segment event leaves, never
-in the same cycle, which keeps ``rxd_valid`` and ``seg_ready`` away from the
+``rxd_ready`` is formed from flops only: the run flop set, no descriptor in
+the stages and the event register empty. A descriptor is therefore taken in
+the cycle after the previous segment event leaves or is handed off, never in
+the same cycle, which keeps ``rxd_valid`` and ``seg_ready`` away from the
 output. The run flop is reset low and set on the first edge after reset, so
 no descriptor is taken in reset and ``rst_n`` drives only the asynchronous
 inputs of the flops.
@@ -77,40 +82,105 @@ The stages are listed below.
    * - Stage
      - Work
    * - Issue
-     - Take a descriptor (``rxd_ready``) or the pending slot check, and
-       register the decoded session lines of its session
+     - Take a descriptor (``rxd_ready``), register the decoded session lines
+       of its session, and mark it held when the drain sequencer runs for
+       its session
    * - H1
      - rcv_nxt and fin_rcvd from read port 0, state from ``sess_state``,
-       form the window, subtract seq - rcv_nxt
+       form the window, subtract seq - rcv_nxt. A held descriptor stays in
+       H1 until the drain of its session ends
    * - H2
      - Segment length, acceptability compares, front trim, new bytes, room
        to the right edge, distance of every slot start and end from rcv_nxt
    * - H3
      - Decision: accepted, ack_req, ACK flag, bytes to deliver or store,
-       FIN, free slot, covered check, hole fill, next slot check
+       FIN, free slot, covered check, hole fill
    * - H4
      - Write rcv_nxt, fin_rcvd and the slot table, push the mover command,
-       load the segment register, pulse statistics
+       load the event register, pulse statistics
 
-2.2 Slot checks
----------------
+2.2 Drain sequencer
+-------------------
 
-After rcv_nxt of a session advances, H3 compares all eight slots of that
-session in parallel. When one now starts at or below rcv_nxt, a slot check
-follows. It takes the lowest such slot, queues a drain of its bytes above
-rcv_nxt (or releases it when it lies wholly below), moves rcv_nxt to the slot
-end, and schedules another check only when a further slot would then
-connect. The segment event that caused the advance stays in its register
-until the checks are done, so tmb_tcp_state sees the final rcv_nxt with it.
+When H3 finds that a stored slot of the session starts at or below the new
+rcv_nxt (a hole fill), H4 writes the segment's own advance as usual and
+loads the event register with the event marked for a drain, together with
+the new rcv_nxt. In the next cycle, when the sequencer is free, the event
+moves to the held event register and the sequencer starts on its session
+(the hand-off). The event register is then empty, and the next descriptor is
+taken in the cycle after. When the sequencer is still busy with an earlier
+drain, the event waits in the event register, which also stops the header
+stage, and the hand-off follows once the held event register is empty.
 
-A segment that takes the FIN schedules no check, because every stored byte
+The sequencer (tmb_tcp_rx_drain) keeps the session and its own copy R of
+rcv_nxt and runs one step per connected slot in three registered cycles,
+with the logic depth of H2 to H4:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - Compare
+     - Distances of every slot start and end from R (sixteen 32-bit
+       subtracts), and the slots that are valid and the session's own
+   * - Select
+     - Lowest slot that starts at or below R, whether it reaches above R,
+       and whether a further slot would start at or below its end
+   * - Step
+     - Drain: push the DRAIN command, clear the slot's valid bit and set its
+       drain bit, write R = slot end on lane 0. A slot that lies wholly
+       below R is released instead (valid bit cleared, nothing written).
+       Then Compare again when a further slot connects, otherwise stop
+
+The Step cycle waits one cycle when it meets a descriptor in H4, because
+both need lane 0 and the mover queue. H4 comes at most once in six cycles,
+so a step takes three or four cycles. For a hand-off in cycle h, slot i of c
+has its write in cycle h + 3i at the earliest and h + 4i at the latest, and
+the held event is presented from the cycle after the last step.
+
+A segment that takes the FIN never hands off, because every stored byte
 lies above the FIN. Its H4 write-back clears the valid bits of all the
 session's slots (those that H2 found to be the session's own), in the cycle
-of its lane 0 write. A slot check that finds fin_rcvd set releases the slot
-instead of draining it, and an assertion in tmb_tcp_rx_decide checks that no
-drain or check is decided once the FIN is taken.
+of its lane 0 write. An assertion in tmb_tcp_rx_drain checks that fin_rcvd
+of the session stays clear while a drain runs.
 
-2.3 Slot table
+2.3 Descriptors of the draining session
+---------------------------------------
+
+A descriptor of the session that the sequencer works for must be judged
+against the final rcv_nxt and the slots that are left, and its event must
+follow the held event. It is marked held in its issue cycle (its session
+compared with the held event's session while the held event register is
+full) and stays in H1 until that register is empty, which is after the last
+step and the transfer of the held event. H1 reads the table again in every
+cycle, so the cycle it leaves sees the last lane 0 write, and sess_state is
+sampled in that cycle too. The header stage takes no
+other descriptor meanwhile, which is head-of-line blocking of the descriptor
+queue behind the drain of one session. A descriptor of any other session
+passes H1 to H4 beside the drain, and its slot compares involve only its own
+session's slots, which the sequencer does not touch. No descriptor of the
+draining session is ever in H2 to H4 while the sequencer runs, because the
+hand-off happens with the stages empty. An assertion checks this.
+
+2.4 Segment events
+------------------
+
+``seg`` has two sources, the event register (loaded in H4) and the held
+event register (loaded at the hand-off, presented once its drain has
+stopped). The event register is chosen when both are valid, so a segment of
+another session is never delayed by a drain, except that a held event
+already presented and stalled by ``seg_ready`` stays on the output until it
+is taken. The select is formed from the lock flop and the event register's
+valid flops, so ``seg`` and ``seg_valid`` are a 2:1 select after flops. The
+event register holds an event for one cycle when it is taken at once, and
+the next one comes at least six cycles later, so a held event waits at most
+for one event ahead of it. Events of one session leave in descriptor order.
+A held event can be passed by events of other sessions, and it leaves
+before any event of its own session taken after it, because such a
+descriptor waits in H1 until the held event has been transferred.
+
+2.5 Slot table
 --------------
 
 Each slot holds valid, session, start and end sequence numbers and the byte
@@ -120,22 +190,36 @@ are clear, so its RAM region is never written while it is still being read,
 and every slot has its own fixed 2 KiB region in the reorder RAM. OPEN,
 CLOSE and a FIN taken clear the valid bits of the session's slots at once.
 A copy or drain already queued still runs and frees the slot when done.
+The valid and drain bits are written by H4 (allocate, discard at a FIN) and
+by the sequencer's Step (drain or release), never in one cycle. A Step
+touches only a valid slot of its own session, which is never free, so the
+free slots that H3 finds stay free for the allocation in H4.
 
-2.4 Control changes
+2.6 Control changes
 -------------------
 
 ``rx_ctl`` is registered on arrival and applied in the next cycle, the apply
 cycle. tmb_tcp_state drives it from its write-back stage, so the apply cycle
 is the cycle after that write-back, as for the registered outputs of
-tmb_tcp_state. In the apply cycle the change leaves on lane 1, clears the
-valid bits of the session's slots and a pending slot check of the session.
-When its session is the one in H1 to H4, the event is marked and its H4
-writes are suppressed. Its segment event is still sent, with ``fin_take``
-clear, and its ingress words are still freed. An event issued in the apply cycle reads the table in its
-H1, after the change has been written, and an event whose H4 lies before the
-apply cycle has already written its record, which a CLOSE keeps.
+tmb_tcp_state. In the apply cycle the change leaves on lane 1 and clears the
+valid bits of the session's slots. When its session is the one in H1 to H4,
+the event is marked and its H4 writes are suppressed. Its segment event is
+still sent, with ``fin_take`` clear, and its ingress words are still freed.
+An event issued in the apply cycle reads the table in its H1, after the
+change has been written, and an event whose H4 lies before the apply cycle
+has already written its record, which a CLOSE keeps.
 
-2.5 Sequence space write-back and read ports
+A change for the session of the drain sequencer stops it in the apply
+cycle. A Step in that cycle is suppressed, so the drain ends after the slot
+whose step came before, whose DRAIN is queued and completes, and R in the
+table is the end of that slot, which a CLOSE keeps on lane 1. The held event
+is then presented. A held descriptor of that session is not marked killed
+in a cycle in which it is held, because it reads the table again after the
+change, so it is judged against the new state. A change for the session of an event
+that waits in the event register for its hand-off cancels the hand-off, and
+the event is presented from the event register.
+
+2.7 Sequence space write-back and read ports
 --------------------------------------------
 
 The rcv_nxt and fin_rcvd table (tmb_tcp_rx_table) is written only through the
@@ -151,21 +235,26 @@ record. The lanes are listed below.
      - Valid
      - Record
    * - 0
-     - H4 write-back
-     - An event that is not killed advances rcv_nxt or takes a FIN
-     - rcv_nxt of the decision (the value read in H1 when it does not
-       advance) and fin_rcvd read in H1, set by a FIN taken
+     - H4 write-back, or else the sequencer's Step
+     - H4: an event that is not killed advances rcv_nxt or takes a FIN.
+       Step: a drain that is not stopped in that cycle
+     - H4: rcv_nxt of the decision (the value read in H1 when it does not
+       advance) and fin_rcvd read in H1, set by a FIN taken. Step: the
+       slot end and fin_rcvd 0
    * - 1
      - Control register
      - Every control change, in its apply cycle
      - rcv_nxt of an OPEN, otherwise the entry from read port 1, and
        fin_rcvd 0
 
-Lane 1 is applied after lane 0, which is the priority the control change has
-in the unit. The two never name one session in a cycle, because a control
-change for the session in H4 kills its write-back. The H1 values carried to
-H4 can't be stale, since only one event is in the pipeline and a control
-change for its session kills it. Assertions check both.
+Lane 0 is a 2:1 select by the H4 stage flop, and the Step waits when H4 is
+active. Lane 1 is applied after lane 0, which is the priority the control
+change has in the unit. The two never name one session in a cycle, because
+a control change kills the write-back of H4 and the Step of its session.
+The H1 values carried to H4 can't be stale, since only one descriptor is in
+the pipeline, the sequencer writes only the session that no descriptor in H2
+to H4 holds, and a control change for its session kills it. Assertions check
+these.
 
 The table (tmb_tcp_rx_table) has three read ports, listed below.
 
@@ -178,7 +267,7 @@ The table (tmb_tcp_rx_table) has three read ports, listed below.
      - Use
    * - 0
      - Session lines of the event, registered in the issue cycle from
-       ``rxd.session`` or the session of the pending slot check
+       ``rxd.session``
      - In H1, combinational
      - rcv_nxt and fin_rcvd in H1
    * - 1
@@ -239,11 +328,17 @@ listed below.
      - ``rxp``
      - Clears the slot's drain bit
 
-Every descriptor with payload produces exactly one DELIVER, COPY or FREE, so
-ingress words are freed in descriptor order. tmb_rx_parse lets at most 32
-descriptors with payload wait, and each slot has at most one drain queued,
-so the 40-entry queue never fills and the header stage never waits for the
-mover. An assertion checks this.
+Commands are pushed by H4 and by the sequencer's Step, which never push in
+one cycle. Every descriptor with payload produces exactly one DELIVER, COPY
+or FREE in H4, so ingress words are freed in descriptor order. A session's
+bytes reach ``rxp`` in sequence order because the DELIVER of a hole fill is
+pushed in its H4, before the hand-off, the DRAINs of its slots follow in the
+order of the steps, and the next descriptor of the session waits in H1 until
+the last Step. Commands of other sessions can lie between them, and each run
+ends with its own ``tlast``. tmb_rx_parse lets at most 32 descriptors with
+payload wait, and each slot has at most one drain queued, so the 40-entry
+queue never fills and neither the header stage nor the sequencer waits for
+the mover. An assertion checks this.
 
 3.2 Reads and packing
 ---------------------
@@ -263,15 +358,20 @@ A command costs about three cycles of start-up.
 
 No path runs from an input port to an output port. Every output of the
 header stage (``rxd_ready``, ``seg``, ``rxm_wr``, ``rxm_rd``) is driven from
-flops, through at most a 6-bit compare for the kill of lane 0, the AND-OR of
-read port 1 and a 2:1 select for the rcv_nxt of lane 1, and an OR of the
-eight group registers for ``rxm_rd``. The input paths end in the session
-line flops, the group registers of the APB read port, the control register
-and the H1 registers. The H1 registers load in every idle cycle, so
-``rxd_valid`` enables only the stage flops. H1 holds the AND-OR of read port
-0 and a 32-bit subtract. H2 holds sixteen parallel 32-bit subtracts of the
-slot bounds and the window compares. H3 holds 12-bit compares and an 8-way
-priority select. The packer is a 32:1 byte mux after registered offsets. The
+flops, through at most a 6-bit compare for the kill of lane 0, a 2:1 select
+of lane 0 between H4 and the Step, the AND-OR of read port 1 and a 2:1
+select for the rcv_nxt of lane 1, a 2:1 select of ``seg`` by two flops, and
+an OR of the eight group registers for ``rxm_rd``. The input paths end in
+the session line flops, the hold flag, the group registers of the APB read
+port, the control register and the H1 registers. The H1 registers load in
+every idle cycle, so ``rxd_valid`` enables only the stage flops. The H2
+registers load when H1 is not held, which is a gate of three flops. H1 holds
+the AND-OR of read port 0 and a 32-bit subtract. H2 holds sixteen parallel
+32-bit subtracts of the slot bounds and the window compares. H3 holds 12-bit
+compares and an 8-way priority select. The sequencer repeats the same split:
+sixteen subtracts in Compare, the sign tests, the 8-way select and the 32-bit
+compares of the further slot in Select, and only registered values in Step.
+The packer is a 32:1 byte mux after registered offsets. The
 figures of ``make synth-unit UNIT=tmb_tcp_rx`` are in the timing results
 (section 7.4).
 
@@ -301,6 +401,12 @@ The storage is listed below.
    * - Slot table
      - 8 x 78 bits
      - Flops
+   * - Event and held event registers
+     - 2 x 165 bits, and 32 bits of rcv_nxt for the hand-off
+     - Flops
+   * - Drain sequencer
+     - 16 x 32 bits of distances, session, R and one decided step
+     - Flops (tmb_tcp_rx_drain)
    * - Mover queue
      - 40 x 45 bits
      - tmb_fifo
