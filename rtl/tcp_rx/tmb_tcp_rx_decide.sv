@@ -1,12 +1,11 @@
 // =============================================================================
-// tmb_tcp_rx_decide.sv : segment and slot check decision of H3
+// tmb_tcp_rx_decide.sv : segment decision of H3
 // =============================================================================
 
 module tmb_tcp_rx_decide
   import tmb_pkg::*;
   import tmb_tcp_rx_pkg::*;
 (
-    input  tmb_rx_event_e                  ev,
     // Only the flags and the payload fields are read here.
     // verilator lint_off UNUSEDSIGNAL
     input  tmb_rx_desc_t                   desc,
@@ -29,10 +28,6 @@ module tmb_tcp_rx_decide
     input  logic           [    SLOTS-1:0] slot_valid,
     input  logic           [    SLOTS-1:0] slot_copy,
     input  logic           [    SLOTS-1:0] slot_drain,
-    // Only the end and offset of the connecting slot are read here.
-    // verilator lint_off UNUSEDSIGNAL
-    input  tmb_slot_t                      slot      [SLOTS],
-    // verilator lint_on UNUSEDSIGNAL
     output tmb_rx_decide_t                 dec,
     output logic           [    SLOTS-1:0] connect,
     output logic           [    SLOTS-1:0] slot_free,
@@ -66,9 +61,6 @@ module tmb_tcp_rx_decide
   logic [SLOT_W-1:0] free_slot;
   logic              covered;
   logic              hole;
-  logic [SLOT_W-1:0] connect_slot;
-  logic              more;
-  logic [ SEQ_W-1:0] reach;
 
   assign syn = desc.flags[TCP_SYN];
   assign rst = desc.flags[TCP_RST];
@@ -84,30 +76,18 @@ module tmb_tcp_rx_decide
   assign slot_free = ~(slot_valid | slot_copy | slot_drain);
 
   always_comb begin
-    reach        = '0;
-    free_slot    = '0;
-    connect_slot = '0;
-    covered      = 1'b0;
-    hole         = 1'b0;
-    more         = 1'b0;
+    free_slot = '0;
+    covered   = 1'b0;
+    hole      = 1'b0;
     for (int k = SLOTS - 1; k >= 0; k--) begin
       connect[k] = mine[k] && ($signed(rel_start[k]) <= 0);
       if (slot_free[k]) free_slot = SLOT_W'(unsigned'(k));
-      if (connect[k]) connect_slot = SLOT_W'(unsigned'(k));
     end
-    reach = ($signed(rel_end[connect_slot]) > 0) ? rel_end[connect_slot] : '0;
     for (int k = 0; k < SLOTS; k++) begin
       if (mine[k] && rel_start[k] <= off && off + SEQ_W'(store_len) <= rel_end[k]) begin
         covered = 1'b1;
       end
       if (mine[k] && rel_start[k] <= SEQ_W'(adv)) hole = 1'b1;
-      if (mine[k] && SLOT_W'(unsigned'(k)) != connect_slot && $signed(
-              rel_start[k]
-          ) <= $signed(
-              reach
-          )) begin
-        more = 1'b1;
-      end
     end
   end
 
@@ -128,28 +108,7 @@ module tmb_tcp_rx_decide
     dec.mv.op         = MV_FREE;
     dec.cmd           = free_only;
 
-    if (ev == EV_CHECK) begin
-      dec.cmd           = 1'b0;
-      dec.mv.free_words = '0;
-      dec.slot          = connect_slot;
-      dec.check         = (|connect) && more && !fin_rcvd;
-      if (|connect) begin
-        if ($signed(rel_end[connect_slot]) > 0 && !fin_rcvd) begin
-          dec.drain = 1'b1;
-          dec.advance = 1'b1;
-          dec.rcv_nxt = slot[connect_slot].seq_end;
-          dec.cmd = 1'b1;
-          dec.mv.op = MV_DRAIN;
-          dec.mv.slot = connect_slot;
-          dec.mv.addr    = INGRESS_ADDR_W'(slot[connect_slot].offset) -
-                            INGRESS_ADDR_W'(rel_start[connect_slot]);
-          dec.mv.len = LEN_W'(rel_end[connect_slot]);
-          dec.mv.free_words = '0;
-        end else begin
-          dec.release_slot = 1'b1;
-        end
-      end
-    end else if (state == TCP_SYN_SENT) begin
+    if (state == TCP_SYN_SENT) begin
       dec.accepted     = syn || rst;
       dec.payload_drop = (syn || rst) && (plen != '0);
     end else if (!synced) begin
@@ -192,7 +151,7 @@ module tmb_tcp_rx_decide
         dec.advance      = (adv != '0);
         dec.rcv_nxt      = rcv_nxt + SEQ_W'(adv);
         dec.fin_take     = fin_take;
-        dec.check        = hole && !fin_take;
+        dec.hand_off     = hole && !fin_take;
         dec.discard      = fin_take ? mine : '0;
         dec.payload_drop = (deliver != avail);
         if (adv == '0) dec.ack_req = ACKREQ_NONE;
@@ -218,12 +177,8 @@ module tmb_tcp_rx_decide
     assert final (!dec.alloc || slot_free[dec.slot])
     else $error("tmb_tcp_rx_decide: allocation of a slot in use");
 
-    a_drain_connects :
-    assert final (!(dec.drain || dec.release_slot) || (connect[dec.slot] && mine[dec.slot]))
-    else $error("tmb_tcp_rx_decide: drain or release of a slot that does not connect");
-
     a_no_drain_after_fin :
-    assert final (!(dec.drain || dec.check) || !dec.fin_rcvd)
+    assert final (!dec.hand_off || !dec.fin_rcvd)
     else $error("tmb_tcp_rx_decide: drain of a stored segment above a received FIN");
 
     a_copy_in_slot :

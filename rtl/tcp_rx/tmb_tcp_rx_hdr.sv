@@ -44,13 +44,12 @@ module tmb_tcp_rx_hdr
   tmb_rx_mirror_t [ SESSIONS-1:0]                rx_table;
   tmb_rx_mirror_t                                h1_rx;
   tmb_rx_mirror_t                                ctl_rx;
-  logic           [SESSION_W-1:0]                check_session_q;
   logic           [ SESSIONS-1:0]                h1_line_q;
   logic           [ SESSIONS-1:0]                ctl_line_q;
   logic           [    SLOTS-1:0]                slot_valid_q;
   logic           [    SLOTS-1:0]                slot_copy_q;
   logic           [    SLOTS-1:0]                slot_drain_q;
-  tmb_slot_t                                     slot_q          [SLOTS];
+  tmb_slot_t                                     slot_q       [SLOTS];
 
   // rcv_nxt and fin_rcvd are written only through the write-back lanes, so
   // every copy fed from the lanes equals this table.
@@ -120,57 +119,61 @@ module tmb_tcp_rx_hdr
   // Event issue
   // ===========================================================================
 
-  logic       busy_q;
-  logic [3:0] stage_q;
-  logic       check_q;
-  logic       seg_full_q;
-  logic       issue_check;
-  logic       issue_desc;
+  logic           busy_q;
+  logic     [3:0] stage_q;
+  logic           main_full_q;
+  logic           issue_desc;
+  logic           hold1_q;
+  logic           h1_go;
+  logic           held_full_q;
+  tmb_seg_t       held_q;
 
   // rxd_ready comes from flops only. A descriptor is taken after the segment
   // event before it has left, which costs one cycle when the event leaves at
   // once, and keeps every input of the unit away from its outputs. run_q is
   // low in reset and rises on the first edge after it, so no descriptor is
   // taken in reset and rst_n reaches only the asynchronous flop inputs.
-  logic       run_q;
+  logic           run_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) run_q <= 1'b0;
     else run_q <= 1'b1;
   end
 
-  assign seg_valid   = seg_full_q && !busy_q && !check_q;
-  assign issue_check = !busy_q && check_q;
-  assign rxd_ready   = run_q && !busy_q && !check_q && !seg_full_q;
-  assign issue_desc  = rxd_ready && rxd_valid;
+  assign rxd_ready  = run_q && !busy_q && !main_full_q;
+  assign issue_desc = rxd_ready && rxd_valid;
 
   // ===========================================================================
   // H1: table reads
   // ===========================================================================
 
-  tmb_rx_event_e                 ev1_q;
-  tmb_rx_desc_t                  d1_q;
-  logic          [SESSION_W-1:0] s1_q;
-  logic                          kill_q;
+  tmb_rx_desc_t                 d1_q;
+  logic         [SESSION_W-1:0] s1_q;
+  logic                         kill_q;
 
   // The H1 registers load in every idle cycle, so rxd_valid stays out of
   // their enables. They matter only in H1, and an idle cycle before H1 is
   // the issue cycle.
   always_ff @(posedge clk) begin
     if (!busy_q) begin
-      ev1_q <= check_q ? EV_CHECK : EV_DESC;
-      d1_q  <= rxd;
-      s1_q  <= check_q ? check_session_q : rxd.session;
+      d1_q <= rxd;
+      s1_q <= rxd.session;
     end
   end
 
+  // A descriptor of the session whose drain event is held waits in H1 until
+  // that event has left, and reads the table again in every cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       h1_line_q <= '0;
+      hold1_q   <= 1'b0;
     end else if (!busy_q) begin
-      h1_line_q <= check_q ? session_lines(check_session_q) : session_lines(rxd.session);
+      h1_line_q <= session_lines(rxd.session);
+      hold1_q   <= held_full_q && (rxd.session == held_q.session);
     end
   end
+
+  assign h1_go = stage_q[0] && !(hold1_q && held_full_q);
 
   logic [SEQ_W-1:0] win;
   logic [      4:0] shift;
@@ -178,7 +181,6 @@ module tmb_tcp_rx_hdr
   assign shift = (wscale > 4'd14) ? 5'd14 : {1'b0, wscale};
   assign win   = {16'd0, rcv_window} << shift;
 
-  tmb_rx_event_e                  ev2_q;
   tmb_rx_desc_t                   d2_q;
   logic           [SESSION_W-1:0] s2_q;
   logic           [    SEQ_W-1:0] rcv2_q;
@@ -188,8 +190,7 @@ module tmb_tcp_rx_hdr
   logic           [    SEQ_W-1:0] off2_q;
 
   always_ff @(posedge clk) begin
-    if (stage_q[0]) begin
-      ev2_q       <= ev1_q;
+    if (h1_go) begin
       d2_q        <= d1_q;
       s2_q        <= s1_q;
       rcv2_q      <= h1_rx.rcv_nxt;
@@ -224,7 +225,6 @@ module tmb_tcp_rx_hdr
     else acceptable2 = (win2_q != '0) && (in_off2 || in_last2);
   end
 
-  tmb_rx_event_e                  ev3_q;
   tmb_rx_desc_t                   d3_q;
   logic           [SESSION_W-1:0] s3_q;
   logic           [    SEQ_W-1:0] rcv3_q;
@@ -244,7 +244,6 @@ module tmb_tcp_rx_hdr
 
   always_ff @(posedge clk) begin
     if (stage_q[1]) begin
-      ev3_q         <= ev2_q;
       d3_q          <= d2_q;
       s3_q          <= s2_q;
       rcv3_q        <= rcv2_q;
@@ -276,7 +275,6 @@ module tmb_tcp_rx_hdr
   logic           [LEN_W-1:0] store_len3;
 
   tmb_tcp_rx_decide u_decide (
-      .ev        (ev3_q),
       .desc      (d3_q),
       .session   (s3_q),
       .rcv_nxt   (rcv3_q),
@@ -296,7 +294,6 @@ module tmb_tcp_rx_hdr
       .slot_valid(slot_valid_q),
       .slot_copy (slot_copy_q),
       .slot_drain(slot_drain_q),
-      .slot      (slot_q),
       .dec       (dec3),
       .connect   (connect3),
       .slot_free (slot_free3),
@@ -307,7 +304,6 @@ module tmb_tcp_rx_hdr
   // H4: write-back
   // ===========================================================================
 
-  tmb_rx_event_e                  ev4_q;
   tmb_rx_desc_t                   d4_q;
   logic           [SESSION_W-1:0] s4_q;
   tmb_rx_decide_t                 dec4_q;
@@ -316,7 +312,6 @@ module tmb_tcp_rx_hdr
 
   always_ff @(posedge clk) begin
     if (stage_q[2]) begin
-      ev4_q        <= ev3_q;
       d4_q         <= d3_q;
       s4_q         <= s3_q;
       dec4_q       <= dec3;
@@ -327,62 +322,123 @@ module tmb_tcp_rx_hdr
   // A control change for the session in flight wins over its write-back.
   assign kill4 = kill_q || (ctl_valid_q && ctl_q.session == s4_q);
 
-  // A killed segment still releases its ingress words.
+  // ===========================================================================
+  // Drain sequencer
+  // ===========================================================================
+
+  logic                        main_wait_q;
+  logic        [    SEQ_W-1:0] main_rcv_q;
+  tmb_seg_t                    main_q;
+  logic                        hand_off;
+  logic                        main_valid;
+  logic                        held_valid;
+  logic                        sel_main;
+  logic                        lock_q;
+  logic                        drain_run;
+  logic        [SESSION_W-1:0] drain_session;
+  logic                        step_valid;
+  logic                        step_drain;
+  logic        [   SLOT_W-1:0] step_slot;
+  logic        [    SEQ_W-1:0] step_rcv_nxt;
+  tmb_mv_cmd_t                 step_cmd;
+
+  // The event of a hole fill moves to the held register when that is empty,
+  // unless a control change of its session cancels the drain in this cycle.
+  assign hand_off = main_full_q && main_wait_q && !held_full_q &&
+                    !(ctl_valid_q && ctl_q.session == main_q.session);
+
+  tmb_tcp_rx_drain u_drain (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (hand_off),
+      .start_session(main_q.session),
+      .start_rcv_nxt(main_rcv_q),
+      .ctl_valid    (ctl_valid_q),
+      .ctl_session  (ctl_q.session),
+      .step_wait    (stage_q[3]),
+      .slot_valid   (slot_valid_q),
+      .slot         (slot_q),
+      .run          (drain_run),
+      .session      (drain_session),
+      .step_valid   (step_valid),
+      .step_drain   (step_drain),
+      .step_slot    (step_slot),
+      .step_rcv_nxt (step_rcv_nxt),
+      .step_cmd     (step_cmd)
+  );
+
+  // ===========================================================================
+  // H4: write-back
+  // ===========================================================================
+
+  // H4 and the drain step share the mover queue and never push together. A
+  // killed segment still releases its ingress words.
   always_comb begin
-    mv_cmd = dec4_q.mv;
-    if (ev4_q == EV_CHECK) begin
-      mv_push = stage_q[3] && dec4_q.cmd && !kill4;
+    mv_cmd  = dec4_q.mv;
+    mv_push = stage_q[3] && dec4_q.cmd;
+    if (!stage_q[3]) begin
+      mv_cmd  = step_cmd;
+      mv_push = step_drain;
     end else if (kill4) begin
       mv_cmd.op = MV_FREE;
-      mv_push   = stage_q[3] && (mv_cmd.free_words != '0);
-    end else begin
-      mv_push = stage_q[3] && dec4_q.cmd;
+      mv_push   = mv_cmd.free_words != '0;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_q          <= 1'b0;
-      stage_q         <= '0;
-      check_q         <= 1'b0;
-      check_session_q <= '0;
-      seg_full_q      <= 1'b0;
-      kill_q          <= 1'b0;
-      slot_valid_q    <= '0;
-      slot_copy_q     <= '0;
-      slot_drain_q    <= '0;
-      stat_out        <= '0;
+      busy_q       <= 1'b0;
+      stage_q      <= '0;
+      main_full_q  <= 1'b0;
+      main_wait_q  <= 1'b0;
+      held_full_q  <= 1'b0;
+      kill_q       <= 1'b0;
+      slot_valid_q <= '0;
+      slot_copy_q  <= '0;
+      slot_drain_q <= '0;
+      stat_out     <= '0;
     end else begin
-      stage_q <= {stage_q[2:0], issue_desc || issue_check};
-      if (issue_desc || issue_check) begin
+      stage_q <= {stage_q[2:1], h1_go, issue_desc || (stage_q[0] && !h1_go)};
+      if (issue_desc) begin
         busy_q <= 1'b1;
         kill_q <= 1'b0;
-      end else if (ctl_valid_q && busy_q && ctl_q.session == s1_q) begin
+      end else if (ctl_valid_q && busy_q && ctl_q.session == s1_q && !(stage_q[0] && !h1_go)) begin
         kill_q <= 1'b1;
       end
-      if (seg_valid && seg_ready) seg_full_q <= 1'b0;
+
+      // Segment events
+      if (seg_valid && seg_ready) begin
+        if (sel_main) main_full_q <= 1'b0;
+        else held_full_q <= 1'b0;
+      end
+      if (hand_off) begin
+        main_full_q <= 1'b0;
+        main_wait_q <= 1'b0;
+        held_full_q <= 1'b1;
+      end else if (ctl_valid_q && ctl_q.session == main_q.session) begin
+        main_wait_q <= 1'b0;
+      end
 
       // Mover completions
       if (copy_done_valid) slot_copy_q[copy_done_slot] <= 1'b0;
       if (drain_done_valid) slot_drain_q[drain_done_slot] <= 1'b0;
 
+      // Drain steps
+      if (step_valid) slot_valid_q[step_slot] <= 1'b0;
+      if (step_drain) slot_drain_q[step_slot] <= 1'b1;
+
       // Write-back
       stat_out <= '0;
       if (stage_q[3]) begin
-        busy_q <= 1'b0;
-        if (ev4_q == EV_DESC) begin
-          seg_full_q                   <= 1'b1;
-          stat_out[ST_RX_SEGMENTS]     <= 1'b1;
-          stat_out[ST_RX_UNACCEPTABLE] <= dec4_q.unacceptable;
-          stat_out[ST_RX_OUT_OF_ORDER] <= dec4_q.out_of_order && !kill4;
-          stat_out[ST_RX_REORDER_DROP] <= dec4_q.reorder_drop;
-          stat_out[ST_RX_PAYLOAD_DROP] <= dec4_q.payload_drop;
-        end
-        if (kill4) begin
-          check_q <= 1'b0;
-        end else begin
-          check_q         <= dec4_q.check;
-          check_session_q <= s4_q;
+        busy_q                       <= 1'b0;
+        main_full_q                  <= 1'b1;
+        main_wait_q                  <= dec4_q.hand_off && !kill4;
+        stat_out[ST_RX_SEGMENTS]     <= 1'b1;
+        stat_out[ST_RX_UNACCEPTABLE] <= dec4_q.unacceptable;
+        stat_out[ST_RX_OUT_OF_ORDER] <= dec4_q.out_of_order && !kill4;
+        stat_out[ST_RX_REORDER_DROP] <= dec4_q.reorder_drop;
+        stat_out[ST_RX_PAYLOAD_DROP] <= dec4_q.payload_drop;
+        if (!kill4) begin
           if (dec4_q.alloc) begin
             slot_valid_q[dec4_q.slot] <= 1'b1;
             slot_copy_q[dec4_q.slot]  <= 1'b1;
@@ -390,8 +446,6 @@ module tmb_tcp_rx_hdr
           for (int k = 0; k < SLOTS; k++) begin
             if (dec4_q.discard[k]) slot_valid_q[k] <= 1'b0;
           end
-          if (dec4_q.drain || dec4_q.release_slot) slot_valid_q[dec4_q.slot] <= 1'b0;
-          if (dec4_q.drain) slot_drain_q[dec4_q.slot] <= 1'b1;
         end
       end
 
@@ -400,7 +454,6 @@ module tmb_tcp_rx_hdr
         for (int k = 0; k < SLOTS; k++) begin
           if (slot_valid_q[k] && slot_q[k].session == ctl_q.session) slot_valid_q[k] <= 1'b0;
         end
-        if (check_session_q == ctl_q.session && !(stage_q[3] && !kill4)) check_q <= 1'b0;
       end
     end
   end
@@ -420,15 +473,23 @@ module tmb_tcp_rx_hdr
   // Receive sequence space write-back
   // ===========================================================================
 
-  // Lane 0 carries the header stage's write-back and lane 1 the registered
-  // control change, which wins. The header stage's record keeps the rcv_nxt
-  // and fin_rcvd read in H1, which no other write can have changed unless the
-  // event was killed.
+  // Lane 0 carries the header stage's write-back, or else the drain step,
+  // and lane 1 the registered control change, which wins. The header stage's
+  // record keeps the rcv_nxt and fin_rcvd read in H1, which no other write
+  // can have changed unless the event was killed. fin_rcvd is clear while a
+  // drain runs, since a segment that takes the FIN starts none.
   always_comb begin
-    rxm_wr_valid[0] = stage_q[3] && !kill4 && (dec4_q.advance || dec4_q.fin_take);
-    rxm_wr[0].session = s4_q;
-    rxm_wr[0].rec.rcv_nxt = dec4_q.rcv_nxt;
-    rxm_wr[0].rec.fin_rcvd = dec4_q.fin_rcvd;
+    if (stage_q[3]) begin
+      rxm_wr_valid[0] = !kill4 && (dec4_q.advance || dec4_q.fin_take);
+      rxm_wr[0].session = s4_q;
+      rxm_wr[0].rec.rcv_nxt = dec4_q.rcv_nxt;
+      rxm_wr[0].rec.fin_rcvd = dec4_q.fin_rcvd;
+    end else begin
+      rxm_wr_valid[0] = step_drain;
+      rxm_wr[0].session = drain_session;
+      rxm_wr[0].rec.rcv_nxt = step_rcv_nxt;
+      rxm_wr[0].rec.fin_rcvd = 1'b0;
+    end
 
     rxm_wr_valid[1] = ctl_valid_q;
     rxm_wr[1].session = ctl_q.session;
@@ -437,24 +498,40 @@ module tmb_tcp_rx_hdr
   end
 
   // ===========================================================================
-  // Segment event
+  // Segment events
   // ===========================================================================
 
-  always_ff @(posedge clk) begin
-    if (stage_q[3] && ev4_q == EV_DESC) begin
-      seg.session     <= d4_q.session;
-      seg.accepted    <= dec4_q.accepted;
-      seg.fin_take    <= dec4_q.fin_take && !kill4;
-      seg.seq         <= d4_q.seq;
-      seg.ack         <= d4_q.ack;
-      seg.flags       <= d4_q.flags;
-      seg.window      <= d4_q.window;
-      seg.opts        <= d4_q.opts;
-      seg.payload_len <= d4_q.payload_len;
-      seg.ack_req     <= dec4_q.ack_req;
-    end
+
+  // The event register goes first, so no segment waits for a drain of
+  // another session. A held event that was offered and stalled stays on
+  // seg until it is taken (lock).
+  assign main_valid = main_full_q && !main_wait_q;
+  assign held_valid = held_full_q && !drain_run;
+  assign sel_main   = main_valid && !lock_q;
+  assign seg_valid  = main_valid || held_valid;
+  assign seg        = sel_main ? main_q : held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lock_q <= 1'b0;
+    else lock_q <= held_valid && !sel_main && !seg_ready;
   end
 
+  always_ff @(posedge clk) begin
+    if (stage_q[3]) begin
+      main_q.session     <= d4_q.session;
+      main_q.accepted    <= dec4_q.accepted;
+      main_q.fin_take    <= dec4_q.fin_take && !kill4;
+      main_q.seq         <= d4_q.seq;
+      main_q.ack         <= d4_q.ack;
+      main_q.flags       <= d4_q.flags;
+      main_q.window      <= d4_q.window;
+      main_q.opts        <= d4_q.opts;
+      main_q.payload_len <= d4_q.payload_len;
+      main_q.ack_req     <= dec4_q.ack_req;
+      main_rcv_q         <= dec4_q.rcv_nxt;
+    end
+    if (hand_off) held_q <= main_q;
+  end
   // ===========================================================================
   // Assertions
   // ===========================================================================
@@ -534,8 +611,7 @@ module tmb_tcp_rx_hdr
   else $error("tmb_tcp_rx_hdr: both write-back lanes on one session");
 
   a_no_stale_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      stage_q[2] && ev3_q == EV_DESC && !kill_q |-> !(|connect3))
+  assert property (@(posedge clk) disable iff (!rst_n) stage_q[2] && !kill_q |-> !(|connect3))
   else $error("tmb_tcp_rx_hdr: a slot at or below rcv_nxt was left undrained");
 
   a_slot_alloc_free :
@@ -551,6 +627,39 @@ module tmb_tcp_rx_hdr
   a_one_event :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(stage_q))
   else $error("tmb_tcp_rx_hdr: two events in the header stage");
+
+  a_step_beside_h4 :
+  assert property (@(posedge clk) disable iff (!rst_n) step_valid |-> !stage_q[3])
+  else $error("tmb_tcp_rx_hdr: drain step in the cycle of a write-back");
+
+  a_drain_session_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_run && busy_q && s1_q == drain_session |-> stage_q[0] && hold1_q)
+  else $error("tmb_tcp_rx_hdr: descriptor of the draining session passed H1");
+
+  a_hand_off_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) hand_off |-> !busy_q && !drain_run)
+  else $error("tmb_tcp_rx_hdr: hand-off with a descriptor in flight");
+
+  a_drain_without_fin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_run |-> !rx_table[drain_session].fin_rcvd)
+  else $error("tmb_tcp_rx_hdr: drain of a session whose FIN was taken");
+
+  a_held_session :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_run |-> held_full_q && held_q.session == drain_session)
+  else $error("tmb_tcp_rx_hdr: drain without its held event");
+
+  a_step_advances :
+  assert property (@(posedge clk) disable iff (!rst_n) step_drain |-> $signed(
+      step_rcv_nxt - rx_table[drain_session].rcv_nxt
+  ) > 0)
+  else $error("tmb_tcp_rx_hdr: drain step moved rcv_nxt backwards");
+
+  a_main_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) main_full_q |-> !busy_q)
+  else $error("tmb_tcp_rx_hdr: event register full with a descriptor in flight");
 `endif
 
 endmodule

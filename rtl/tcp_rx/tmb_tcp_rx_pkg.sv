@@ -92,15 +92,10 @@ package tmb_tcp_rx_pkg;
   } tmb_slot_t;
 
   // ===========================================================================
-  // Header stage events and decisions
+  // Header stage decisions
   // ===========================================================================
 
-  typedef enum logic [0:0] {
-    EV_DESC  = 1'b0,
-    EV_CHECK = 1'b1
-  } tmb_rx_event_e;
-
-  // Decision for one event, formed in H3 and applied in H4
+  // Decision for one descriptor, formed in H3 and applied in H4
   typedef struct packed {
     logic              accepted;
     tmb_ack_req_e      ack_req;
@@ -109,13 +104,11 @@ package tmb_tcp_rx_pkg;
     logic              fin_take;
     logic              fin_rcvd;
     logic              alloc;
-    logic              release_slot;
-    logic              drain;
     logic [SLOTS-1:0]  discard;
     logic [SLOT_W-1:0] slot;
     logic              cmd;
     tmb_mv_cmd_t       mv;
-    logic              check;
+    logic              hand_off;
     logic              unacceptable;
     logic              out_of_order;
     logic              reorder_drop;
