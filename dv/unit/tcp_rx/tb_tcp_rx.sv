@@ -194,14 +194,47 @@ module tb_tcp_rx;
     logic [31:0] seq_end;
   } stored_t;
 
-  logic     [31:0] m_rcv      [SESSIONS];
-  bit              m_fin      [SESSIONS];
-  stored_t         m_slots    [       $];
-  logic     [31:0] m_next_byte[SESSIONS];  // next payload sequence number expected on rxp
-  tmb_seg_t        exp_seg    [       $];
-  logic     [31:0] exp_rcv    [       $];
-  int              exp_stat   [  STAT_N];
-  int              got_stat   [  STAT_N];
+  logic [31:0] m_rcv[SESSIONS];
+  bit m_fin[SESSIONS];
+  stored_t m_slots[$];
+  logic [31:0] m_next_byte[SESSIONS];  // next payload sequence number expected on rxp
+  int exp_count;
+  int exp_next;
+  int rcv_seen;  // rcv_nxt with the last event of an unchecked drain
+
+  // Expected events, per session in descriptor order. Each carries its
+  // place in the descriptor order, and whether its segment removes stored
+  // segments, which is the only kind of event that may be passed.
+  typedef struct {
+    tmb_seg_t    seg;
+    logic [31:0] rcv;
+    bit          rcv_any;
+    bit          connects;
+    int          index;
+  } exp_t;
+
+  exp_t exp_q   [SESSIONS][$];
+  bit   exp_open[int];
+
+  function automatic void expect_event(tmb_seg_t e, logic [31:0] r, bit connects, bit rcv_any = 0);
+    exp_t x;
+    x.seg      = e;
+    x.rcv      = r;
+    x.rcv_any  = rcv_any;
+    x.connects = connects;
+    x.index    = exp_next++;
+    exp_q[int'(e.session)].push_back(x);
+    exp_open[x.index] = connects;
+    exp_count++;
+  endfunction
+
+  function automatic void expect_clear();
+    for (int i = 0; i < SESSIONS; i++) exp_q[i].delete();
+    exp_open.delete();
+    exp_count = 0;
+  endfunction
+  int exp_stat[STAT_N];
+  int got_stat[STAT_N];
 
   function automatic logic [31:0] window();
     int shift = (glb_cfg.wscale > 14) ? 14 : int'(glb_cfg.wscale);
@@ -224,6 +257,7 @@ module tb_tcp_rx;
     bit                    rst = d.flags[TCP_RST];
     int                    seglen = plen + int'(fin);
     bit                    acceptable;
+    bit                    connects = 0;
     tmb_seg_t              e;
 
     e             = '0;
@@ -304,6 +338,7 @@ module tb_tcp_rx;
           int adv = deliver + int'(fin_take);
           bit hole = 0;
           bit again = 1;
+          connects = 0;
           if (deliver < avail) exp_stat[ST_RX_PAYLOAD_DROP]++;
           rcv = rcv + 32'(adv);
           foreach (m_slots[k])
@@ -313,6 +348,7 @@ module tb_tcp_rx;
           else e.ack_req = ACKREQ_DELAYED;
           e.fin_take = fin_take;
           // A FIN taken ends the stream, so the stored segments are dropped.
+          connects   = hole && !fin_take;
           if (fin_take) begin
             m_fin[s] = 1;
             again = 0;
@@ -335,8 +371,7 @@ module tb_tcp_rx;
         end
       end
     end
-    exp_seg.push_back(e);
-    exp_rcv.push_back(m_rcv[s]);
+    expect_event(e, m_rcv[s], connects);
   endfunction
 
   // ===========================================================================
@@ -403,13 +438,28 @@ module tb_tcp_rx;
 
   always @(posedge clk) begin
     if (rst_n && seg_valid && seg_ready) begin
-      if (exp_seg.size() == 0) begin
+      if (exp_q[int'(seg.session)].size() == 0) begin
         fail("seg: unexpected event");
       end else begin
-        tmb_seg_t    e;
-        logic [31:0] r;
-        e = exp_seg.pop_front();
-        r = exp_rcv.pop_front();
+        exp_t            x;
+        tmb_seg_t        e;
+        logic     [31:0] r;
+        x = exp_q[int'(seg.session)].pop_front();
+        e = x.seg;
+        r = x.rcv;
+        exp_count--;
+        exp_open.delete(x.index);
+        foreach (exp_open[i]) begin
+          if (i < x.index && !exp_open[i]) begin
+            fail($sformatf(
+                 "seg: s%0d event %0d passed event %0d, which removes no stored segment",
+                 seg.session,
+                 x.index,
+                 i
+                 ));
+          end
+        end
+        if (x.rcv_any) rcv_seen = int'(rx_mirror[seg.session].rcv_nxt);
         if (seg != e) begin
           fail($sformatf(
                "seg: s%0d seq %h got accepted %0d ack_req %0d, expected %0d %0d",
@@ -423,7 +473,7 @@ module tb_tcp_rx;
         end else begin
           segs_ok++;
         end
-        if (rx_mirror[seg.session].rcv_nxt != r) begin
+        if (!x.rcv_any && rx_mirror[seg.session].rcv_nxt != r) begin
           fail($sformatf(
                "seg: s%0d rcv_nxt %h expected %h", seg.session, rx_mirror[seg.session].rcv_nxt, r));
         end
@@ -496,7 +546,7 @@ module tb_tcp_rx;
     while (idle < 12) begin
       @(negedge clk);
       if (drv_q.size() == 0 && !rxd_valid && !seg_valid && !rxp_tvalid && outstanding == 0 &&
-          exp_seg.size() == 0)
+          exp_count == 0)
         idle++;
       else idle = 0;
     end
@@ -504,7 +554,7 @@ module tb_tcp_rx;
 
   task automatic settle(string phase);
     int guard = 0;
-    while ((drv_q.size() != 0 || exp_seg.size() != 0 || outstanding != 0) && guard < 200000) begin
+    while ((drv_q.size() != 0 || exp_count != 0 || outstanding != 0) && guard < 200000) begin
       @(negedge clk);
       guard++;
     end
@@ -823,8 +873,7 @@ module tb_tcp_rx;
     else r_event = delivered ? r0 + 32'd64 + 32'(fin) : r0;
     r_final = (kind == RACE_OPEN) ? r1 : r_event;
 
-    exp_seg.push_back(e);
-    exp_rcv.push_back(r_event);
+    expect_event(e, r_event, 0);
     exp_stat[ST_RX_SEGMENTS]++;
     if (kind == RACE_CLOSE_STORED && !killed) exp_stat[ST_RX_OUT_OF_ORDER]++;
 
@@ -941,7 +990,7 @@ module tb_tcp_rx;
     end
     while (drv_q.size() != 0) @(negedge clk);
     repeat (20) @(negedge clk);
-    if (exp_seg.size() != 0) fail("rate: segment events held back by the stalled host");
+    if (exp_count != 0) fail("rate: segment events held back by the stalled host");
     for (int i = 1; i < accept_cycles.size(); i++) begin
       if (accept_cycles[i] - accept_cycles[i-1] > worst)
         worst = accept_cycles[i] - accept_cycles[i-1];
@@ -953,8 +1002,8 @@ module tb_tcp_rx;
     settle("header rate");
   endtask
 
-  // A descriptor whose segment connects k stored segments takes 6 cycles plus
-  // 5 for each of them before the next descriptor is taken. The stored
+  // A descriptor whose segment connects k stored segments is followed by the
+  // next descriptor, of another session, within 6 cycles. The stored
   // segments are sent from the highest down, so slot order differs from
   // sequence order, and one more segment beyond a gap must not count. Seven
   // connected segments and the one beyond fill all eight slots.
@@ -968,7 +1017,7 @@ module tb_tcp_rx;
     for (int k = 0; k <= 7; k++) begin
       int                  s = sessions[k];
       int                  interval;
-      int                  limit = 6 + 5 * k;
+      int                  limit = 6;
       logic         [31:0] base;
       tmb_rx_desc_t        d;
       open(s, 32'h0C00_0000 + 32'(k) * 32'h0100_0000);
@@ -1007,12 +1056,177 @@ module tb_tcp_rx;
     settle("connect rate");
   endtask
 
+  // ===========================================================================
+  // Drains beside other descriptors
+  // ===========================================================================
+
+  // Store k segments of session s above a hole of len bytes at R, highest
+  // first, so that slot order differs from sequence order.
+  task automatic store_above(int s, int k, int len);
+    for (int j = k; j >= 1; j--) begin
+      send(s, m_rcv[s] + 32'(j * len), len);
+      quiesce();
+    end
+  endtask
+
+  function automatic void push_desc(int s, logic [31:0] seq, int len, logic [7:0] flags = 8'h18);
+    tmb_rx_desc_t d;
+    d = make_desc(s, seq, len, flags);
+    model(d);
+    drv_q.push_back(d);
+  endfunction
+
+  // A hole fill of session s is followed at once by descriptors of three
+  // other sessions, with and without payload, and by one of its own session
+  // while its stored segments are removed. Rounds alternate a stalled rxp.
+  task automatic test_drain_beside();
+    int s = 26;
+    int others[3] = '{27, 28, 29};
+    int len = 120;
+    while (m_slots.size() != 0) close(m_slots[0].session);
+    foreach (others[i]) open(others[i], 32'h2700_0000 + 32'(i) * 32'h0100_0000);
+    for (int round = 0; round < 4; round++) begin
+      int k = 7 - 2 * round;
+      int worst = 0;
+      open(s, 32'h2600_0000 + 32'(round) * 32'h0100_0000);
+      store_above(s, k, len);
+      hold_rxp = (round % 2 == 0);
+      accept_cycles = {};
+      push_desc(s, m_rcv[s], len);
+      for (int i = 0; i < 6; i++) begin
+        int o = others[i%3];
+        if (i == 3) push_desc(s, m_rcv[s], 50);
+        else push_desc(o, m_rcv[o], (i % 2 == 0) ? 0 : 200, (i % 2 == 0) ? 8'h10 : 8'h18);
+      end
+      push_desc(others[0], m_rcv[others[0]], 64);
+      while (drv_q.size() != 0) @(negedge clk);
+      for (int i = 1; i <= 4; i++) begin
+        if (accept_cycles[i] - accept_cycles[i-1] > worst)
+          worst = accept_cycles[i] - accept_cycles[i-1];
+      end
+      $display("drain beside: %0d removed, worst interval %0d cycles, own session waited %0d", k,
+               worst, accept_cycles[5] - accept_cycles[4]);
+      if (worst > 6) fail($sformatf("drain beside: %0d cycles between descriptors", worst));
+      repeat (40) @(negedge clk);
+      hold_rxp = 0;
+      quiesce();
+    end
+    settle("drain beside");
+  endtask
+
+  // Two hole fills of different sessions back to back, then descriptors of a
+  // third session, with rxp stalled until all are taken.
+  task automatic test_drain_back_to_back();
+    int a = 26;
+    int b = 27;
+    int c = 28;
+    int len = 90;
+    while (m_slots.size() != 0) close(m_slots[0].session);
+    for (int round = 0; round < 2; round++) begin
+      open(a, 32'h3A00_0000 + 32'(round) * 32'h0100_0000);
+      open(b, 32'h3B00_0000 + 32'(round) * 32'h0100_0000);
+      open(c, 32'h3C00_0000 + 32'(round) * 32'h0100_0000);
+      store_above(a, 4 - round, len);
+      store_above(b, 3 + round, len);
+      hold_rxp = 1;
+      push_desc(a, m_rcv[a], len);
+      push_desc(b, m_rcv[b], len);
+      push_desc(c, m_rcv[c], 0, 8'h10);
+      push_desc(a, m_rcv[a], 30);
+      push_desc(c, m_rcv[c], 100);
+      push_desc(b, m_rcv[b], 30);
+      push_desc(c, m_rcv[c], 0, 8'h10);
+      while (drv_q.size() != 0) @(negedge clk);
+      repeat (30) @(negedge clk);
+      hold_rxp = 0;
+      quiesce();
+    end
+    settle("drain back to back");
+  endtask
+
+  // CLOSE or OPEN of a session k cycles after the acceptance of its hole
+  // fill, which removes four stored segments. Odd k only, so that a change
+  // never lands in the fill's H1, where it would discard the slots before
+  // the fill's own compare. The drain stops after the
+  // slot in progress: rcv_nxt must be the end of a whole slot (or of the
+  // fill's own bytes, or R before it when the fill is killed), the bytes on
+  // rxp must end exactly there, and the fill's event must see that value.
+  task automatic test_drain_control();
+    int s = 31;
+    int len = 80;
+    for (int op = 0; op < 2; op++) begin
+      for (int k = 1; k <= 23; k += 2) begin
+        logic         [31:0] base;
+        logic         [31:0] r_open;
+        logic         [31:0] r_end;
+        bit                  ok;
+        tmb_rx_desc_t        d;
+        while (m_slots.size() != 0) close(m_slots[0].session);
+        open(s, 32'h3100_0000 + 32'(op * 32 + k) * 32'h0010_0000);
+        base   = m_rcv[s];
+        r_open = base + 32'h0008_0000;
+        store_above(s, 4, len);
+        quiesce();
+        @(negedge clk);
+        if (!rxd_ready) fail("drain control: descriptor not ready in the planned cycle");
+        d = make_desc(s, base, len, 8'h18);
+        model(d);
+        exp_q[s][exp_q[s].size()-1].rcv_any = 1;
+        drv_q.push_back(d);
+        rxd_valid = 1'b1;
+        rxd       = d;
+        repeat (k) @(negedge clk);
+        rx_ctl_valid = 1'b1;
+        rx_ctl = '{
+            session: SESSION_W'(s),
+            op: (op == 0) ? RXCTL_CLOSE : RXCTL_OPEN,
+            rcv_nxt: r_open
+        };
+        @(negedge clk);
+        rx_ctl_valid = 1'b0;
+        quiesce();
+        r_end = (op == 0) ? rx_mirror[s].rcv_nxt : m_next_byte[s];
+        ok = 0;
+        for (int j = 0; j <= 5; j++) if (r_end == base + 32'(j * len)) ok = 1;
+        if (!ok) fail($sformatf("drain control: op %0d k %0d stopped at %h", op, k, r_end));
+        if (m_next_byte[s] != r_end) begin
+          fail($sformatf(
+               "drain control: op %0d k %0d delivered up to %h, rcv_nxt %h",
+               op,
+               k,
+               m_next_byte[s],
+               r_end
+               ));
+        end
+        if (op == 0 && rcv_seen != int'(r_end)) begin
+          fail($sformatf("drain control: k %0d event saw %h, final %h", k, rcv_seen, r_end));
+        end
+        if (op == 1 && rcv_seen != int'(r_open) && rcv_seen != int'(r_end)) begin
+          fail($sformatf("drain control: k %0d event saw %h", k, rcv_seen));
+        end
+        if (op == 1 && rx_mirror[s].rcv_nxt != r_open) fail("drain control: OPEN value lost");
+        $display("drain control: op %0d k %0d stopped after %0d bytes", op, k, r_end - base);
+        for (int j = m_slots.size() - 1; j >= 0; j--)
+        if (m_slots[j].session == s) m_slots.delete(j);
+        m_fin[s] = 0;
+        if (op == 0) begin
+          m_rcv[s]      = r_end;
+          sess_state[s] = TCP_CLOSED;
+        end else begin
+          m_rcv[s]       = r_open;
+          m_next_byte[s] = r_open;
+        end
+      end
+    end
+    close(s);
+    settle("drain control");
+  endtask
+
   // Reset with every model cleared, ending just before a release
   task automatic assert_reset();
     rst_n = 1'b0;
     drv_q.delete();
-    exp_seg.delete();
-    exp_rcv.delete();
+    expect_clear();
     alloc_q.delete();
     m_slots.delete();
     ing_used = 0;
@@ -1117,6 +1331,8 @@ module tb_tcp_rx;
     hold_rxp           = 0;
     errors             = 0;
     alloc_word         = 0;
+    exp_count          = 0;
+    exp_next           = 0;
     ing_used           = 0;
     outstanding        = 0;
     for (int i = 0; i < STAT_N; i++) begin
@@ -1146,6 +1362,9 @@ module tb_tcp_rx;
     test_control_race();
     test_header_rate();
     test_connect_rate();
+    test_drain_beside();
+    test_drain_back_to_back();
+    test_drain_control();
     test_reset();
     test_first_cycle();
 
