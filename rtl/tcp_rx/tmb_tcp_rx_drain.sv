@@ -202,6 +202,28 @@ module tmb_tcp_rx_drain
   assert property (@(posedge clk) disable iff (!rst_n) state_q == DR_SELECT && !stop |-> |connect)
   else $error("tmb_tcp_rx_drain: a drain step found no connected slot");
 
+  // When the drain ends, no other slot of the session starts at or below R.
+  logic [SEQ_W-1:0] final_rcv;
+  logic             left_behind;
+
+  always_comb begin
+    final_rcv   = step_drain ? end_q : rcv_q;
+    left_behind = 1'b0;
+    for (int k = 0; k < SLOTS; k++) begin
+      if (slot_valid[k] && slot[k].session == session_q && !(step_valid && SLOT_W'(k) == slot_q) &&
+          $signed(
+              slot[k].seq - final_rcv
+          ) <= 0) begin
+        left_behind = 1'b1;
+      end
+    end
+  end
+
+  a_none_left :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == DR_STEP && !step_wait && !stop && !more_q |-> !left_behind)
+  else $error("tmb_tcp_rx_drain: a connected slot was left stored");
+
   a_drain_in_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       step_drain |-> int'(cmd_q.addr[10:0]) + int'(cmd_q.len) <= SLOT_BYTES)

@@ -1145,9 +1145,9 @@ module tb_tcp_rx;
   endtask
 
   // CLOSE or OPEN of a session k cycles after the acceptance of its hole
-  // fill, which removes four stored segments. Odd k only, so that a change
-  // never lands in the fill's H1, where it would discard the slots before
-  // the fill's own compare. The drain stops after the
+  // fill, which removes four stored segments. k starts at 1, so that the
+  // change never lands in the fill's H1, where it would discard the slots
+  // before the fill's own compare and change its ack_req. The drain stops after the
   // slot in progress: rcv_nxt must be the end of a whole slot (or of the
   // fill's own bytes, or R before it when the fill is killed), the bytes on
   // rxp must end exactly there, and the fill's event must see that value.
@@ -1155,7 +1155,7 @@ module tb_tcp_rx;
     int s = 31;
     int len = 80;
     for (int op = 0; op < 2; op++) begin
-      for (int k = 1; k <= 23; k += 2) begin
+      for (int k = 1; k <= 23; k++) begin
         logic         [31:0] base;
         logic         [31:0] r_open;
         logic         [31:0] r_end;
@@ -1220,6 +1220,63 @@ module tb_tcp_rx;
     end
     close(s);
     settle("drain control");
+  endtask
+
+  // A stored segment that lies wholly below the new R is released, and the
+  // drain must go on to a further one that starts below R: R = 1000 with
+  // [1100, 1150) and [1160, 1300) stored, then [1000, 1200) arrives. The
+  // same with the released slot in the other slot order, and with three.
+  task automatic test_drain_release();
+    int s = 19;
+    for (int round = 0; round < 3; round++) begin
+      logic [31:0] r;
+      while (m_slots.size() != 0) close(m_slots[0].session);
+      open(s, 32'h1300_0000 + 32'(round) * 32'h0100_0000);
+      r = m_rcv[s];
+      if (round == 1) begin
+        send(s, r + 32'd160, 140);
+        send(s, r + 32'd100, 50);
+      end else begin
+        send(s, r + 32'd100, 50);
+        send(s, r + 32'd160, 140);
+      end
+      if (round == 2) send(s, r + 32'd120, 20);
+      quiesce();
+      send(s, r, 200);
+      quiesce();
+      if (m_rcv[s] != r + 32'd300) fail("drain release: model rcv_nxt off");
+      if (rx_mirror[s].rcv_nxt != r + 32'd300) begin
+        fail($sformatf("drain release: round %0d rcv_nxt %h", round, rx_mirror[s].rcv_nxt));
+      end
+    end
+    settle("drain release");
+  endtask
+
+  // Reset while a drain of four stored segments runs, with rxp stalled.
+  // seg_valid must be low in reset and in the first cycle after it, and the
+  // slots must all be free again.
+  task automatic test_reset_drain();
+    int s = 20;
+    while (m_slots.size() != 0) close(m_slots[0].session);
+    for (int k = 4; k <= 12; k += 4) begin
+      open(s, 32'h1400_0000);
+      store_above(s, 4, 100);
+      hold_rxp = 1;
+      push_desc(s, m_rcv[s], 100);
+      repeat (k) @(negedge clk);
+      assert_reset();
+      hold_rxp = 0;
+      if (seg_valid) fail("reset drain: seg_valid high in reset");
+      rst_n = 1'b1;
+      if (seg_valid) fail("reset drain: seg_valid high in the first cycle after reset");
+      @(negedge clk);
+      open(s, 32'h1500_0000);
+      for (int j = 1; j <= 8; j++) send(s, m_rcv[s] + 32'(j * 200), 100);
+      quiesce();
+      if (m_slots.size() != 8) fail("reset drain: slots not all stored after reset");
+      close(s);
+      settle("reset drain");
+    end
   endtask
 
   // Reset with every model cleared, ending just before a release
@@ -1365,7 +1422,9 @@ module tb_tcp_rx;
     test_drain_beside();
     test_drain_back_to_back();
     test_drain_control();
+    test_drain_release();
     test_reset();
+    test_reset_drain();
     test_first_cycle();
 
     if (errors == 0) begin
