@@ -10,7 +10,7 @@ depth 8
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS --top tmb_tcp_rx_slots_top tmb_pkg.sv tmb_tcp_rx_pkg.sv tmb_tcp_rx_table.sv tmb_tcp_rx_decide.sv tmb_tcp_rx_hdr.sv tmb_tcp_rx_slots_props.sv tmb_tcp_rx_slots_top.sv
+read_slang -D FORMAL -D SYNTHESIS --top tmb_tcp_rx_slots_top tmb_pkg.sv tmb_tcp_rx_pkg.sv tmb_tcp_rx_table.sv tmb_tcp_rx_decide.sv tmb_tcp_rx_drain.sv tmb_tcp_rx_hdr.sv tmb_tcp_rx_slots_props.sv tmb_tcp_rx_slots_top.sv
 prep -top tmb_tcp_rx_slots_top
 # Slot arrays become flops, and the receive sequence space is cut
 memory_map
@@ -22,6 +22,7 @@ prep -top tmb_tcp_rx_slots_top
 ../../rtl/tcp_rx/tmb_tcp_rx_pkg.sv
 ../../rtl/tcp_rx/tmb_tcp_rx_table.sv
 ../../rtl/tcp_rx/tmb_tcp_rx_decide.sv
+../../rtl/tcp_rx/tmb_tcp_rx_drain.sv
 ../../rtl/tcp_rx/tmb_tcp_rx_hdr.sv
 tmb_tcp_rx_slots_props.sv
 tmb_tcp_rx_slots_top.sv

@@ -25,6 +25,7 @@ module tmb_tcp_rx_slots_props
     input logic        [   SLOT_W-1:0] release_slot,
     input logic        [SESSION_W-1:0] release_session,
     input logic        [    SLOTS-1:0] discard,
+    input logic        [SESSION_W-1:0] discard_session,
     input logic        [    SEQ_W-1:0] alloc_seq,
     input logic        [    SEQ_W-1:0] alloc_seq_end,
     input logic        [    SLOTS-1:0] slot_valid,
@@ -38,8 +39,8 @@ module tmb_tcp_rx_slots_props
   // ===========================================================================
 
   // A slot belongs to its session from the copy command until a drain
-  // command, a release or discard by the header stage or a control change of
-  // that session. The copy and the drain each belong to the mover until it
+  // command or a release by the drain sequencer, a discard by the header
+  // stage or a control change of that session. The copy and the drain each belong to the mover until it
   // reports them done. A slot is free only when it has no owner.
   logic      [SLOTS-1:0] own_q;
   logic      [SLOTS-1:0] copy_q;
@@ -116,7 +117,7 @@ module tmb_tcp_rx_slots_props
   always_comb begin
     discard_owned = 1'b1;
     for (int k = 0; k < SLOTS; k++) begin
-      if (discard[k] && !(own_q[k] && rec_q[k].session == release_session)) discard_owned = 1'b0;
+      if (discard[k] && !(own_q[k] && rec_q[k].session == discard_session)) discard_owned = 1'b0;
     end
   end
 

@@ -74,10 +74,11 @@ module tmb_tcp_rx_slots_top
       .drain_done_slot (drain_done_slot),
       .rx_ctl_valid    (u_dut.ctl_valid_q),
       .rx_ctl          (u_dut.ctl_q),
-      .release_valid   (u_dut.stage_q[3] && !u_dut.kill4 && u_dut.dec4_q.release_slot),
-      .release_slot    (u_dut.dec4_q.slot),
-      .release_session (u_dut.s4_q),
+      .release_valid   (u_dut.step_valid && !u_dut.step_drain),
+      .release_slot    (u_dut.step_slot),
+      .release_session (u_dut.drain_session),
       .discard         ((u_dut.stage_q[3] && !u_dut.kill4) ? u_dut.dec4_q.discard : '0),
+      .discard_session (u_dut.s4_q),
       .alloc_seq       (u_dut.d4_q.seq),
       .alloc_seq_end   (u_dut.alloc_end4_q),
       .slot_valid      (u_dut.slot_valid_q),
@@ -99,6 +100,11 @@ module tmb_tcp_rx_slots_top
   logic              target_ok;
   logic [ SLOTS-1:0] discard_ok;
   logic [SLOT_W-1:0] slot4;
+  logic              drain_ok;
+  logic [ SLOTS-1:0] drain_mine_ok;
+  logic              step_ok;
+  logic              apart_ok;
+  logic              decided;
 
   assign slot4 = u_dut.dec4_q.slot;
 
@@ -110,29 +116,46 @@ module tmb_tcp_rx_slots_top
   assign pipe_ok = ((u_dut.stage_q & (u_dut.stage_q - 1'b1)) == '0) && (u_dut.busy_q == (|u_dut.stage_q)) &&
       (!u_dut.stage_q[1] || u_dut.s2_q == u_dut.s1_q) &&
       (!u_dut.stage_q[2] || u_dut.s3_q == u_dut.s1_q) &&
-      (!u_dut.stage_q[3] || u_dut.s4_q == u_dut.s1_q);
+      (!u_dut.stage_q[3] || u_dut.s4_q == u_dut.s1_q) &&
+      (!u_dut.main_full_q || !u_dut.busy_q);
 
   assign decide_ok = !u_dut.stage_q[3] || (
       u_dut.dec4_q.mv.session == u_dut.s4_q &&
-      (u_dut.dec4_q.alloc == (u_dut.ev4_q == 1'b0 && u_dut.dec4_q.mv.op == MV_COPY)) &&
-      (u_dut.dec4_q.drain == (u_dut.ev4_q == 1'b1 && u_dut.dec4_q.mv.op == MV_DRAIN)) &&
+      u_dut.dec4_q.mv.op != MV_DRAIN &&
+      (u_dut.dec4_q.alloc == (u_dut.dec4_q.mv.op == MV_COPY)) &&
       (!u_dut.dec4_q.alloc || (u_dut.dec4_q.cmd && u_dut.dec4_q.mv.slot == slot4 &&
                                u_dut.dec4_q.mv.free_words != '0)) &&
-      (!u_dut.dec4_q.drain || (u_dut.dec4_q.cmd && u_dut.dec4_q.mv.slot == slot4)) &&
-      (u_dut.ev4_q == 1'b0 || u_dut.dec4_q.cmd == u_dut.dec4_q.drain) &&
-      (!u_dut.dec4_q.release_slot || (u_dut.ev4_q == 1'b1 && !u_dut.dec4_q.drain)) &&
-      (u_dut.dec4_q.discard == '0 || (u_dut.ev4_q == 1'b0 && !u_dut.dec4_q.alloc)));
+      (u_dut.dec4_q.discard == '0 || !u_dut.dec4_q.alloc));
 
   for (genvar k = 0; k < SLOTS; k++) begin : g_discard
     assign discard_ok[k] = !u_dut.stage_q[3] || u_dut.kill_q || !u_dut.dec4_q.discard[k] ||
         (u_dut.slot_valid_q[k] && u_dut.slot_q[k].session == u_dut.s4_q);
   end
 
-  assign target_ok = !u_dut.stage_q[3] || (
-      (!u_dut.dec4_q.alloc ||
-       !(u_dut.slot_valid_q[slot4] || u_dut.slot_copy_q[slot4] || u_dut.slot_drain_q[slot4])) &&
-      (u_dut.kill_q || !(u_dut.dec4_q.drain || u_dut.dec4_q.release_slot) ||
-       (u_dut.slot_valid_q[slot4] && u_dut.slot_q[slot4].session == u_dut.s4_q)));
+  assign target_ok = !u_dut.stage_q[3] || !u_dut.dec4_q.alloc ||
+      !(u_dut.slot_valid_q[slot4] || u_dut.slot_copy_q[slot4] || u_dut.slot_drain_q[slot4]);
+
+  // The drain sequencer works for the session of the held event, no
+  // descriptor of that session is past H1, and the slots it decided on in
+  // Compare are still valid and its session's own in Select and Step.
+  assign decided = (u_dut.u_drain.state_q == 2'd2) || (u_dut.u_drain.state_q == 2'd3);
+
+  assign drain_ok = !u_dut.drain_run ||
+      (u_dut.held_full_q && u_dut.held_q.session == u_dut.drain_session);
+
+  assign apart_ok = !u_dut.drain_run || !u_dut.busy_q || u_dut.s1_q != u_dut.drain_session ||
+      (u_dut.stage_q[0] && u_dut.hold1_q);
+
+  for (genvar k = 0; k < SLOTS; k++) begin : g_drain_mine
+    assign drain_mine_ok[k] = !decided || !u_dut.u_drain.mine_q[k] ||
+        (u_dut.slot_valid_q[k] && u_dut.slot_q[k].session == u_dut.drain_session);
+  end
+
+  assign step_ok = (u_dut.u_drain.state_q != 2'd3) || !u_dut.u_drain.act_q || (
+      u_dut.u_drain.mine_q[u_dut.u_drain.slot_q] &&
+      u_dut.u_drain.cmd_q.op == MV_DRAIN &&
+      u_dut.u_drain.cmd_q.slot == u_dut.u_drain.slot_q &&
+      u_dut.u_drain.cmd_q.session == u_dut.drain_session);
 
   logic first_q = 1'b1;
 
@@ -145,6 +168,10 @@ module tmb_tcp_rx_slots_top
       assert (decide_ok);
       assert (target_ok);
       assert (discard_ok == '1);
+      assert (drain_ok);
+      assert (apart_ok);
+      assert (drain_mine_ok == '1);
+      assert (step_ok);
     end
   end
 `endif
