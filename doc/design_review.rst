@@ -1031,3 +1031,106 @@ and a full cache. The RTL was not read. The findings are listed below.
      - Low
      - None yet. Listed in the known issues.
      - Not tested
+
+9 Review of the drain sequencer of tmb_tcp_rx
+=============================================
+
+The removal of connected reorder slots was moved out of the header stage of
+tmb_tcp_rx into a drain sequencer of its own (tmb_tcp_rx microarchitecture
+section 2, interface sections 12.5.3 to 12.6). A reviewer who had not seen
+the RTL read the plan, the requirements and interface sections 10.3 to 10.4
+and 12.3 to 12.7, and worked cases through it with the plan's stage timing.
+Nothing was simulated in the review. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - RD-1
+     - Session A has seven stored segments and its hole fill ends at F. A
+       64-byte segment of A ends at F + 10 and the third duplicate ACK of
+       session B at F + 21. A's second descriptor waits in H1 for A's drain
+       event and holds every descriptor behind it, so B's event leaves at
+       about F + 50 and its fast retransmission starts about 42 cycles after
+       the duplicate ACK, against 32.
+     - High
+     - None. Removing every connected slot in a fixed time would need an
+       8 x 8 reach matrix and a multi-slot drain command, and parking the
+       waiting descriptor aside would free ingress words out of descriptor
+       order (interface section 12.4.2). The head-of-line wait is stated in
+       interface sections 12.5.4 and 12.6 and listed in the known issues.
+     - Not tested
+   * - RD-2
+     - Session A has one stored segment and its hole fill ends at F. The
+       third duplicate ACK of B ends at F + 10. A's immediate ACK is offered
+       at about F + 33 and takes the idle transmit port, so B's fast
+       retransmission starts at about F_B + 35. The same collision exists
+       without the drain sequencer.
+     - High
+     - None in tmb_tcp_rx. The control frame is picked by the transmit
+       scheduler, which must be planned apart. Listed in the known issues.
+     - Not tested
+   * - RD-3
+     - R = 1000 with [1100, 1150) and [1160, 1300) stored, then [1000,
+       1200) arrives. The plan compared a further slot with the end of a
+       released slot, which would stop with [1160, 1300) still stored.
+     - Medium
+     - The RTL compares a further slot with the larger of R and the slot
+       end. The plan text was corrected, and tmb_tcp_rx_drain asserts that
+       no slot of the session starts at or below R when a drain stops.
+     - tb_tcp_rx drain release (both slot orders), assertion a_none_left
+   * - RD-4
+     - A CLOSE of A applies while A's hole fill is in H2 to H4. The plan did
+       not say that the killed event is never handed off, so a drain could
+       start from an R that was never written.
+     - Medium
+     - The mark for a drain is cleared with the kill, and a Step acts only
+       on a slot that Select found. Stated in the plan.
+     - tb_tcp_rx drain control (CLOSE and OPEN 1 to 23 cycles after the
+       fill), tmb_tcp_rx_slots
+   * - RD-5
+     - A2 of A waits in H1 for A's drain event and leaves H1 in the cycle
+       after its transfer, and a CLOSE of A applies one cycle later. A2 is
+       killed, while interface section 12.5.5 counted it as taken long
+       before and complete.
+     - Medium
+     - Interface sections 12.5.3 and 12.5.5 count such a descriptor as taken
+       in the cycle of the transfer, so the kill rule and the state sample
+       apply from there.
+     - Not tested
+   * - RD-6
+     - Hole fills of A (c = 2) and C (c = 1) back to back. If the event
+       register were chosen while C's event waits for its hand-off, A's held
+       event would never leave and ``seg`` would hang.
+     - Medium
+     - The event register is chosen only when its event is not waiting for
+       a hand-off, as the RTL does. The plan text was corrected.
+     - tb_tcp_rx drain back to back
+   * - RD-7
+     - A held event is presented and held one cycle by tmb_tcp_state while
+       the event of B (H4 in the same cycle) waits, and B's event is held
+       one cycle too. The next descriptor has its H4 one cycle after the
+       bound E_B + 7.
+     - Low
+     - The term X_p(j-1) + 7 was added to E_j in interface section 12.6.
+     - Not tested
+   * - RD-8
+     - The rate rule of interface section 12.5.4 named only a second hole
+       fill as holding later descriptors, and said that an OPEN leaves R at
+       the end of the last slot drained.
+     - Low
+     - Section 12.5.4 names both holds, and section 12.5.5 gives the end of
+       the last slot drained for a CLOSE only.
+     - None needed
+   * - RD-9
+     - The plan did not say that reset clears the held event register, the
+       lock and the sequencer state, and no test reset the unit during a
+       drain.
+     - Low
+     - All three are reset in the RTL, which the plan now states.
+     - tb_tcp_rx reset drain (reset 4, 8 and 12 cycles into a drain)

@@ -3939,7 +3939,9 @@ the advance is presented only after R has its final value, so
 slot. R is written to ``rx_mirror`` once for the segment's own bytes and
 once more for each stored segment that extends it. A descriptor of the
 session that is taken while its stored segments are removed waits until the
-event has been transferred, and is then judged against the final R. A slot
+event has been transferred, and is then judged against the final R. It
+counts as taken in the cycle of that transfer (sections 12.5.2 and
+12.5.5). A slot
 becomes free again once its bytes have been delivered, which can
 be later than the event when ``rxp`` is stalled.
 
@@ -3963,9 +3965,10 @@ one descriptor per 6 cycles (measured by tb_tcp_rx, ``make test``), also
 when a descriptor's segment connects stored segments, while the mover holds
 up to 32 payload descriptors and 8 drains. The stored segments are removed
 beside the descriptors of other sessions, one in every 3 or 4 cycles, and
-one session's removal runs at a time. A second segment that connects stored
-segments while a removal runs holds the descriptors behind it until the
-first removal's event has been transferred.
+one session's removal runs at a time. Two descriptors hold every descriptor
+behind them until the event of a running removal has been transferred: a
+descriptor of the session whose segments are being removed, and a second
+segment that connects stored segments.
 
 12.5.5 Control changes
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -3976,8 +3979,8 @@ the cycle after that. OPEN sets R of the session to ``rx_ctl.rcv_nxt``, clears
 ``fin_rcvd`` and discards the session's stored segments. CLOSE clears
 ``fin_rcvd`` and discards the stored segments, and R keeps its value in the
 apply cycle. A drain of stored segments still running in the apply cycle of
-a CLOSE or OPEN stops after the slot in progress, with R at the end of the
-last slot drained, and its event is then sent. A descriptor of the same
+a CLOSE or OPEN stops after the slot in progress, and its event is then
+sent. After a CLOSE, R is the end of the last slot drained. A descriptor of the same
 session taken in the apply cycle is judged against the new state, and so is
 one that waits in the apply cycle for the event of its session's drain
 (section 12.5.3). One taken in the four cycles before the apply cycle
@@ -4062,7 +4065,8 @@ G_(j-1) + 5 counts only when c_(j-1) > 0.
 .. code-block:: text
 
    E_1 = F_1 + 15 + d_1
-   E_j = max(F_j + 15 + d_j, E_(j-1) + 7, G_(j-1) + 5, X_q(j) + 4)
+   E_j = max(F_j + 15 + d_j, E_(j-1) + 7, G_(j-1) + 5, X_q(j) + 4,
+             X_p(j-1) + 7)
    G_j = max(E_j + 1, X_p(j) + 1)                  when c_j > 0
    D_j = G_j + 4 c_j,  X_j = D_j + 4               when c_j > 0
    D_j = E_j                                       when c_j = 0
@@ -4075,9 +4079,10 @@ its sixth cycle (G_j + 5 = E_j + 6) when no earlier removal is in progress,
 and otherwise once the earlier removal's event has been transferred. Each
 stored segment costs the removal 3 cycles, and 4 when its write meets the
 write of a later descriptor. The transfer of the removal's event waits for at
-most one event of another session and one cycle that tmb_tcp_state holds it.
-A descriptor of the same session waits until that transfer and then takes 4
-cycles to its own write. A verifier that cannot tell whether a segment was
+most one event of another session and one cycle that tmb_tcp_state holds it,
+and a descriptor's event that meets it waits until it has gone. A
+descriptor of the same session waits until that transfer, holding every
+descriptor behind it, and then takes 4 cycles to its own write. A verifier that cannot tell whether a segment was
 dropped at ingress may number it too, because an extra segment only raises
 the bounds that follow. The effects of segment j come no later than the
 cycles listed below, where T_j is E_j + 1 when c_j = 0 and D_j + 2 when

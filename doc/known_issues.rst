@@ -43,14 +43,18 @@ weakness of the design is listed below, with its reason or effect.
        interface sections 10.4.4 and 11.1 allow, while the model takes no
        expiry that leaves no frame. Seed 107 was not analysed.
    * - Weakness of the tests
-     - The receive path is queued by stored segments only
-     - rx_effect_load checks every effect against the bound E_j of interface
-       section 12.6, but a descriptor is served in 6 cycles while frames
-       arrive at most one per 9.5 cycles, so only the 40 cycles of eight
-       connected slots build a queue. Its largest queueing term is 36
-       cycles, and the eight segments behind the connecting one all have
-       bounds set by the queue. The 8-deep descriptor queue of the bound's
-       totals is not reached.
+     - The receive load bound is checked by an earlier rule
+     - rx_effect_load checks every effect against E_j computed as
+       E_(j-1) + 7 + 5 c_(j-1), the rule of interface section 12.6 before
+       the drain sequencer, and not against the present rule with its terms
+       for the hand-off, the held event and the wait of a descriptor of the
+       draining session. A descriptor is served in 6 cycles while frames
+       arrive at most one per 9.5 cycles, and connected slots no longer hold
+       the header stage, so the test builds no queue in tmb_tcp_rx. Its
+       largest queueing term (36 cycles, one segment ahead) is a term of the
+       earlier rule. The waits behind a drain of the descriptor's own
+       session and of a second hole fill behind a running drain are not
+       reached.
    * - Missed target
      - tmb_spec_tx misses setup by 1,297.6 ps
      - Whole unit at cd2430f, the order path pipelined again (``make
@@ -158,20 +162,21 @@ weakness of the design is listed below, with its reason or effect.
        ``rxp`` ahead of the third duplicate ACK and measures a 512-byte range
        only. Behind a hole fill of another session the figure is missed
        (listed above).
-   * - Missed target
-     - Fast retransmit behind a hole fill of another session
-     - tcp_fast_retransmit_rx_load (``make test``, listed as a known
-       failure) measures 64 cycles from the third duplicate ACK to the /S/
-       of its fast retransmission, against 32, when the segment ahead of it
-       fills the hole of another session that holds seven stored segments
-       (64 or 65 over seeds 1 to 3). The segment holds the header stage of
-       tmb_tcp_rx for 6 cycles and 5 more for each stored segment that it
-       connects (41 cycles for seven), and the duplicate ACK waits behind it,
-       which the bound of interface section 12.6 allows. On an idle receive
-       path the same test measures 30 cycles. Meeting the figure needs the
-       drain of stored segments moved out of the header stage, into a
-       sequencer of its own that keeps a session's later descriptors behind
-       its drains. This is the first attempt.
+   * - Weakness
+     - Fast retransmit behind a drain of stored segments
+     - tcp_fast_retransmit_rx_load (``make test``) measures 30 cycles from
+       the third duplicate ACK to the /S/ of its fast retransmission on
+       seeds 1 to 3, against 32, when the segment ahead of it fills the hole
+       of another session that holds seven stored segments, because
+       tmb_tcp_rx removes stored segments in a drain sequencer beside its
+       header stage. Two cases worked through the design can still exceed
+       32 cycles and are not tested. A descriptor of the draining session
+       taken ahead of the duplicate ACK waits in the header stage for the
+       drain's event and holds the duplicate ACK behind it (about 42 cycles
+       with seven stored segments). The immediate ACK of a hole fill with
+       one or two stored segments can take the idle transmit port just
+       ahead of the retransmission (about 35 cycles), which the transmit
+       scheduler decides.
    * - Weakness
      - SYN in a synchronized state is dropped without a challenge ACK
      - A SYN without ACK in a synchronized state meets the row "ACK not set"

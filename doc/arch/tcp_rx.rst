@@ -88,7 +88,7 @@ The stages are listed below.
    * - H1
      - rcv_nxt and fin_rcvd from read port 0, state from ``sess_state``,
        form the window, subtract seq - rcv_nxt. A held descriptor stays in
-       H1 until the drain of its session ends
+       H1 until the drain event of its session has been transferred
    * - H2
      - Segment length, acceptability compares, front trim, new bytes, room
        to the right edge, distance of every slot start and end from rcv_nxt
@@ -105,7 +105,8 @@ The stages are listed below.
 When H3 finds that a stored slot of the session starts at or below the new
 rcv_nxt (a hole fill), H4 writes the segment's own advance as usual and
 loads the event register with the event marked for a drain, together with
-the new rcv_nxt. In the next cycle, when the sequencer is free, the event
+the new rcv_nxt. A killed event is never marked, so it is presented from the
+event register like any other. In the next cycle, when the sequencer is free, the event
 moves to the held event register and the sequencer starts on its session
 (the hand-off). The event register is then empty, and the next descriptor is
 taken in the cycle after. When the sequencer is still busy with an earlier
@@ -126,23 +127,28 @@ with the logic depth of H2 to H4:
        subtracts), and the slots that are valid and the session's own
    * - Select
      - Lowest slot that starts at or below R, whether it reaches above R,
-       and whether a further slot would start at or below its end
+       and whether a further slot starts at or below the larger of R and
+       its end
    * - Step
      - Drain: push the DRAIN command, clear the slot's valid bit and set its
        drain bit, write R = slot end on lane 0. A slot that lies wholly
        below R is released instead (valid bit cleared, nothing written).
-       Then Compare again when a further slot connects, otherwise stop
+       Then Compare again when a further slot connects, otherwise stop.
+       A Step acts only on a slot that Select found
 
 The Step cycle waits one cycle when it meets a descriptor in H4, because
 both need lane 0 and the mover queue. H4 comes at most once in six cycles,
 so a step takes three or four cycles. For a hand-off in cycle h, slot i of c
 has its write in cycle h + 3i at the earliest and h + 4i at the latest, and
-the held event is presented from the cycle after the last step.
+the held event is presented from the cycle after the last step. An
+assertion checks that no slot of the session starts at or below R when the
+drain stops. Reset clears the sequencer state, both event registers and the
+lock.
 
 A segment that takes the FIN never hands off, because every stored byte
 lies above the FIN. Its H4 write-back clears the valid bits of all the
 session's slots (those that H2 found to be the session's own), in the cycle
-of its lane 0 write. An assertion in tmb_tcp_rx_drain checks that fin_rcvd
+of its lane 0 write. An assertion in tmb_tcp_rx_hdr checks that fin_rcvd
 of the session stays clear while a drain runs.
 
 2.3 Descriptors of the draining session
@@ -155,30 +161,31 @@ compared with the held event's session while the held event register is
 full) and stays in H1 until that register is empty, which is after the last
 step and the transfer of the held event. H1 reads the table again in every
 cycle, so the cycle it leaves sees the last lane 0 write, and sess_state is
-sampled in that cycle too. The header stage takes no
-other descriptor meanwhile, which is head-of-line blocking of the descriptor
-queue behind the drain of one session. A descriptor of any other session
-passes H1 to H4 beside the drain, and its slot compares involve only its own
-session's slots, which the sequencer does not touch. No descriptor of the
-draining session is ever in H2 to H4 while the sequencer runs, because the
-hand-off happens with the stages empty. An assertion checks this.
+sampled in that cycle too. The header stage takes no other descriptor
+meanwhile, which is head-of-line blocking of the descriptor queue behind the
+drain of one session. A descriptor of any other session passes H1 to H4
+beside the drain, and its slot compares involve only its own session's
+slots, which the sequencer does not touch. No descriptor of the draining
+session is ever in H2 to H4 while the sequencer runs, because the hand-off
+happens with the stages empty. An assertion checks this.
 
 2.4 Segment events
 ------------------
 
 ``seg`` has two sources, the event register (loaded in H4) and the held
 event register (loaded at the hand-off, presented once its drain has
-stopped). The event register is chosen when both are valid, so a segment of
-another session is never delayed by a drain, except that a held event
-already presented and stalled by ``seg_ready`` stays on the output until it
-is taken. The select is formed from the lock flop and the event register's
-valid flops, so ``seg`` and ``seg_valid`` are a 2:1 select after flops. The
-event register holds an event for one cycle when it is taken at once, and
-the next one comes at least six cycles later, so a held event waits at most
-for one event ahead of it. Events of one session leave in descriptor order.
-A held event can be passed by events of other sessions, and it leaves
-before any event of its own session taken after it, because such a
-descriptor waits in H1 until the held event has been transferred.
+stopped). The event register is chosen when it holds an event that is not
+waiting for its hand-off, so a segment of another session is never delayed
+by a drain, except that a held event already presented and stalled by
+``seg_ready`` stays on the output until it is taken. The select is formed
+from the lock flop and the event register's valid flops, so ``seg`` and
+``seg_valid`` are a 2:1 select after flops. The event register holds an
+event for one cycle when it is taken at once, and the next one comes at
+least six cycles later, so a held event waits at most for one event ahead of
+it. Events of one session leave in descriptor order. A held event can be
+passed by events of other sessions, and it leaves before any event of its
+own session taken after it, because such a descriptor waits in H1 until the
+held event has been transferred.
 
 2.5 Slot table
 --------------
@@ -215,7 +222,9 @@ whose step came before, whose DRAIN is queued and completes, and R in the
 table is the end of that slot, which a CLOSE keeps on lane 1. The held event
 is then presented. A held descriptor of that session is not marked killed
 in a cycle in which it is held, because it reads the table again after the
-change, so it is judged against the new state. A change for the session of an event
+change, so it is judged against the new state. A held descriptor leaves H1
+in the cycle after the transfer of the held event, so it counts as taken in
+the cycle of that transfer, and the kill rule above applies from there. A change for the session of an event
 that waits in the event register for its hand-off cancels the hand-off, and
 the event is presented from the event register.
 
@@ -402,7 +411,7 @@ The storage is listed below.
      - 8 x 78 bits
      - Flops
    * - Event and held event registers
-     - 2 x 165 bits, and 32 bits of rcv_nxt for the hand-off
+     - 2 x 196 bits, and 32 bits of rcv_nxt for the hand-off
      - Flops
    * - Drain sequencer
      - 16 x 32 bits of distances, session, R and one decided step
@@ -435,7 +444,8 @@ pattern, checks the order and size of every ingress free, and compares the
 statistics. It keeps its own copy of rcv_nxt and fin_rcvd from the
 write-back lanes, as a consumer does, and checks every segment event against
 that copy. On every cycle it reads a random session through the read port and
-compares the result with the copy of the cycle before. It was run with
+compares the result with the copy of the cycle before. Segment events are expected per session, and an event may pass
+only events whose segment removes stored segments. It was run with
 ``scripts/run_unit_tests.sh build/unit tcp_rx``, which also runs the seeds
 listed in ``dv/unit/tcp_rx/seeds`` (2 and 3), and passes. It covers the
 cases listed below.
@@ -492,9 +502,25 @@ cases listed below.
    * - connect rate
      - A hole filled ahead of 0 to 7 stored segments, sent highest first,
        with one more stored segment beyond a gap, so that 7 fill all eight
-       slots. The next descriptor must be taken within 6 cycles plus 5 for
-       each connected segment (interface section 12.5.4), and was taken
-       after 6, 11, 16, 21, 26, 31, 36 and 41 cycles
+       slots. The next descriptor, of another session, must be taken within
+       6 cycles (interface section 12.5.4), and was taken after 6 cycles in
+       every case
+   * - drain beside
+     - A hole fill removing 7, 5, 3 and 1 stored segments, followed at once
+       by descriptors of three other sessions with and without payload and
+       by one of its own session, with ``rxp`` stalled in alternate rounds.
+       The descriptors up to the one of its own session must be taken 6
+       cycles apart
+   * - drain back to back
+     - Hole fills of two sessions one after the other (4 and 3, then 3 and
+       4 stored segments), then descriptors of a third session and of both,
+       with ``rxp`` stalled until all are taken
+   * - drain control
+     - CLOSE or OPEN of a session 1 to 23 cycles (odd) after the acceptance
+       of its hole fill, which removes four stored segments. rcv_nxt must
+       stop at the end of a whole slot, of the fill's own bytes or before
+       the fill, the bytes on ``rxp`` must end there, and the fill's event
+       must see that value (or the OPEN value)
    * - reset
      - Reset with payload in flight, OPEN in the first cycle after release
    * - first cycle
