@@ -210,7 +210,7 @@ module tmb_tcp_rx_drain
     final_rcv   = step_drain ? end_q : rcv_q;
     left_behind = 1'b0;
     for (int k = 0; k < SLOTS; k++) begin
-      if (slot_valid[k] && slot[k].session == session_q && !(step_valid && SLOT_W'(k) == slot_q) &&
+      if (slot_valid[k] && slot[k].session == session_q && !(step_valid && SLOT_W'(unsigned'(k)) == slot_q) &&
           $signed(
               slot[k].seq - final_rcv
           ) <= 0) begin
