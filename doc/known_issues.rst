@@ -5,8 +5,8 @@ Tombolo-TOE Known Issues
 1 Status
 ========
 
-Two tests of ``make test`` are known to fail on the current design,
-tcp_fast_retransmit_rx_load and tcp_fast_retransmit_drain (listed below).
+One test of ``make test`` is known to fail on the current design,
+tcp_fast_retransmit_drain (listed below).
 A test that fails is named in ``dv/tests/known_failures.list``, alone or
 with its seed, and is listed below with its reason. The long soak of ``make
 perf`` (24 seeds from 101, 1,000,000 cycles each) passes 24 of 24 seeds on
@@ -151,34 +151,28 @@ weakness of the design is listed below, with its reason or effect.
        tcp_fast_retransmit_loaded puts a full-size segment and a stalled
        ``rxp`` ahead of the third duplicate ACK and measures a 512-byte range
        only. Behind a hole fill of another session the figure is missed
-       (listed above).
-   * - Weakness
-     - Fast retransmit behind a drain of stored segments
-     - tcp_fast_retransmit_rx_load (``make test``) measures 30 cycles from
-       the third duplicate ACK to the /S/ of its fast retransmission on
-       seeds 1 to 3, against 32, when the segment ahead of it fills the hole
-       of another session that holds seven stored segments, because
-       tmb_tcp_rx removes stored segments in a drain sequencer beside its
-       header stage. Two cases worked through the design can still exceed
-       32 cycles and are not tested. A descriptor of the draining session
-       taken ahead of the duplicate ACK waits in the header stage for the
-       drain's event and holds the duplicate ACK behind it (about 42 cycles
-       with seven stored segments). The immediate ACK of a hole fill with
-       one or two stored segments can take the idle transmit port just
-       ahead of the retransmission (about 35 cycles), which the transmit
-       scheduler decides.
+       (listed below).
    * - Missed target
-     - Fast retransmit behind fills that drain 1 to 8 stored segments
-     - tcp_fast_retransmit_drain (``make test``, listed as a known failure)
-       puts the fill of another session 9 or 10 cycles ahead of the third
-       duplicate ACK, with gaps of 5 lanes and ``rxp`` held low, and
-       measures 35, 40, 50 and 70 cycles to the /S/ of the fast
-       retransmission when the fill connects 1, 2, 4 and 8 stored segments,
-       and 63 and 65 cycles behind two fills that connect 4 + 4 and 1 + 7
-       (seed 1, and 69 and 66 for c = 8 and 4 + 4 with seed 2), against 32. The figure grows by 5 cycles for each stored
-       segment ahead, the cost that interface section 12.5.4 gives a
-       descriptor for each stored segment it connects, and is missed even
-       for one.
+     - Fast retransmit behind a hole fill of another session
+     - tmb_tcp_rx removes stored segments in a drain sequencer beside its
+       header stage, so a duplicate ACK of another session no longer waits
+       for a drain. tcp_fast_retransmit_rx_load (``make test``) measures 30
+       cycles from the third duplicate ACK to the /S/ of its fast
+       retransmission on seeds 1 to 3, behind a fill that connects seven
+       stored segments (64 before the sequencer). tcp_fast_retransmit_drain
+       (``make test``, listed as a known failure) puts fills of other
+       sessions 9 to 26 cycles ahead of the third duplicate ACK, with gaps
+       of 5 lanes and ``rxp`` held low, and measures 34, 37, 30 and 30
+       cycles when the fill connects 1, 2, 4 and 8 stored segments, and 30
+       or 34 and 30 cycles behind two fills that connect 4 + 4 and 1 + 7
+       (seeds 1 and 2), against 32. The misses come from the immediate ACK
+       that a fill with one or two stored segments requests: it is offered
+       before the retransmission and takes the idle transmit port first,
+       and the scheduler does not preempt a started frame. A descriptor of
+       the draining session taken ahead of the duplicate ACK also holds it
+       behind the drain (about 42 cycles with seven stored segments, worked
+       through the design and not tested). This is the second attempt. The
+       first, before the sequencer, measured 64 cycles.
    * - Weakness
      - SYN in a synchronized state is dropped without a challenge ACK
      - A SYN without ACK in a synchronized state meets the row "ACK not set"

@@ -873,7 +873,7 @@ and no drop counter moved. The test prints ``target rx_rate_64b`` with
        segments
      - tcp_fast_retransmit_drain (make test)
      - at most 32 cycles
-     - 35, 40, 50, 70, 63 and 65 cycles (missed)
+     - 34, 37, 30, 30, 30 or 34, and 30 cycles (missed for 1 and 2)
 
 7 Runs
 ======
@@ -948,7 +948,12 @@ both RTLs.
 
 The drain tests (tcp_fast_retransmit_drain, rx_drain_interleave,
 rx_drain_same_session and rx_drain_reset) were written from interface
-sections 12.5 and 12.6 and run on the current RTL. rx_drain_interleave
+sections 12.5 and 12.6 and first run on the RTL of 7ec5430, where
+tcp_fast_retransmit_drain measured 35, 40, 50, 70, 63 and 65 cycles. The
+figures below are of that RTL, and all four tests were run again with the
+drain sequencer of tmb_tcp_rx, where rx_drain_interleave,
+rx_drain_same_session and rx_drain_reset pass with the same seeds, and
+rx_drain_reset drains every slot from 28 cycles after the fill. rx_drain_interleave
 passes with seeds 1 to 3, checking 150 runs and over 2,000 RCV_NXT reads
 with each of seeds 2 and 3. rx_drain_same_session passes with seeds 1 and
 2, its probes ending 12 to 50 cycles after the fill. rx_drain_reset passes
