@@ -447,7 +447,8 @@ bypass fails the proof.
 --------------------------------
 
 The header stage ``tmb_tcp_rx_hdr`` is proved at full size, 8 slots and 64
-sessions, with its H3 decision (``tmb_tcp_rx_decide``). Descriptors, session
+sessions, with its H3 decision (``tmb_tcp_rx_decide``) and the drain
+sequencer (``tmb_tcp_rx_drain``). Descriptors, session
 states, the window, control changes and ``seg_ready`` are free inputs. A
 control change acts on the slots one cycle after it arrives, so the
 reference below follows the control register rather than the input. The H1
@@ -467,9 +468,9 @@ set and cleared by the events below.
      - Given up by
    * - Session
      - ``MV_COPY`` command
-     - ``MV_DRAIN`` command, release by a check event, discard by the event
-       that takes the session's FIN, or a control change of the slot's own
-       session
+     - ``MV_DRAIN`` command or release by a step of the drain sequencer,
+       discard by the event that takes the session's FIN, or a control
+       change of the slot's own session
    * - Mover copy
      - ``MV_COPY`` command
      - ``copy_done_valid``
@@ -481,8 +482,9 @@ The record of the slot (session, ``seq``, ``seq_end``, offset) is taken at the
 copy command. The properties are listed below.
 
 * A copy command names a slot with no owner.
-* A drain command, a release and a discard name slots owned by the session
-  of the event.
+* A drain command and a release name slots owned by the session of the
+  drain sequencer, and a discard names slots owned by the session of the
+  event.
 * The valid, copy and drain bits of every slot equal the three reference
   owners in every cycle. A slot is therefore free exactly when it has no
   owner, and none is lost or handed out twice.
@@ -493,8 +495,10 @@ Further assertions in the proof top keep one event in the pipeline, carry
 its session through the stages, tie the decision fields of the write-back
 stage to the command it pushes, and require the slot named by the
 write-back to be free for an allocation and owned by the event's session for
-a drain, release or discard. With them, k-induction closes at k = 3, and the proof
-runs at k = 8 so that a fault gives a trace.
+a discard. For the drain sequencer they require a held event of the
+sequencer's session, no descriptor of that session past H1, the slots that
+Compare found to stay valid and the session's own, and a step's command to
+name its selected slot and session. The proof is a k-induction at k = 8.
 
 Progress is outside the proof. A slot owned by its session is given up only
 by a drain, a release, a discard or a control change, and the first two wait
