@@ -106,7 +106,7 @@ in the last column.
 | Fast retransmit behind fills of other sessions that connect 1, 2, 4 or 8 stored segments | at most 32 cycles | 34, 37, 30 and 30 cycles, missed behind the immediate ACK of a fill with one or two stored segments (`doc/known_issues.rst`) | `make test` (tcp_fast_retransmit_drain, a known failure) |
 | Receive of 64-byte segments over 64 sessions | 37.2 Mpps, 200,000 frames, no drop | 37.20 Mpps, no drop, over 200,000 frames (and over the 20,000 frames of `make test`) | `make perf`, `make test` (rx_rate_64b) |
 | Random soak over 64 sessions and an impaired link | | seeds 1, 2, 3, 11, 12 and 13 pass, and seed 202 with stalls of the receive parser | `make test` (tcp_soak) |
-| Long soak, 24 seeds of 1,000,000 cycles | | 24 of 24 pass, longest drain 566,184 cycles (RTL of 7ec5430) | `make perf` |
+| Long soak, 24 seeds of 1,000,000 cycles | | 24 of 24 pass, longest drain 566,184 cycles (RTL of c1daf97) | `make perf` |
 | Order request and APB access after reset | | first taken in cycle 65, after the reset sweep of the session tables | `make test` (reset_sweep_first_access) |
 | Timeout retransmission on an idle link | | /S/ in cycle 100 of the expiry's tick | `make test` (tcp_rto_latency, tcp_rto_dupack_order) |
 | Recovery of a whole lost window of 8 segments after one expiry | | resent in 4 rounds (1, 2, 4 and 1 segments with an ACK per segment), no second expiry, no byte sent twice | `make test` (tcp_rto_window_loss) |
