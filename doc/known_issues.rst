@@ -33,18 +33,16 @@ weakness of the design is listed below, with its reason or effect.
      - Issue
      - Reason or effect
    * - Weakness of the tests
-     - The receive load bound is checked by an earlier rule
-     - rx_effect_load checks every effect against E_j computed as
-       E_(j-1) + 7 + 5 c_(j-1), the rule of interface section 12.6 before
-       the drain sequencer, and not against the present rule with its terms
-       for the hand-off, the held event and the wait of a descriptor of the
-       draining session. A descriptor is served in 6 cycles while frames
-       arrive at most one per 9.5 cycles, and connected slots no longer hold
-       the header stage, so the test builds no queue in tmb_tcp_rx. Its
-       largest queueing term (36 cycles, one segment ahead) is a term of the
-       earlier rule. The waits behind a drain of the descriptor's own
-       session and of a second hole fill behind a running drain are not
-       reached.
+     - The receive load bound is checked only where the ports show it
+     - rx_effect_load and rx_effect_load_drains compute E_j, G_j, D_j, X_j
+       and T_j of interface section 12.6 and check the order frames offered
+       in E_j + 1 (a fill's own bytes), D_j + 1 and T_j + 14 and the request
+       in T_j + 15. The transfer on ``seg`` (T_j) is inside the engine and not
+       checked, the entry into the TCB pipeline (T_j + 7) serves only as a
+       bound of the soak's TSecr check of control segments, and no test
+       reads SND_UNA against the ``mirror_wr`` bound (T_j + 13). The lag
+       windows of the other receive tests come from the fixed bound
+       F + 187 + d, not from the recurrence
    * - Missed target
      - tmb_spec_tx misses setup by 838.6 ps
      - Whole unit on the RTL of 7ec5430 (``make synth-unit

@@ -268,20 +268,34 @@ ICMP tests are listed in ``dv/tests/cfg.list``.
        C-tag (``+tag_mode=1``)
      - ACK and TSecr before the /E/ against F + 16 + d and F + 24 + d
    * - rx_effect_load
-     - Two sessions hold four stored segments each, so the eight reorder
-       slots are full. A burst with gaps of 5 lanes (so /S/ falls in both
-       lanes) then sends the two segments that fill their holes (c = 4 each)
-       and one segment with new data and a new TSval to each of eight more
-       sessions. Every session segment on XGMII RX is numbered, and E_j of
-       interface section 12.6 is computed from its F, d and the stored
-       segments c that the model removes. 22 bursts: two for the credits, in
-       which the eight sessions start with zero windows that their segments
-       open, and one for each segment and each of the ACK and TSecr effects
-     - A request in F + 24 + d refused with WINDOW and one in
-       E_j + 16 + 5 c_j accepted; an order offered in E_j + 1 + 5 c_j
-       carries the final R as ACK, and one offered in E_j + 15 + 5 c_j the
-       segment's TSval as TSecr. The log gives the largest queueing term
-       E_j - (F_j + 15 + d_j) and the lane-4 segments with N mod 8 of 1 to 4
+     - One session holds eight stored segments, so the eight reorder slots
+       are full. A burst with gaps of 5 lanes (so /S/ falls in both lanes)
+       then sends the segment that fills its hole (c = 8) and one segment
+       with new data and a new TSval to each of eight more sessions. Every
+       session segment on XGMII RX is numbered, and E_j, G_j, D_j, X_j and
+       T_j of interface section 12.6 are computed from its F, d and the
+       stored segments c that the model removes (``RxLoadRule`` in
+       ``tcp_env.h``). 20 bursts: two for the credits, in which the eight
+       sessions start with zero windows that their segments open, and one
+       for each segment and each of the ACK and TSecr effects
+     - A request in F + 24 + d refused with WINDOW and one in T_j + 15
+       accepted; an order offered in D_j + 1 carries the final R as ACK, for
+       the fill one offered in E_j + 1 carries R after its own bytes, and
+       one offered in T_j + 14 carries the segment's TSval as TSecr. The log
+       gives the largest E_j - (F_j + 15 + d_j), how often each term of the
+       recurrence set a bound alone and by how much, and the lane-4
+       segments with N mod 8 of 1 to 4
+   * - rx_effect_load_drains
+     - As rx_effect_load with two kinds of burst, 22 rounds each. In the
+       first, a segment with 4 new bytes at the final R of the filled
+       session follows its fill, so its descriptor arrives while the eight
+       stored segments are removed. In the second, two sessions hold six and
+       two stored segments and their fills follow each other, so the second
+       removal starts only after the first removal's event
+     - As rx_effect_load, for every segment of both bursts. The run fails
+       unless X_q(j) + 4, E_(j-1) + 7 and X_p(j-1) + 7 each set some E_j
+       alone and X_p(j) + 1 some G_j. G_(j-1) + 5 never sets E_j alone,
+       because G_(j-1) + 5 is below E_(j-1) + 7 or X_p(j-1) + 7
    * - rx_drain_interleave
      - Four sessions for eight rounds. In each round three or four of them
        hold 1 to 8 stored segments in all above holes of 2 to 300 bytes. A
@@ -940,9 +954,7 @@ tcp_rto_meets_order admits 15 orders and refuses 139 with WINDOW before the
 repair. Before that RTL the window took 4 expiries in 250,000 cycles and was
 not repaired, the last of the first-and-last case waited for a second
 expiry, and in arp_vlan_entries the session on VID 202 sent no request and
-was given the MAC of VID 101. rx_effect_load places 16 credit, 9 ACK and 9
-TSecr probes on their latest cycles, and its largest queueing term is 36
-cycles. rx_effect_latency and tcp_rx_latency with ``+start_lane=4`` found
+was given the MAC of VID 101. rx_effect_latency and tcp_rx_latency with ``+start_lane=4`` found
 the new ACK number from F + 17 and the new TSecr from F + 25 (d = 1) on
 both RTLs.
 
@@ -963,6 +975,17 @@ the slots drained then rose by one for about every 5 cycles of delay, to
 all six from 40 cycles. tcp_fast_retransmit_drain fails (section 6).
 A copy of rx_drain_interleave that moved some seen tlast positions by one byte
 and a 20-cycle RCV_NXT bound failed on both checks.
+
+rx_effect_load and rx_effect_load_drains check the recurrence of interface
+section 12.6 with the terms of the drain sequencer, and both pass with seed
+1 on the RTL of this tree. rx_effect_load places 16 credit, 9 ACK, 1
+own-bytes ACK and 9 TSecr probes on their latest cycles, and its largest
+E_j - (F_j + 15 + d_j) is 22 cycles, for the probe segment right behind the
+fill, where X_p(j-1) + 7 sets the bound. rx_effect_load_drains places 32,
+20, 3 and 20. In its runs X_q(j) + 4 set E_j alone 22 times, by up to 30
+cycles over every other term, X_p(j) + 1 set G_j 22 times, by up to 16
+cycles over E_j + 1, X_p(j-1) + 7 set E_j alone 44 times by up to 6 cycles
+and E_(j-1) + 7 220 times by up to 18 cycles.
 
 The list runs in ``make test`` with 20,000 frames in rx_rate_64b. The
 200,000-frame run is ``make perf`` (``+frames=200000``), which took about

@@ -48,6 +48,94 @@ static AxisPins hrx_pins(Vtmb_top& d) {
 static LinkSwitches quiet_link() { return LinkSwitches(); }
 
 // =============================================================================
+// Receive load bound
+// =============================================================================
+
+void RxLoadBound::finish(int removed) {
+  c = removed;
+  if (c > 0) {
+    G = std::max(E + 1, hand_off);
+    D = G + 4 * uint64_t(c);
+    X = D + 4;
+    T = D + 2;
+  } else {
+    G = 0;
+    D = E;
+    X = 0;
+    T = E + 1;
+  }
+}
+
+const char* RxLoadRule::term_name(int term) {
+  static const char* const names[TERMS] = {"F_j + 15 + d_j", "E_(j-1) + 7",  "G_(j-1) + 5",
+                                           "X_q(j) + 4",     "X_p(j-1) + 7", "G_j: X_p(j) + 1"};
+  return term >= 0 && term < TERMS ? names[term] : "?";
+}
+
+void RxLoadRule::note(int first, const uint64_t* values, int size, uint64_t base) {
+  for (int i = 0; i < size; i++) {
+    uint64_t others = 0;
+    for (int k = 0; k < size; k++)
+      if (k != i) others = std::max(others, values[k]);
+    Lead& lead = leads[first + i];
+    if (values[i] > others) {
+      lead.alone++;
+      lead.largest = std::max(lead.largest, values[i] - others);
+    }
+    if (values[i] > base) lead.excess = std::max(lead.excess, values[i] - base);
+  }
+}
+
+RxLoadBound RxLoadRule::open(uint64_t F, int d, int session) {
+  RxLoadBound bound;
+  bound.F       = F;
+  bound.d       = d;
+  bound.session = session;
+
+  // Terms of E_j; G_(j-1) + 5 counts only behind a removal
+  uint64_t values[5] = {bound.own(), 0, 0, 0, 0};
+  if (started_) {
+    values[PREVIOUS] = previous_.E + 7;
+    if (previous_.c > 0) values[PREVIOUS_START] = previous_.G + 5;
+  }
+  auto same                = removal_session_.find(session);
+  values[SAME_SESSION]     = (same == removal_session_.end() ? 0 : same->second) + 4;
+  values[PREVIOUS_REMOVAL] = removal_prior_ + 7;
+  bound.E                  = *std::max_element(values, values + 5);
+  bound.hand_off           = removal_last_ + 1;
+  note(OWN, values, 5, bound.own());
+  return bound;
+}
+
+void RxLoadRule::close(RxLoadBound& bound, int removed) {
+  bound.finish(removed);
+  if (bound.c > 0 && bound.hand_off > bound.E + 1) {
+    Lead& lead = leads[HAND_OFF];
+    lead.alone++;
+    lead.largest = std::max(lead.largest, bound.hand_off - bound.E - 1);
+    lead.excess  = lead.largest;
+  }
+  removal_prior_ = removal_last_;
+  if (bound.c > 0) {
+    removal_last_                   = bound.X;
+    removal_session_[bound.session] = bound.X;
+  }
+  previous_ = bound;
+  started_  = true;
+}
+
+std::string RxLoadRule::report() const {
+  std::string out;
+  for (int term = PREVIOUS; term < TERMS; term++) {
+    const Lead& lead = leads[term];
+    out += tmb_tb::text("%s%s alone %llu times (lead up to %llu, above %s by up to %llu)", out.empty() ? "" : "; ",
+                        term_name(term), (unsigned long long)lead.alone, (unsigned long long)lead.largest,
+                        term == HAND_OFF ? "E_j + 1" : "F_j + 15 + d_j", (unsigned long long)lead.excess);
+  }
+  return out;
+}
+
+// =============================================================================
 // Construction
 // =============================================================================
 
@@ -719,13 +807,8 @@ void TcpEnv::on_rx_sent(const tmb_tb::RxSent& sent) {
   if (s < 0) return;
   if (peer.session(s).engine_port != f.dst_port) return;
 
-  // Bound E_j of interface section 12.6, counting every session segment
-  int      tail  = rx_tail_cycles(sent.bytes.size(), sent.start_lane);
-  uint64_t own   = sent.end_cycle + 15 + uint64_t(tail);
-  uint64_t after = rx_bound_ ? rx_bound_ + 7 + 5 * uint64_t(rx_bound_removed_) : 0;
-  rx_bound_         = std::max(own, after);
-  rx_bound_removed_ = 0;
-  rx_entry_base_    = rx_bound_ + 8;
+  // Bound of interface section 12.6, counting every session segment
+  rx_bound_ = rx_rule_.open(sent.end_cycle, rx_tail_cycles(sent.bytes.size(), sent.start_lane), s);
 
   // Verdict on the ingress room still open
   RxPending pending;
@@ -746,7 +829,10 @@ void TcpEnv::on_rx_sent(const tmb_tb::RxSent& sent) {
     }
     rx_pending_.push_back(std::move(pending));
   }
-  if (!model.is_open(s)) return;
+  if (!model.is_open(s)) {
+    rx_rule_.close(rx_bound_, 0);
+    return;
+  }
 
   uint32_t data_end = f.seq + uint32_t(f.payload.size());
   auto     reached  = rx_data_end_.find(s);
@@ -757,13 +843,13 @@ void TcpEnv::on_rx_sent(const tmb_tb::RxSent& sent) {
   int extra = rx_tail_cycles(sent.bytes.size(), sent.start_lane);
   if (sent.start_lane == 4 && rx_tail_cycles(sent.bytes.size(), 0) == 0) lane4_short_tails++;
   if (track_ingress_drops && !rx_pending_.empty() && rx_pending_.back().cycle == sent.end_cycle) {
-    rx_pending_.back().extra      = extra;
-    rx_pending_.back().entry_base = rx_entry_base_;
+    rx_pending_.back().extra = extra;
+    rx_pending_.back().bound = rx_bound_;
   }
 
   rx_extra_     = extra;
   RxEvent event = apply_segment(s, f, sent.end_cycle);
-  rx_bound_removed_ = rx_removed_;
+  rx_rule_.close(rx_bound_, rx_removed_);
   received.push_back(event);
   sync_visible = sent.end_cycle + CREDIT_LATENCY + uint64_t(extra);
   sync_order_model(s);
@@ -789,11 +875,14 @@ RxEvent TcpEnv::apply_segment(int s, const Segment& f, uint64_t end_cycle) {
   bool     accepted     = acceptable && (f.flags & (FLAG_ACK | FLAG_RST)) != 0;
 
   RxEvent event;
-  size_t  held  = model.session(s).held.size();
+  size_t  held     = model.session(s).held.size();
+  bool    fin_held = model.session(s).fin_rcvd;
   event.cycle   = end_cycle;
   event.session = s;
   event.rule    = model.receive(s, f);
-  rx_removed_   = held > model.session(s).held.size() ? int(held - model.session(s).held.size()) : 0;
+  // Stored segments that a FIN discards are not removed by R (c = 0)
+  bool fin_taken = !fin_held && model.session(s).fin_rcvd;
+  rx_removed_    = held > model.session(s).held.size() && !fin_taken ? int(held - model.session(s).held.size()) : 0;
   model.now     = end_cycle;
   model.entry   = end_cycle + SEGMENT_ENTRY + uint64_t(rx_extra_);
   event.due     = acceptable ? model.acknowledged(s, f) : RetransmitDue();
@@ -811,8 +900,9 @@ RxEvent TcpEnv::apply_segment(int s, const Segment& f, uint64_t end_cycle) {
   if (!steps.empty()) {
     uint32_t recent = steps.back().ts_recent;
     if (f.options.ts_valid && accepted && seq_ge(f.options.tsval, recent)) recent = f.options.tsval;
-    steps.push_back({end_cycle, rx_extra_, recent, model.session(s).rcv_nxt,
-                     rx_entry_base_ + 5 * uint64_t(rx_removed_)});
+    RxLoadBound bound = rx_bound_;
+    bound.finish(rx_removed_);
+    steps.push_back({end_cycle, rx_extra_, recent, model.session(s).rcv_nxt, bound.T + 7});
   }
   return event;
 }
@@ -1009,7 +1099,7 @@ void TcpEnv::take_out_segment(size_t index) {
     later.send_events    = live.send_events;
     if (order_model) later.ts_recent = order_model->sessions[size_t(s)].ts_recent;
     rx_extra_     = later.extra;
-    rx_entry_base_ = later.entry_base;
+    rx_bound_     = later.bound;
     RxEvent again = apply_segment(s, later.segment, later.cycle);
     if (later.event < received.size()) received[later.event] = again;
     header_now(later.cycle, later.extra);

@@ -86,14 +86,67 @@ inline int rx_tail_cycles(size_t bytes, int start_lane) {
 
 // Largest lag behind the idle-path cycles of interface section 12.6 that the
 // models take for a peer segment's effects on a loaded receive path. Section
-// 12.6 bounds the rx_mirror write of the final R by F + 187 + d. An order
-// frame with that R as ACK follows 1 cycle later, one with the new TSecr 15
-// and the first request that sees the new credits 16, so the lags behind
-// F + 16 + d, F + 24 + d and F + 25 + d are 172, 178 and 178 cycles.
+// 10.4.5 bounds a segment's entry by F + 195 + d, 8 cycles after the
+// rx_mirror write of its final R, which is therefore by F + 187 + d. An
+// order frame with that R as ACK follows 1 cycle later, one with the new
+// TSecr 15 and the first request that sees the new credits 16, so the lags
+// behind F + 16 + d, F + 24 + d and F + 25 + d are 172, 178 and 178 cycles.
 constexpr uint64_t RX_LOAD_FINAL_R        = 187;
 constexpr uint64_t RX_LOAD_ACK_LAG_CYCLES = RX_LOAD_FINAL_R + 1 - 16;
 constexpr uint64_t RX_LOAD_LAG_CYCLES     = RX_LOAD_FINAL_R + 15 - 24;
 static_assert(RX_LOAD_LAG_CYCLES == RX_LOAD_FINAL_R + 16 - 25, "TSecr and credit lags differ");
+
+// =============================================================================
+// Receive load bound
+// =============================================================================
+
+// Bounds of interface section 12.6 for one session segment j. E is known
+// when the segment ends on XGMII RX, the rest once c_j is.
+struct RxLoadBound {
+  uint64_t F        = 0;
+  int      d        = 0;
+  int      session  = -1;
+  uint64_t E        = 0;
+  uint64_t hand_off = 0;  // X_p(j) + 1
+  int      c        = 0;
+  uint64_t G        = 0;
+  uint64_t D        = 0;
+  uint64_t X        = 0;
+  uint64_t T        = 0;
+
+  uint64_t own() const { return F + 15 + uint64_t(d); }
+  void     finish(int removed);
+};
+
+// The recurrence of interface section 12.6 over the session segments in
+// the order of their last FCS bytes, with the lead of each term
+class RxLoadRule {
+ public:
+  enum Term { OWN, PREVIOUS, PREVIOUS_START, SAME_SESSION, PREVIOUS_REMOVAL, HAND_OFF, TERMS };
+  static const char* term_name(int term);
+
+  RxLoadBound open(uint64_t F, int d, int session);
+  void        close(RxLoadBound& bound, int removed);
+
+  // Segments whose bound the term set alone, the largest lead over every
+  // other term and the largest excess over the own term (F_j + 15 + d_j,
+  // or E_j + 1 for the hand-off term of G_j)
+  struct Lead {
+    uint64_t alone   = 0;
+    uint64_t largest = 0;
+    uint64_t excess  = 0;
+  };
+  Lead        leads[TERMS];
+  std::string report() const;
+
+ private:
+  bool                    started_       = false;
+  RxLoadBound             previous_;
+  uint64_t                removal_last_  = 0;  // X_p(j) for the next segment
+  uint64_t                removal_prior_ = 0;  // X_p(j - 1) for the next segment
+  std::map<int, uint64_t> removal_session_;  // X_q(j) by session
+  void                    note(int first, const uint64_t* values, int size, uint64_t base);
+};
 
 // =============================================================================
 // Environment
@@ -239,7 +292,7 @@ class TcpEnv {
   // among them (section 12.6), nor one whose rcv_nxt lies above the frame's
   // ACK, because its rx_mirror write comes before its entry. A segment
   // always is when the frame is at least the fifth control segment to start
-  // after the segment's latest entry, E_j + 8 + 5 c_j of section 12.6,
+  // after the segment's latest entry, T_j + 7 of section 12.6,
   // because at most one frame being built, two held (section 10.3.2) and one
   // granted can have been picked before the entry and not started. Frames of
   // one connection never go back, so the TSecr must equal ts_recent after
@@ -325,7 +378,7 @@ class TcpEnv {
     uint64_t     send_events    = 0;
     size_t       event          = 0;
     int          extra          = 0;  // d of interface section 12.6
-    uint64_t     entry_base     = 0;  // E_j + 8
+    RxLoadBound  bound;                // E_j and X_p(j) + 1
   };
   std::deque<RxPending> rx_pending_;
   int                   rx_extra_ = 0;  // d of the segment being applied
@@ -351,13 +404,12 @@ class TcpEnv {
     uint32_t rcv_nxt;
     uint64_t latest_entry;
   };
-  // Bound E_j of interface section 12.6 over every session segment, the
-  // stored segments that the last one removed, and the entry bound that
-  // apply_segment gives its step (E_j + 8, plus 5 c_j there)
-  uint64_t rx_bound_        = 0;
-  int      rx_bound_removed_ = 0;
-  uint64_t rx_entry_base_   = 0;
-  int      rx_removed_      = 0;  // stored segments the last applied segment removed
+  // Recurrence of interface section 12.6 over every session segment, the
+  // bound of the segment being applied, from which apply_segment gives its
+  // step the latest entry T_j + 7, and c_j of that segment
+  RxLoadRule  rx_rule_;
+  RxLoadBound rx_bound_;
+  int         rx_removed_ = 0;
   std::vector<uint64_t> control_starts_;  // /S/ of every engine control segment
   std::map<int, std::vector<TsecrStep>> tsecr_steps_;
   std::map<int, size_t>                 tsecr_floor_;  // step of the previous control segment

@@ -328,44 +328,52 @@ TB_TEST(rx_effect_latency) {
 
 namespace {
 
-// One session holds a stored segment in each of the eight reorder slots
-// when the burst starts
-constexpr int      LOAD_FILLERS       = 1;
 constexpr int      LOAD_FILLER_BASE   = 20;
-constexpr int      LOAD_STORED        = 8;
+constexpr int      LOAD_STORED        = 8;  // every reorder slot
 constexpr uint32_t LOAD_PIECE_BYTES   = 16;
 constexpr int      LOAD_PROBES        = 8;
 constexpr int      LOAD_PROBE_BASE    = 30;
-constexpr int      LOAD_BURST         = LOAD_FILLERS + LOAD_PROBES;
 constexpr int      LOAD_BURST_GAP     = 5;  // lanes from /T/ to /S/
 constexpr int      LOAD_TEMPLATE      = 16;
+constexpr size_t   LOAD_FOLLOW_BYTES  = 4;
 
-// Interface section 12.6: the idle-path figures, which are the earliest
-// cycles, and the offsets of the latest cycles after E_j + 5 c_j
-constexpr uint64_t LOAD_STAGE         = 15;  // rx_mirror write, F + 15 + d
-constexpr uint64_t LOAD_PER_SEGMENT   = 7;
-constexpr uint64_t LOAD_PER_STORED    = 5;
-constexpr uint64_t LOAD_CREDIT_FIRST  = 25;
-constexpr uint64_t LOAD_ACK_LATEST    = 1;
-constexpr uint64_t LOAD_TSECR_LATEST  = 15;
-constexpr uint64_t LOAD_CREDIT_LATEST = 16;
+// Interface section 12.6: the first request that sees the credits on an
+// idle path, and the latest cycles. An order requested in cycle q with no
+// other order frame in the unit is offered in q + 1 (section 6.5).
+constexpr uint64_t LOAD_CREDIT_FIRST  = 25;  // F + 25 + d
+constexpr uint64_t LOAD_OWN_LATEST    = 1;   // E_j + 1
+constexpr uint64_t LOAD_ACK_LATEST    = 1;   // D_j + 1
+constexpr uint64_t LOAD_TSECR_LATEST  = 14;  // T_j + 14
+constexpr uint64_t LOAD_CREDIT_LATEST = 15;  // T_j + 15
 
-enum class LoadProbe { CREDIT, ACK, TSECR };
+enum class LoadProbe { CREDIT, ACK, TSECR, OWN_ACK, KINDS };
+
+// Stored segments before the burst, and what follows the fills
+//   ONE_FILL      one session's fill, then the probe sessions
+//   SAME_SESSION  as ONE_FILL with a segment of the fill's session at the
+//                 final R right behind the fill
+//   SECOND_FILL   two sessions' fills, 6 and 2 stored segments
+enum class LoadShape { ONE_FILL, SAME_SESSION, SECOND_FILL };
+
+struct LoadFiller {
+  int session;
+  int stored;
+};
 
 // One session segment on XGMII RX, numbered j in the order of its F
 struct LoadSegment {
-  uint64_t F           = 0;
-  int      d           = 0;
-  int      lane        = 0;
-  size_t   bytes       = 0;
-  int      session     = -1;
-  size_t   held_before = 0;
-  bool     has_ts      = false;
-  uint32_t tsval       = 0;
-  int      c           = 0;  // stored segments removed
-  uint64_t E           = 0;
-  uint32_t rcv_nxt     = 0;  // final R after the segment
-  int      burst       = -1;  // index in the burst, -1 for other segments
+  uint64_t    F           = 0;
+  int         d           = 0;
+  int         lane        = 0;
+  size_t      bytes       = 0;
+  int         session     = -1;
+  size_t      held_before = 0;
+  bool        has_ts      = false;
+  uint32_t    tsval       = 0;
+  uint32_t    own_rcv_nxt = 0;  // R after its own bytes
+  uint32_t    rcv_nxt     = 0;  // final R after the segment
+  RxLoadBound bound;
+  int         burst       = -1;  // index in the burst, -1 for other segments
 };
 
 struct LoadCheck {
@@ -374,8 +382,7 @@ struct LoadCheck {
   size_t    record;
   uint64_t  planned;
   bool      expect_new;
-  uint32_t  value;  // final R or TSval of the segment
-  uint32_t  before;  // value before the segment, for the credit probe
+  uint32_t  value;  // R or TSval of the segment
 };
 
 class LoadBench {
@@ -387,31 +394,36 @@ class LoadBench {
 
   TbEnv&                   env;
   TcpEnv                   t;
+  RxLoadRule               rule;
   std::vector<LoadSegment> segments;
   std::vector<LoadCheck>   checks;
   uint8_t                  tag = 1;
   unsigned                 failed = 0;
-  unsigned                 checked[3] = {0, 0, 0};
+  unsigned                 checked[int(LoadProbe::KINDS)] = {0, 0, 0, 0};
   uint64_t                 deepest = 0;  // largest E_j - (F_j + 15 + d_j)
-  int                      deepest_ahead = 0;
   unsigned                 lane4_short = 0;
-  unsigned                 from_queue = 0;  // bounds set by the recursion
+  unsigned                 from_queue = 0;  // bounds above F_j + 15 + d_j
   unsigned                 moved = 0;       // requests moved off a shared cycle
   unsigned                 stored_sent = 0;  // segments beyond a hole, for tshark
   unsigned                 holes_sent  = 0;
 
-  void start();
-  void round(LoadProbe kind, int target);
+  void start(int fillers);
+  void round(LoadShape shape, LoadProbe kind, int target);
+  int  burst_size(LoadShape shape) const { return int(burst_for(shape).size()); }
 
  private:
   void    track(const tmb_tb::RxSent& sent);
   void    settle();
   Bytes   burst_frame(int s, const Bytes& payload);
-  void    plan(LoadProbe kind, int target, LoadSegment& segment);
+  void    plan(LoadSegment& segment);
   void    judge();
+  std::vector<LoadFiller> fillers_for(LoadShape shape) const;
+  std::vector<int>        burst_for(LoadShape shape) const;
   int     hook_    = 0;
   size_t  settled_ = 0;
   int     rounds_  = 0;
+  std::vector<int>    burst_;        // session of each burst segment
+  int                 first_probe_ = 0;
   std::vector<size_t> burst_index_;  // segments of the burst in this round
   std::map<int, Bytes> filler_data_;
   LoadProbe kind_   = LoadProbe::ACK;
@@ -419,11 +431,27 @@ class LoadBench {
   std::set<uint64_t> requests_;
 };
 
-void LoadBench::start() {
+std::vector<LoadFiller> LoadBench::fillers_for(LoadShape shape) const {
+  if (shape == LoadShape::SECOND_FILL) return {{LOAD_FILLER_BASE, 6}, {LOAD_FILLER_BASE + 1, LOAD_STORED - 6}};
+  return {{LOAD_FILLER_BASE, LOAD_STORED}};
+}
+
+std::vector<int> LoadBench::burst_for(LoadShape shape) const {
+  std::vector<int> burst;
+  for (const LoadFiller& filler : fillers_for(shape)) burst.push_back(filler.session);
+  if (shape == LoadShape::SAME_SESSION) burst.push_back(LOAD_FILLER_BASE);
+  for (int p = 0; p < LOAD_PROBES; p++) burst.push_back(LOAD_PROBE_BASE + p);
+  return burst;
+}
+
+void LoadBench::start(int fillers) {
   t.enable_orders();
   t.start();
-  for (int i = 0; i < LOAD_BURST; i++) {
-    int s = i < LOAD_FILLERS ? LOAD_FILLER_BASE + i : LOAD_PROBE_BASE + i - LOAD_FILLERS;
+  std::vector<int> sessions;
+  for (int f = 0; f < fillers; f++) sessions.push_back(LOAD_FILLER_BASE + f);
+  for (int p = 0; p < LOAD_PROBES; p++) sessions.push_back(LOAD_PROBE_BASE + p);
+  for (size_t i = 0; i < sessions.size(); i++) {
+    int s = sessions[i];
     t.write_template(s, 0, order_template(LOAD_TEMPLATE, uint8_t(0x40 + i)));
     SessionSetup setup  = order_setup(env, s);
     setup.offer_ts      = true;
@@ -463,6 +491,10 @@ void LoadBench::track(const tmb_tb::RxSent& sent) {
   segment.held_before = t.model.is_open(s) ? t.model.session(s).held.size() : 0;
   segment.has_ts      = f.options.ts_valid;
   segment.tsval       = f.options.tsval;
+  // R after the segment's own bytes; the burst's windows are never reached
+  uint32_t before     = t.model.is_open(s) ? t.model.session(s).rcv_nxt : 0;
+  uint32_t end        = f.seq + uint32_t(f.payload.size());
+  segment.own_rcv_nxt = seq_le(f.seq, before) && seq_gt(end, before) ? end : before;
   segments.push_back(segment);
 }
 
@@ -473,33 +505,26 @@ void LoadBench::settle() {
     settled_ = j + 1;
     int    s     = segment.session;
     size_t after = t.model.is_open(s) ? t.model.session(s).held.size() : 0;
-    segment.c       = segment.held_before > after ? int(segment.held_before - after) : 0;
+    int    c     = segment.held_before > after ? int(segment.held_before - after) : 0;
     segment.rcv_nxt = t.model.is_open(s) ? t.model.session(s).rcv_nxt : 0;
-    uint64_t own    = segment.F + LOAD_STAGE + uint64_t(segment.d);
-    segment.E       = own;
-    if (j > 0) {
-      const LoadSegment& last = segments[j - 1];
-      segment.E = std::max(own, last.E + LOAD_PER_SEGMENT + LOAD_PER_STORED * uint64_t(last.c));
-    }
-    if (segment.E > own) from_queue++;
-    if (segment.E - own > deepest) {
-      deepest   = segment.E - own;
-      int ahead = 0;
-      for (size_t i = 0; i < j; i++)
-        if (segments[i].E + LOAD_PER_SEGMENT + LOAD_PER_STORED * uint64_t(segments[i].c) > own) ahead++;
-      deepest_ahead = ahead;
-    }
+    segment.bound   = rule.open(segment.F, segment.d, s);
+    rule.close(segment.bound, c);
+    const RxLoadBound& bound = segment.bound;
+    if (bound.E > bound.own()) from_queue++;
+    deepest = std::max(deepest, bound.E - bound.own());
     for (size_t b = 0; b < burst_index_.size(); b++)
-      if (burst_index_[b] == size_t(~0ull) && s == (int(b) < LOAD_FILLERS ? LOAD_FILLER_BASE + int(b)
-                                                                     : LOAD_PROBE_BASE + int(b) - LOAD_FILLERS)) {
+      if (burst_index_[b] == size_t(~0ull) && s == burst_[b]) {
         burst_index_[b] = j;
         segment.burst   = int(b);
         if (segment.lane == 4 && rx_tail_cycles(segment.bytes, 0) == 0) lane4_short++;
-        if (rounds_ == 0)
-          env.note("burst segment %d: session %d, F %llu, /S/ lane %d, N %zu, d %d, c %d, E - (F + 15 + d) %llu",
-                   int(b), s, (unsigned long long)segment.F, segment.lane, segment.bytes, segment.d, segment.c,
-                   (unsigned long long)(segment.E - own));
-        plan(kind_, target_, segment);
+        if (kind_ == LoadProbe::CREDIT && target_ == 0)
+          env.note("burst segment %d: session %d, F %llu, /S/ lane %d, N %zu, d %d, c %d, E %llu (F + 15 + d + %llu), "
+                   "G %llu, D %llu, X %llu, T %llu",
+                   int(b), s, (unsigned long long)segment.F, segment.lane, segment.bytes, segment.d, bound.c,
+                   (unsigned long long)bound.E, (unsigned long long)(bound.E - bound.own()),
+                   (unsigned long long)bound.G, (unsigned long long)bound.D, (unsigned long long)bound.X,
+                   (unsigned long long)bound.T);
+        plan(segment);
         break;
       }
   }
@@ -513,11 +538,11 @@ Bytes LoadBench::burst_frame(int s, const Bytes& payload) {
   return frame;
 }
 
-// Requests placed on the cycles of interface section 12.6, counted from the
-// segment's own F, d, E and c
-void LoadBench::plan(LoadProbe kind, int target, LoadSegment& segment) {
-  int b = segment.burst;
-  uint64_t latest = segment.E + LOAD_PER_STORED * uint64_t(segment.c);
+// Requests placed on the latest cycles of interface section 12.6, from the
+// segment's own bound
+void LoadBench::plan(LoadSegment& segment) {
+  int                b     = segment.burst;
+  const RxLoadBound& bound = segment.bound;
   auto request = [&](LoadProbe what, uint64_t cycle, bool expect_new, uint32_t value) {
     int s = segment.session;
     // Two requests can't share a cycle. A request that must see the old
@@ -536,23 +561,28 @@ void LoadBench::plan(LoadProbe kind, int target, LoadSegment& segment) {
     check.record     = t.submit_order(tag++, s, 0, cycle);
     checks.push_back(check);
   };
-  if (kind == LoadProbe::CREDIT && b >= LOAD_FILLERS && (b - LOAD_FILLERS) % 2 == target) {
+  int probe = b - first_probe_;
+  if (kind_ == LoadProbe::CREDIT && probe >= 0 && probe % 2 == target_) {
     request(LoadProbe::CREDIT, segment.F + LOAD_CREDIT_FIRST + uint64_t(segment.d) - 1, false, 0);
-    request(LoadProbe::CREDIT, latest + LOAD_CREDIT_LATEST, true, 0);
+    request(LoadProbe::CREDIT, bound.T + LOAD_CREDIT_LATEST - 1, true, 0);
   }
-  // An order requested in cycle q with no other order frame in the unit is
-  // offered in q + 1 (interface section 6.5)
-  if (kind == LoadProbe::ACK && b == target) request(LoadProbe::ACK, latest + LOAD_ACK_LATEST - 1, true, segment.rcv_nxt);
-  if (kind == LoadProbe::TSECR && b == target)
-    request(LoadProbe::TSECR, latest + LOAD_TSECR_LATEST - 1, true, segment.tsval);
+  if (kind_ == LoadProbe::ACK && b == target_) {
+    if (bound.c > 0) request(LoadProbe::OWN_ACK, bound.E + LOAD_OWN_LATEST - 1, true, segment.own_rcv_nxt);
+    request(LoadProbe::ACK, bound.D + LOAD_ACK_LATEST - 1, true, segment.rcv_nxt);
+  }
+  if (kind_ == LoadProbe::TSECR && b == target_)
+    request(LoadProbe::TSECR, bound.T + LOAD_TSECR_LATEST - 1, true, segment.tsval);
 }
 
-// One burst: the filler connects eight stored segments, and the eight probe
-// segments queue behind it
-void LoadBench::round(LoadProbe kind, int target) {
+// One burst: the fillers connect their stored segments, and the other
+// segments queue behind them
+void LoadBench::round(LoadShape shape, LoadProbe kind, int target) {
   kind_   = kind;
   target_ = target;
   requests_.clear();
+  std::vector<LoadFiller> fillers = fillers_for(shape);
+  burst_       = burst_for(shape);
+  first_probe_ = int(burst_.size()) - LOAD_PROBES;
 
   // Zero windows, so that the burst's segments raise the credit
   if (kind == LoadProbe::CREDIT) {
@@ -563,21 +593,21 @@ void LoadBench::round(LoadProbe kind, int target) {
 
   // Stored segments beyond a hole of one piece. The data is not booked
   // with the peer yet, so their duplicate ACKs start no resend.
-  for (int f = 0; f < LOAD_FILLERS; f++) {
-    int          s    = LOAD_FILLER_BASE + f;
+  for (const LoadFiller& filler : fillers) {
+    int          s    = filler.session;
     PeerSession& peer = t.peer.session(s);
-    Bytes        data((LOAD_STORED + 1) * LOAD_PIECE_BYTES);
+    Bytes        data(size_t(filler.stored + 1) * LOAD_PIECE_BYTES);
     for (size_t i = 0; i < data.size(); i++) data[i] = uint8_t(env.random(0, 255));
     filler_data_[s] = data;
-    for (int piece = LOAD_STORED; piece >= 1; piece--) {
+    for (int piece = filler.stored; piece >= 1; piece--) {
       peer.config.ts_start += 1000;
       Bytes payload(data.begin() + piece * LOAD_PIECE_BYTES, data.begin() + (piece + 1) * LOAD_PIECE_BYTES);
       t.inject(t.peer.frame(s, peer.snd_nxt + uint32_t(piece) * LOAD_PIECE_BYTES, FLAG_ACK | FLAG_PSH, payload));
     }
   }
   env.step(600);
-  for (int f = 0; f < LOAD_FILLERS; f++)
-    env.check(t.model.session(LOAD_FILLER_BASE + f).held.size() == size_t(LOAD_STORED),
+  for (const LoadFiller& filler : fillers)
+    env.check(t.model.session(filler.session).held.size() == size_t(filler.stored),
               "stored segments of a filler session not held by the model");
 
   // The burst, packed with short gaps so that /S/ falls in both lanes
@@ -585,8 +615,8 @@ void LoadBench::round(LoadProbe kind, int target) {
   packed.min_gap = LOAD_BURST_GAP;
   packed.deficit = false;
   std::vector<Bytes> frames;
-  for (int f = 0; f < LOAD_FILLERS; f++) {
-    int          s    = LOAD_FILLER_BASE + f;
+  for (const LoadFiller& filler : fillers) {
+    int          s    = filler.session;
     PeerSession& peer = t.peer.session(s);
     const Bytes& data = filler_data_[s];
     peer.config.ts_start += 1000;
@@ -594,20 +624,23 @@ void LoadBench::round(LoadProbe kind, int target) {
                                   Bytes(data.begin(), data.begin() + LOAD_PIECE_BYTES)));
     t.peer.record_sent(s, data, env.cycle());
   }
+  // New bytes at the final R, sent while the fill's removal runs
+  if (shape == LoadShape::SAME_SESSION)
+    frames.push_back(burst_frame(LOAD_FILLER_BASE, Bytes(LOAD_FOLLOW_BYTES, uint8_t(0x88))));
   // 71 to 78 bytes with FCS, so N mod 8 takes every value
   for (int p = 0; p < LOAD_PROBES; p++)
     frames.push_back(burst_frame(LOAD_PROBE_BASE + p, Bytes(size_t(1 + p), uint8_t(0x90 + p))));
-  burst_index_.assign(LOAD_BURST, size_t(~0ull));
+  burst_index_.assign(burst_.size(), size_t(~0ull));
   // Odd probes start in lane 4, so that lengths with N mod 8 of 1 to 4
   // meet that lane
   for (size_t i = 0; i < frames.size(); i++) {
     tmb_tb::RxOptions options = packed;
-    int               probe   = int(i) - LOAD_FILLERS;
+    int               probe   = int(i) - first_probe_;
     if (probe >= 0 && probe % 2 == 1) options.start_lane = 4;
     t.inject(frames[i], options);
   }
-  stored_sent += LOAD_FILLERS * LOAD_STORED;
-  holes_sent += LOAD_FILLERS;
+  for (const LoadFiller& filler : fillers) stored_sent += unsigned(filler.stored);
+  holes_sent += unsigned(fillers.size());
   env.wait_until([&] { return std::none_of(burst_index_.begin(), burst_index_.end(), [](size_t i) { return i == size_t(~0ull); }); },
                  4000, "burst on XGMII RX");
   t.orders->drain(20000);
@@ -618,12 +651,17 @@ void LoadBench::round(LoadProbe kind, int target) {
 }
 
 void LoadBench::judge() {
+  static const char* const names[int(LoadProbe::KINDS)] = {"credit", "ACK", "TSecr", "own-bytes ACK"};
   for (const LoadCheck& check : checks) {
     const tmb_tb::OrderRecord& record  = t.orders->record(check.record);
     const LoadSegment&         segment = segments[burst_index_[size_t(check.burst)]];
-    std::string where = text("burst segment %d (session %d, F %llu, d %d, c %d, E %llu), request in %llu: ",
-                             check.burst, segment.session, (unsigned long long)segment.F, segment.d, segment.c,
-                             (unsigned long long)segment.E, (unsigned long long)check.planned);
+    const RxLoadBound&         bound   = segment.bound;
+    std::string where = text("burst segment %d (session %d, F %llu, d %d, c %d, E %llu, G %llu, D %llu, X %llu, "
+                             "T %llu), %s request in %llu: ",
+                             check.burst, segment.session, (unsigned long long)segment.F, segment.d, bound.c,
+                             (unsigned long long)bound.E, (unsigned long long)bound.G, (unsigned long long)bound.D,
+                             (unsigned long long)bound.X, (unsigned long long)bound.T, names[int(check.kind)],
+                             (unsigned long long)check.planned);
     if (record.request_cycle != check.planned) {
       env.error(where + text("request moved to %llu", (unsigned long long)record.request_cycle));
       failed++;
@@ -648,12 +686,45 @@ void LoadBench::judge() {
       failed++;
       continue;
     }
-    uint32_t seen = check.kind == LoadProbe::ACK ? parsed.segment.ack : parsed.segment.options.tsecr;
+    uint32_t seen = check.kind == LoadProbe::TSECR ? parsed.segment.options.tsecr : parsed.segment.ack;
     if (seq_lt(seen, check.value) && failed++ < 8)
-      env.error(where + text("order offered in E + 5c + %llu carries %s %u, the segment's is %u",
-                             (unsigned long long)(check.kind == LoadProbe::ACK ? LOAD_ACK_LATEST : LOAD_TSECR_LATEST),
-                             check.kind == LoadProbe::ACK ? "ACK" : "TSecr", seen, check.value));
+      env.error(where + text("order offered in %llu carries %s %u, the segment's is %u",
+                             (unsigned long long)(record.request_cycle + 1),
+                             check.kind == LoadProbe::TSECR ? "TSecr" : "ACK", seen, check.value));
   }
+}
+
+// Run of a load test: credit rounds for the even and then the odd probe
+// sessions, so that accepted orders do not queue for contexts, then one ACK
+// and one TSecr round for each burst segment
+void run_load(LoadBench& bench, LoadShape shape) {
+  bench.round(shape, LoadProbe::CREDIT, 0);
+  bench.round(shape, LoadProbe::CREDIT, 1);
+  for (int target = 0; target < bench.burst_size(shape); target++) {
+    bench.round(shape, LoadProbe::ACK, target);
+    bench.round(shape, LoadProbe::TSECR, target);
+  }
+}
+
+void finish_load(TbEnv& env, LoadBench& bench, unsigned bursts, unsigned burst_segments, unsigned filled) {
+  env.note("%zu session segments, %u bounds above F_j + 15 + d_j, largest E_j - (F_j + 15 + d_j) %llu cycles, "
+           "%u burst segments in lane 4 with N mod 8 of 1 to 4",
+           bench.segments.size(), bench.from_queue, (unsigned long long)bench.deepest, bench.lane4_short);
+  env.note("terms of interface section 12.6: %s", bench.rule.report().c_str());
+  env.note("checked: %u credit, %u ACK, %u own-bytes ACK and %u TSecr probes, %u moved off a shared cycle, %u failed",
+           bench.checked[int(LoadProbe::CREDIT)], bench.checked[int(LoadProbe::ACK)],
+           bench.checked[int(LoadProbe::OWN_ACK)], bench.checked[int(LoadProbe::TSECR)], bench.moved, bench.failed);
+  env.check(bench.checked[int(LoadProbe::CREDIT)] == 2 * LOAD_PROBES * bursts &&
+                bench.checked[int(LoadProbe::ACK)] == burst_segments &&
+                bench.checked[int(LoadProbe::OWN_ACK)] == filled &&
+                bench.checked[int(LoadProbe::TSECR)] == burst_segments,
+            "not every probe was placed on its cycle");
+  env.check(bench.lane4_short > 0, "no burst segment in lane 4 with N mod 8 of 1 to 4");
+  env.check(bench.failed == 0, text("%u probes against the bounds of interface section 12.6", bench.failed));
+  // Each segment beyond a hole is out of order, and each hole a lost segment
+  bench.t.pcap_rx.allow("tcp.analysis.out_of_order", bench.stored_sent);
+  bench.t.pcap_rx.allow("tcp.analysis.lost_segment", bench.holes_sent);
+  bench.t.final_checks(true);
 }
 
 }  // namespace
@@ -661,41 +732,44 @@ void LoadBench::judge() {
 // One session holds eight stored segments, so the eight reorder slots are
 // full. A burst then sends, with gaps of 5 lanes, the segment that fills its
 // hole and eight segments of eight further sessions, each with new data and
-// a new TSval. The segments are numbered with every other
-// session segment on XGMII RX, and the bound E_j of interface section 12.6
-// is computed from their F, d and the stored segments c that each removes
-// (from the model). In the first two rounds the eight sessions have zero
-// windows that their segments open: a request in F + 24 + d must be refused
-// with WINDOW and one in E_j + 16 + 5 c_j accepted, for half of the sessions
-// in each round. In each further round one
-// segment of the burst is probed by an order requested so that it is offered
-// in E_j + 1 + 5 c_j, which must carry the final R as ACK, or in
-// E_j + 15 + 5 c_j, which must carry the segment's TSval as TSecr.
+// a new TSval. The segments are numbered with every other session segment
+// on XGMII RX, and the bounds of interface section 12.6 are computed from
+// their F, d and the stored segments c that each removes (from the model).
+// In the first two rounds the eight sessions have zero windows that their
+// segments open: a request in F + 24 + d must be refused with WINDOW and one
+// in T_j + 15 accepted, for half of the sessions in each round. In each
+// further round one segment of the burst is probed by orders offered in
+// D_j + 1, which must carry the final R as ACK, and for the fill in E_j + 1,
+// which must carry R after its own bytes, or by one offered in T_j + 14,
+// which must carry the segment's TSval as TSecr.
 TB_TEST(rx_effect_load) {
   LoadBench bench(env);
-  bench.start();
-  // Credit probes of the even and then the odd probe sessions, so that
-  // accepted orders do not queue for contexts
-  bench.round(LoadProbe::CREDIT, 0);
-  bench.round(LoadProbe::CREDIT, 1);
-  for (int target = 0; target < LOAD_BURST; target++) {
-    bench.round(LoadProbe::ACK, target);
-    bench.round(LoadProbe::TSECR, target);
-  }
-  env.note("%zu session segments, %u bounds set by the queue, largest queueing term %llu cycles with %d "
-           "segments ahead, %u burst segments in lane 4 with N mod 8 of 1 to 4",
-           bench.segments.size(), bench.from_queue, (unsigned long long)bench.deepest, bench.deepest_ahead,
-           bench.lane4_short);
-  env.note("checked: %u credit, %u ACK and %u TSecr probes, %u moved off a shared cycle, %u failed",
-           bench.checked[0], bench.checked[1], bench.checked[2], bench.moved, bench.failed);
-  env.check(bench.checked[0] == 2 * LOAD_PROBES && bench.checked[1] == LOAD_BURST && bench.checked[2] == LOAD_BURST,
-            "not every probe was placed on its cycle");
-  env.check(bench.lane4_short > 0, "no burst segment in lane 4 with N mod 8 of 1 to 4");
-  env.check(bench.failed == 0, text("%u probes against the bound of interface section 12.6", bench.failed));
-  // Each segment beyond a hole is out of order, and each hole a lost segment
-  bench.t.pcap_rx.allow("tcp.analysis.out_of_order", bench.stored_sent);
-  bench.t.pcap_rx.allow("tcp.analysis.lost_segment", bench.holes_sent);
-  bench.t.final_checks(true);
+  bench.start(1);
+  run_load(bench, LoadShape::ONE_FILL);
+  finish_load(env, bench, 1, unsigned(bench.burst_size(LoadShape::ONE_FILL)), 1);
+}
+
+// As rx_effect_load with two bursts of other shapes, so that the terms of
+// the drain sequencer set the bounds. In the first, a segment with new bytes
+// at the final R of the filled session follows its fill, so it arrives while
+// the eight stored segments are removed (X_q(j) + 4). In the second, two
+// sessions hold six and two stored segments and their fills follow each
+// other, so the second removal waits for the first (X_p(j) + 1 in G_j), and
+// the probe segments behind it wait for that removal's transfer
+// (X_p(j-1) + 7). The log gives how often each term set a bound alone and
+// by how much.
+TB_TEST(rx_effect_load_drains) {
+  LoadBench bench(env);
+  bench.start(2);
+  run_load(bench, LoadShape::SAME_SESSION);
+  run_load(bench, LoadShape::SECOND_FILL);
+  const RxLoadRule::Lead* leads = bench.rule.leads;
+  env.check(leads[RxLoadRule::SAME_SESSION].alone > 0, "no bound set by X_q(j) + 4");
+  env.check(leads[RxLoadRule::HAND_OFF].alone > 0, "no G_j set by X_p(j) + 1");
+  env.check(leads[RxLoadRule::PREVIOUS_REMOVAL].alone > 0, "no bound set by X_p(j-1) + 7");
+  env.check(leads[RxLoadRule::PREVIOUS].alone > 0, "no bound set by E_(j-1) + 7");
+  finish_load(env, bench, 2,
+              unsigned(bench.burst_size(LoadShape::SAME_SESSION) + bench.burst_size(LoadShape::SECOND_FILL)), 3);
 }
 
 }  // namespace tmb_tcp_tb
