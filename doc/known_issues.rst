@@ -13,7 +13,7 @@ perf`` (24 seeds from 101, 1,000,000 cycles each) passes 24 of 24 seeds on
 the RTL of c1daf97, with a longest drain of 566,184 cycles, as it did on
 7ec5430. Seed 132 passes on 7ec5430 (drain 25,131 cycles), and seed 149
 passed with a drain of 2,329,157 cycles at 4866b10 and was not run again. The 200,000-frame receive run of ``make perf`` was
-also run on 7ec5430 (37.20 Mpps, no drop).
+also run on c1daf97 (37.20 Mpps, no drop).
 The soak failures listed before (tcp_soak seed 13, soak seed 202 with
 ``+rxp_stall=1`` and long soak seed 107) were faults of the soak's model and
 are fixed (``doc/verification/soak.rst``, section 1.5). The limits of
