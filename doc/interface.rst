@@ -2711,11 +2711,11 @@ The wait is bounded under any load that section 12.6 allows. The last FCS
 bytes of two session segments are at least 9 cycles apart on XGMII RX,
 because each segment is at least 64 bytes long and follows an 8-byte preamble
 and the /T/ of the frame before (section 5.3.1). A segment enters the
-pipeline no earlier than F + 17 + d and no later than F + 195 + d, 8 cycles
-after the latest write of its final R (section 12.6). Every segment counted
-in a or b therefore has its F between D - 188 and t - 18, where t is the
+pipeline no earlier than F + 17 + d and no later than F + 142 + d, 7 cycles
+after its latest transfer on ``seg`` (section 12.6). Every segment counted
+in a or b therefore has its F between D - 135 and t - 18, where t is the
 cycle of the commit's entry, and m is at most 9. The largest t that meets
-these limits is D + 973, and D + 686 when no earlier commit waits in cycle
+these limits is D + 784, and D + 504 when no earlier commit waits in cycle
 D + 8. These bounds are derived from the design and are not measured.
 
 Until the commit enters, an acknowledgment of its bytes is above snd_max. A
@@ -4143,10 +4143,23 @@ c_j > 0.
    * - First order request that sees the new credits
      - T_j + 15
 
-These bounds are derived from the design. ``make test`` measures only the
-figures of the first table, and tcp_fast_retransmit_rx_load the fast
-retransmission behind a segment that removes seven stored segments of
-another session.
+A segment that is given a descriptor is checked against the queue in cycle
+F + 10 + d and finds at most seven descriptors there, one in the header stage
+of tmb_tcp_rx and one removal in the drain sequencer, while at most eight
+stored segments are valid at a time. With the rule above applied to these
+descriptors, under any load the effects come no later than F + 130 + d for
+the ``rx_mirror`` write of the segment's own bytes, F + 133 + d for the write
+of its final R, F + 135 + d for its transfer on ``seg`` and F + 142 + d for
+its entry into the TCB pipeline. The worst case for the last three is a
+removal of seven stored segments handed off two cycles before the check, a
+descriptor of that session held behind it in the header stage, seven queued
+descriptors that each store a segment, and a segment that then connects
+eight stored segments.
+
+These bounds and totals are derived from the design and are not measured.
+``make test`` measures only the figures of the first table, and
+tcp_fast_retransmit_rx_load the fast retransmission behind a segment that
+removes seven stored segments of another session.
 
 12.7 Reset
 ----------

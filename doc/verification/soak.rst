@@ -223,10 +223,12 @@ those cycles. With frames queued ahead in the receive path the effects come
 later, up to the bounds that section 12.6 states under load, which the soak
 does not compute per segment. An acknowledgment number seen by an offer up
 to 172 cycles earlier, and a TSecr or credit seen up to 178 cycles earlier,
-is also taken. These are the section's totals (the final R by F + 187 + d)
-less the idle-path cycles (``RX_LOAD_ACK_LAG_CYCLES`` and
-``RX_LOAD_LAG_CYCLES`` in ``dv/tb/tcp_env.h``, and
-``doc/verification/limits.rst``). The summary prints the largest lag behind
+is also taken. These windows are a final R by F + 187 + d less the idle-path
+cycles (``RX_LOAD_ACK_LAG_CYCLES`` and ``RX_LOAD_LAG_CYCLES`` in
+``dv/tb/tcp_env.h``, and ``doc/verification/limits.rst``). The section's
+totals are lower (the ACK by F + 134 + d, the TSecr by F + 149 + d and the
+credit by F + 150 + d), so the soak takes effects up to 54 cycles later than
+the section allows. The summary prints the largest lag behind
 those cycles that the ACK and the TSecr of an order frame showed within that
 span. The soak takes the following, and every use is counted in the
 test's summary.
