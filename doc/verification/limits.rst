@@ -19,18 +19,15 @@ any outcome inside a window. The windows are listed below.
      - Reason
    * - Admission code, ACK and TSecr of an order frame against the model's
        credit and receive state
-     - 172 cycles for the ACK, 178 for the TSecr and the credit
+     - 118 cycles for the ACK, 125 for the TSecr and the credit
        (``RX_LOAD_ACK_LAG_CYCLES``, ``RX_LOAD_LAG_CYCLES``)
      - Interface section 12.6 gives the first cycle of each effect of a peer
        segment (F + 16 + d, F + 24 + d and F + 25 + d), and the model takes
        none earlier. Under load the section bounds the order frame with the
        final R as ACK by F + 134 + d, the frame with the new TSecr by
        F + 149 + d and the request that sees the new credits by F + 150 + d,
-       lags of 118, 125 and 125 cycles. The windows are formed from a final
-       R by F + 187 + d (``RX_LOAD_FINAL_R``), above the section's total of
-       F + 133 + d, as 187 + 1 - 16 = 172 and 187 + 15 - 24 = 187 + 16 - 25
-       = 178 cycles, so an effect up to 54 cycles later than the section
-       allows is still taken. The recursive bound
+       and the windows are these lags (``RX_LOAD_FINAL_R`` and
+       ``RX_LOAD_SEG``). The recursive bound
        E_j of the section, which is tighter when fewer segments are queued,
        is not modelled here. rx_effect_load checks each effect against it
        on a queued receive path. The same constants serve the soak,

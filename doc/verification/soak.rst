@@ -222,16 +222,14 @@ No effect comes earlier, and the model places every segment's values from
 those cycles. With frames queued ahead in the receive path the effects come
 later, up to the bounds that section 12.6 states under load, which the soak
 does not compute per segment. An acknowledgment number seen by an offer up
-to 172 cycles earlier, and a TSecr or credit seen up to 178 cycles earlier,
-is also taken. These windows are a final R by F + 187 + d less the idle-path
-cycles (``RX_LOAD_ACK_LAG_CYCLES`` and ``RX_LOAD_LAG_CYCLES`` in
-``dv/tb/tcp_env.h``, and ``doc/verification/limits.rst``). The section's
-totals are lower (the ACK by F + 134 + d, the TSecr by F + 149 + d and the
-credit by F + 150 + d), so the soak takes effects up to 54 cycles later than
-the section allows. The summary prints the largest lag behind
-those cycles that the ACK and the TSecr of an order frame showed within that
-span. The soak takes the following, and every use is counted in the
-test's summary.
+to 118 cycles earlier, and a TSecr or credit seen up to 125 cycles earlier,
+is also taken. These windows are the section's totals (the ACK by
+F + 134 + d, the TSecr by F + 149 + d and the credit by F + 150 + d) less the
+idle-path cycles (``RX_LOAD_ACK_LAG_CYCLES`` and ``RX_LOAD_LAG_CYCLES`` in
+``dv/tb/tcp_env.h``, and ``doc/verification/limits.rst``). The summary
+prints the largest lag behind those cycles that the ACK and the TSecr of an
+order frame showed within that span. The soak takes the following, and
+every use is counted in the test's summary.
 
 .. list-table::
    :header-rows: 1
@@ -239,7 +237,7 @@ test's summary.
    * - Case
      - Taken
    * - Admission WINDOW, RING or ACCEPTED
-     - Any code that a credit seen by a request in the 178 cycles up to the
+     - Any code that a credit seen by a request in the 125 cycles up to the
        request gives, a segment's credit being seen from F + 25 + d
    * - Admission RING with a retransmission of the session in the last
        3,000 cycles
@@ -257,7 +255,7 @@ test's summary.
      - A grant from cycle N+2 to N+16 of a request in cycle 0 (interface
        section 3.6)
    * - ACK and TSecr of an order frame
-     - Any value that an offer from 172 (ACK) or 178 (TSecr) cycles before
+     - Any value that an offer from 118 (ACK) or 125 (TSecr) cycles before
        the cycle after the request up to the cycle before the grant S sees,
        a segment's acknowledgment number being seen from F + 16 + d and its
        TSval from F + 24 + d. The header takes the session's values in the offer cycle
@@ -267,7 +265,7 @@ test's summary.
        /E/ of an aborted frame
    * - ACK of an order frame once a segment found every reorder slot of
        the model taken
-     - Any value from the model's value 172 cycles before the ACK beat up
+     - Any value from the model's value 118 cycles before the ACK beat up
        to the end of the highest peer data that has reached XGMII RX,
        because the engine frees a slot only when its bytes are delivered
    * - Compensation mode checksum word
@@ -549,6 +547,8 @@ of the top-level list not run with them.
        4 not placed) fails on the TSecr of order tag 5 of session 13 (742 on
        the wire, 755 in the model), not analysed. Seed 203, run before the
        header span of section 1.4, ran out of drain cycles
+     - 600,000 each
+     - Not recorded
    * - tcp_soak 1, 2, 3, 11, 12, 13 (``make test``), with the control
        replies queued on XGMII RX, the second reading of retransmissions,
        the context count after a followed answer and the drain limit of

@@ -312,9 +312,9 @@ ICMP tests are listed in ``dv/tests/cfg.list``.
        without tlast; the ACK rules of section 12.5.2, every ACK number a
        value R takes and never lower than the one before; every RCV_NXT
        read a value R takes, in order, no higher than the model's R at the
-       read and no lower than its R of 203 cycles before (the final R write
-       of section 12.6 by F + 187 + d and a mirror write up to 14 cycles
-       after it); RCV_NXT after each round equal to the model's;
+       read and no lower than its R of 150 cycles before (the transfer on
+       ``seg`` of section 12.6 by F + 135 + d and the mirror write 13
+       cycles after it); RCV_NXT after each round equal to the model's;
        RX_SEGMENTS, RX_OUT_OF_ORDER and no drop counted
    * - rx_drain_same_session
      - Session B holds eight stored segments of 16 to 200 bytes, so the

@@ -85,16 +85,18 @@ inline int rx_tail_cycles(size_t bytes, int start_lane) {
 }
 
 // Largest lag behind the idle-path cycles of interface section 12.6 that the
-// models take for a peer segment's effects on a loaded receive path. Section
-// 10.4.5 bounds a segment's entry by F + 195 + d, 8 cycles after the
-// rx_mirror write of its final R, which is therefore by F + 187 + d. An
-// order frame with that R as ACK follows 1 cycle later, one with the new
-// TSecr 15 and the first request that sees the new credits 16, so the lags
-// behind F + 16 + d, F + 24 + d and F + 25 + d are 172, 178 and 178 cycles.
-constexpr uint64_t RX_LOAD_FINAL_R        = 187;
+// models take for a peer segment's effects on a loaded receive path. Under
+// any load the section bounds the rx_mirror write of the final R by
+// F + 133 + d and the transfer on seg by F + 135 + d. An order frame with
+// that R as ACK follows 1 cycle after the write, one with the new TSecr 14
+// cycles after the transfer and the first request that sees the new credits
+// 15, so the lags behind F + 16 + d, F + 24 + d and F + 25 + d are 118, 125
+// and 125 cycles.
+constexpr uint64_t RX_LOAD_FINAL_R        = 133;
+constexpr uint64_t RX_LOAD_SEG            = 135;
 constexpr uint64_t RX_LOAD_ACK_LAG_CYCLES = RX_LOAD_FINAL_R + 1 - 16;
-constexpr uint64_t RX_LOAD_LAG_CYCLES     = RX_LOAD_FINAL_R + 15 - 24;
-static_assert(RX_LOAD_LAG_CYCLES == RX_LOAD_FINAL_R + 16 - 25, "TSecr and credit lags differ");
+constexpr uint64_t RX_LOAD_LAG_CYCLES     = RX_LOAD_SEG + 14 - 24;
+static_assert(RX_LOAD_LAG_CYCLES == RX_LOAD_SEG + 15 - 25, "TSecr and credit lags differ");
 
 // =============================================================================
 // Receive load bound

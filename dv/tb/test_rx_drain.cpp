@@ -22,10 +22,9 @@ constexpr int      PACKED_GAP            = 5;    // lanes from /T/ to /S/
 constexpr uint64_t FAST_RETRANSMIT_LIMIT = 32;   // cycles, requirements
 constexpr size_t   REORDER_SLOTS         = 8;
 // A register read in cycle c shows the final R of a segment whose last FCS
-// byte came in F <= c - 203: the rx_mirror write of the final R by F + 187 + d
-// (interface section 12.6) and a mirror_wr of the same event up to 14 cycles
-// after it
-constexpr uint64_t RCV_NXT_SEEN_AFTER    = RX_LOAD_FINAL_R + 1 + 14 + 1;
+// byte came in F <= c - 150: its transfer on seg by F + 135 + d (interface
+// section 12.6) and the mirror_wr of the same event 13 cycles after it
+constexpr uint64_t RCV_NXT_SEEN_AFTER    = RX_LOAD_SEG + 13 + 1 + 1;
 
 Bytes random_bytes(TbEnv& env, size_t length) {
   Bytes data(length);
