@@ -41,8 +41,9 @@ weakness of the design is listed below, with its reason or effect.
        checked, the entry into the TCB pipeline (T_j + 7) serves only as a
        bound of the soak's TSecr check of control segments, and no test
        reads SND_UNA against the ``mirror_wr`` bound (T_j + 13). The lag
-       windows of the other receive tests come from the fixed bound
-       F + 187 + d, not from the recurrence
+       windows of the other receive tests come from the totals of section
+       12.6 under any load (the final R by F + 133 + d and the transfer on
+       ``seg`` by F + 135 + d), not from the recurrence
    * - Missed target
      - tmb_spec_tx misses setup by 838.6 ps
      - Whole unit on the RTL of 7ec5430 (``make synth-unit
@@ -171,6 +172,32 @@ weakness of the design is listed below, with its reason or effect.
        behind the drain (about 42 cycles with seven stored segments, worked
        through the design and not tested). This is the second attempt. The
        first, before the sequencer, measured 64 cycles.
+   * - Weakness
+     - An acknowledgment that arrives before its commit enters is ignored
+     - Interface section 10.4.5 lets a commit wait for the segments of its
+       session and earlier commits, up to D + 784 under the load rule of
+       section 12.6. Until it enters, an acknowledgment of its bytes is
+       above snd_max and only requests an ACK, so a peer whose last ACK of
+       those bytes meets the wait leaves them to the retransmission timer.
+       The bound is derived from the design and not measured, and no test
+       puts segments of the commit's own session or earlier commits ahead of
+       a waiting commit (its terms a and m).
+   * - Weakness
+     - The receive load rule is looser than the design
+     - The term X_p(j-1) + 7 of interface section 12.6 applies to every
+       descriptor after a removal, not only to one whose event meets the
+       held event, so the recurrence alone grows without limit under a
+       repeating load of stores and removals. The totals under any load are
+       therefore derived from the 8-deep descriptor queue and its drop rule,
+       not from the recurrence, and are not measured. The term
+       G_(j-1) + 5 never sets E_j alone.
+   * - Weakness of the tests
+     - The soak does not compare its timeout count with RETX_TIMEOUT
+     - The soak's model places every retransmission either as a fast,
+       partial-ACK or timeout frame, but its count of timeouts is not
+       compared with the RETX_TIMEOUT counter (184 against 179 over long
+       soak seed 107), so an expiry that leaves no frame, or a frame taken
+       for the wrong cause, is not caught by the count.
    * - Weakness
      - SYN in a synchronized state is dropped without a challenge ACK
      - A SYN without ACK in a synchronized state meets the row "ACK not set"
