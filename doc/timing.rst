@@ -339,7 +339,7 @@ a pass of ``make pnr`` on the current RTL.
    * - tmb_ctl_proto
      - f8d085d
      - f8d085d
-     - Stopped in detailed routing
+     - Stopped in detailed routing twice, the second on 7ec5430
      - No
    * - tmb_timer
      - f8d085d
@@ -359,8 +359,8 @@ a pass of ``make pnr`` on the current RTL.
    * - tmb_host
      - f8d085d
      - f8d085d
-     - Stopped in detailed routing (8 sessions)
-     - No
+     - 7ec5430 (8 sessions)
+     - Yes
    * - tmb_retx_buf
      - 39738c6
      - 39738c6
@@ -374,7 +374,8 @@ a pass of ``make pnr`` on the current RTL.
    * - tmb_tcp_state
      - a30a5dc
      - a30a5dc
-     - Stopped in detailed routing (8 sessions)
+     - Ended twice in detailed routing for lack of memory, the second on
+       7ec5430 (8 sessions)
      - No
    * - Top-level glue
      - f685416
@@ -888,6 +889,15 @@ setup and hold at both corners.
      - +367.5 / +709.7
      - +36.3 / +14.8
      - 32ae2fb
+   * - tmb_host
+     - 8
+     - 176,946
+     - 65,922
+     - 0
+     - 0
+     - +102.6 / +296.8
+     - +17.1 / +1.5
+     - 7ec5430
 
 The layouts of the current RTL were run on the constraints of section 2
 and the macro halo of section 7.2, each with two or three cores on a build
@@ -929,6 +939,12 @@ port bits that have no timed path are listed below.
      - 38 min
      - 7.9 GB
      - 762 of 1,718
+   * - tmb_host
+     - 8
+     - 412
+     - 1 h 51 min
+     - 10.3 GB
+     - 146 of 2,762
 
 On 5adce71, before its current layout, tmb_tag was laid out twice with the
 same placement to count the hold buffers that the minimum port delays cost:
@@ -956,15 +972,29 @@ iteration and 1,311 after its second, and ended with none. The layout fails
 tmb_tcp_rx shrinks only from 54,548 to 38,065 cells at 8 sessions, because
 its reorder buffer does not depend on the session count.
 
-The layout of tmb_tcp_state at 8 sessions on 7ec5430 passed clock tree
-synthesis and global routing and was stopped in the first iteration of
-detailed routing, 1 hour 19 minutes into the run, when the kernel ended it for lack
-of memory (10.2 GB) while other builds ran. tmb_ctl_proto at full size and
-tmb_host at 8 sessions on 7ec5430 were in detailed routing when the runs
-were ended to free the build machine, and have no result.
+tmb_host at 8 sessions (57,725 cells after synthesis) was laid out on
+7ec5430 with two cores beside three other layouts, and its run was held for
+three minutes in detailed routing to free memory. Detailed routing left
+14,403 violations after its first iteration and none at its end, and its
+peak of 10.3 GB was in detailed routing.
 
-tmb_retx_buf, tmb_spec_tx and the top-level glue were not laid out at any
-size.
+tmb_tcp_state at 8 sessions (137,372 cells after synthesis) was laid out
+twice and ended both times in the first iteration of detailed routing,
+when the kernel stopped the router for lack of memory. The first run, on
+7ec5430 beside the CI run, ended at 10.2 GB. The second, on the same RTL
+with three cores beside two other layouts, reached global routing in 1 hour
+7 minutes, where the estimate gave a setup slack of +194.4 ps at WC with no
+setup or hold violation, and ended at 15.4 GB. Its detailed routing needs
+more memory than the build machine has free beside other runs.
+
+tmb_ctl_proto at full size (69,444 cells after synthesis) was stopped twice
+in detailed routing to free the build machine. The second run, on 7ec5430,
+reached global routing with an estimated setup slack of +328.3 ps at WC and
+no hold violation, and was stopped at 80% of the first iteration of
+detailed routing with 15,822 violations and 9.8 GB in use.
+
+tmb_spec_tx fails its unit timing (section 7.3) and was not laid out. The
+top-level glue was not laid out.
 
 7.6 Gate-level test
 -------------------
