@@ -364,7 +364,7 @@ a pass of ``make pnr`` on the current RTL.
    * - tmb_retx_buf
      - 39738c6
      - 39738c6
-     - Not laid out
+     - Stopped in detailed routing on 7ec5430 (8 sessions)
      - No
    * - tmb_spec_tx
      - 7ec5430
@@ -992,6 +992,15 @@ in detailed routing to free the build machine. The second run, on 7ec5430,
 reached global routing with an estimated setup slack of +328.3 ps at WC and
 no hold violation, and was stopped at 80% of the first iteration of
 detailed routing with 15,822 violations and 9.8 GB in use.
+
+tmb_retx_buf at 8 sessions (96,300 cells and nine RAM macros after
+synthesis) was laid out on 7ec5430 with two cores. Macro placement and the
+power grid passed with the halo of section 7.2, with no PDN-0179 and the
+218 PDN-0110 warnings of its unit timing run, and global routing estimated a
+setup slack of +157.6 ps at WC with no setup or hold violation, 1 hour 7
+minutes into the run. Its detailed routing grew to 15.9 GB and was stopped
+at 70% of the first iteration with 16,885 violations, so that the layout of
+tmb_tcp_rx beside it could finish.
 
 tmb_spec_tx fails its unit timing (section 7.3) and was not laid out. The
 top-level glue was not laid out.
