@@ -59,9 +59,10 @@ weakness of the design is listed below, with its reason or effect.
      - Unit figures of the earlier macro halo
      - Macros are now placed with a halo of 5 um (``doc/timing.rst`` section
        7.2). tmb_retx_buf was timed with it on 39738c6 (``make synth-unit
-       UNIT=tmb_retx_buf``, +49.5 ps) and tmb_tcp_rx was laid out with it.
-       The unit timing of the other units with macros and the layout of
-       tmb_rx_parse were run with a halo of 2 um and not run again.
+       UNIT=tmb_retx_buf``, +49.5 ps), tmb_spec_tx was timed with it on
+       7ec5430, and tmb_tcp_rx and tmb_host were laid out with it. The unit
+       timing of the other units with macros and the layout of tmb_rx_parse
+       were run with a halo of 2 um and not run again.
    * - Missed target
      - Paths between units fail by 999.8 ps
      - The top level with the model of every unit (``make synth`` glue step,
@@ -73,26 +74,37 @@ weakness of the design is listed below, with its reason or effect.
        because it needs the whole-unit timing of all eleven units.
    * - Not measured
      - Unit figures of earlier RTL
-     - The synthesis and unit timing figures of every unit but tmb_timer and
-       tmb_rx_parse are of commits after which the unit's RTL changed
+     - The synthesis and unit timing figures of every unit but tmb_timer,
+       tmb_rx_parse and tmb_spec_tx are of commits after which the unit's
+       RTL changed
        (``doc/timing.rst`` section 7 gives the commit of each figure), and
        ``make synth`` was not run as one target. tmb_top was not synthesized
        in one run on the register-file RTL.
    * - Missed target
-     - ``make pnr`` not passed on the current RTL by seven units and the
+     - ``make pnr`` not passed on the current RTL by six units and the
        top-level glue
-     - tmb_tag, tmb_tx_sched and tmb_mac pass at full size on 7ec5430 and
-       tmb_tcp_rx at 8 sessions on 32ae2fb, each its current RTL
-       (``doc/timing.rst`` section 7.5). tmb_timer (f8d085d, its current
-       RTL) meets setup and hold with no DRC violation, but its antenna,
-       slew and capacitance reports were not read.
-       tmb_rx_parse at 8 sessions (40da236, its current RTL) routes with no
-       DRC violation but fails hold at BC by 2.5 ps (TNS -5.2 ps). The
-       layout of tmb_tcp_state at 8 sessions on 7ec5430 was ended by the
-       kernel for lack of memory in detailed routing, while other builds
-       ran. tmb_ctl_proto and tmb_host were in detailed routing when their
-       runs were ended to free the machine. tmb_retx_buf, tmb_spec_tx and
-       the top-level glue were not laid out at any size.
+     - tmb_tag, tmb_tx_sched and tmb_mac pass at full size on 7ec5430,
+       tmb_host at 8 sessions on 7ec5430 and tmb_tcp_rx at 8 sessions on
+       TCPRX_COMMIT, each its current RTL (``doc/timing.rst`` section 7.5).
+       tmb_timer (f8d085d, its current RTL) meets setup and hold with no DRC
+       violation, but its antenna, slew and capacitance reports were not
+       read. tmb_rx_parse at 8 sessions (40da236, its current RTL) routes
+       with no DRC violation but fails hold at BC by 2.5 ps (TNS -5.2 ps).
+       The layout of tmb_tcp_state at 8 sessions was run twice on 7ec5430,
+       and both runs were ended by the kernel for lack of memory in the
+       first iteration of detailed routing (10.2 GB and 15.4 GB), after
+       global routing estimated +194.4 ps of setup slack with no hold
+       violation. Two runs of tmb_ctl_proto at full size were stopped in
+       detailed routing to free the machine, the second at 80% of its first
+       iteration with 15,822 violations after an estimated +328.3 ps. The
+       run of tmb_retx_buf at 8 sessions passed macro placement and the
+       power grid and was stopped at 70% of the first iteration of detailed
+       routing with 16,885 violations at 15.9 GB, after an estimated
+       +157.6 ps. The first whole-unit run of tmb_retx_buf had stopped in the
+       power grid step with the earlier macro halo. tmb_spec_tx fails its
+       unit timing and was not laid out, and the top-level glue was not
+       laid out. Each of these layouts needs the build machine's memory
+       without other runs beside it.
    * - Missed target
      - ``make gate`` not run as one command, and its netlist is of fea18ee
      - The steps of ``make gate`` passed one by one on the 8-session netlist

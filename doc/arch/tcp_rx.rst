@@ -381,8 +381,8 @@ compares and an 8-way priority select. The sequencer repeats the same split:
 sixteen subtracts in Compare, the sign tests, the 8-way select and the 32-bit
 compares of the further slot in Select, and only registered values in Step.
 The packer is a 32:1 byte mux after registered offsets. The
-figures of ``make synth-unit UNIT=tmb_tcp_rx`` are in the timing results
-(section 7.4).
+figures of ``make synth-unit UNIT=tmb_tcp_rx`` and of its layout are in
+``doc/timing.rst`` sections 7.2 and 7.5.
 
 5 Memories and storage
 ======================
