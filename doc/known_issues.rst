@@ -85,7 +85,7 @@ weakness of the design is listed below, with its reason or effect.
        top-level glue
      - tmb_tag, tmb_tx_sched and tmb_mac pass at full size on 7ec5430,
        tmb_host at 8 sessions on 7ec5430 and tmb_tcp_rx at 8 sessions on
-       TCPRX_COMMIT, each its current RTL (``doc/timing.rst`` section 7.5).
+       c1daf97, each its current RTL (``doc/timing.rst`` section 7.5).
        tmb_timer (f8d085d, its current RTL) meets setup and hold with no DRC
        violation, but its antenna, slew and capacitance reports were not
        read. tmb_rx_parse at 8 sessions (40da236, its current RTL) routes
