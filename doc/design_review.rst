@@ -1074,7 +1074,8 @@ Nothing was simulated in the review. The findings are listed below.
      - High
      - None in tmb_tcp_rx. The control frame is picked by the transmit
        scheduler, which must be planned apart. Listed in the known issues.
-     - Not tested
+     - tcp_fast_retransmit_drain (34 and 37 cycles behind fills of one and
+       two stored segments, a known failure)
    * - RD-3
      - R = 1000 with [1100, 1150) and [1160, 1300) stored, then [1000,
        1200) arrives. The plan compared a further slot with the end of a
