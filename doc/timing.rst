@@ -354,7 +354,7 @@ a pass of ``make pnr`` on the current RTL.
    * - tmb_tcp_rx
      - f8d085d
      - f8d085d
-     - 32ae2fb (8 sessions)
+     - c1daf97 (8 sessions)
      - Yes
    * - tmb_host
      - f8d085d
@@ -882,13 +882,13 @@ setup and hold at both corners.
      - 40da236
    * - tmb_tcp_rx
      - 8
-     - 126,678
-     - 39,096
+     - 142,024
+     - 44,664
      - 0
      - 0
-     - +367.5 / +709.7
-     - +36.3 / +14.8
-     - 32ae2fb
+     - +318.4 / +642.6
+     - +14.0 / +6.0
+     - c1daf97
    * - tmb_host
      - 8
      - 176,946
@@ -935,9 +935,9 @@ port bits that have no timed path are listed below.
      - 825 of 1,334
    * - tmb_tcp_rx
      - 8
-     - 299
-     - 38 min
-     - 7.9 GB
+     - 161
+     - 1 h 21 min
+     - 8.3 GB
      - 762 of 1,718
    * - tmb_host
      - 8
@@ -969,8 +969,14 @@ iteration and 1,311 after its second, and ended with none. The layout fails
 ``make pnr`` by 2.5 ps of hold at BC (TNS -5.2 ps). Of its 1,574 port bits,
 701 have no timed path.
 
-tmb_tcp_rx shrinks only from 54,548 to 38,065 cells at 8 sessions, because
-its reorder buffer does not depend on the session count.
+tmb_tcp_rx with its drain sequencer has 43,766 cells after synthesis at 8
+sessions (38,065 on 32ae2fb before the sequencer, 54,548 at full size on
+f8d085d), because its reorder buffer does not depend on the session count.
+It was laid out on c1daf97 with two cores beside two other layouts, and its
+run was held for two minutes in clock tree synthesis to free memory.
+Detailed routing left 11,201 violations after its first iteration and none
+after its seventh. On 32ae2fb, before the sequencer, its layout met setup
+by +367.5 ps and hold by +14.8 ps with 299 hold buffers.
 
 tmb_host at 8 sessions (57,725 cells after synthesis) was laid out on
 7ec5430 with two cores beside three other layouts, and its run was held for

@@ -153,7 +153,7 @@ out.
 | tmb_timer | 26,529 / 27,300 | 5,083.2 / 5,194.7 | +98.8 ps | 64 sessions | +78.0 / +520.4 ps | +82.7 / +1.2 ps | f8d085d, layout f8d085d |
 | tmb_ctl_proto | 31,671 / 69,444 | 4,937.3 / 9,123.4 | +157.0 ps | 64 sessions, stopped in detailed routing | | | f8d085d, layout 7ec5430 |
 | tmb_rx_parse | 53,852 / 53,660 | 11,016.7 / 11,017.1 | +320.0 ps | 8 sessions, fails hold at BC | +474.6 / +712.4 ps | +10.3 / -2.5 ps | f8d085d, layout 40da236 |
-| tmb_tcp_rx | 61,030 / 54,548 | 13,252.7 / 12,971.0 | +249.6 ps | 8 sessions | +367.5 / +709.7 ps | +36.3 / +14.8 ps | f8d085d, layout 32ae2fb |
+| tmb_tcp_rx | 61,030 / 54,548 | 13,252.7 / 12,971.0 | +249.6 ps | 8 sessions | +318.4 / +642.6 ps | +14.0 / +6.0 ps | f8d085d, layout c1daf97 |
 | tmb_host | 123,070 / 55,559 | 18,012.7 / 11,015.8 | +150.5 ps | 8 sessions | +102.6 / +296.8 ps | +17.1 / +1.5 ps | f8d085d, layout 7ec5430 |
 | tmb_retx_buf | 213,688 / 108,148 | 114,591.1 / 102,291.4 | +49.5 ps | 8 sessions, stopped in detailed routing | | | 39738c6, layout 7ec5430 |
 | tmb_spec_tx | 281,670 / 182,477 | 51,016.3 / 40,975.5 | -838.6 ps | not laid out, unit timing fails | | | 7ec5430 |
