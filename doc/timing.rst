@@ -973,14 +973,15 @@ tmb_tcp_rx with its drain sequencer has 43,766 cells after synthesis at 8
 sessions (38,065 on 32ae2fb before the sequencer, 54,548 at full size on
 f8d085d), because its reorder buffer does not depend on the session count.
 It was laid out on c1daf97 with two cores beside two other layouts, and its
-run was held for two minutes in clock tree synthesis to free memory.
+run was held for about three minutes in clock tree synthesis to free
+memory.
 Detailed routing left 11,201 violations after its first iteration and none
 after its seventh. On 32ae2fb, before the sequencer, its layout met setup
 by +367.5 ps and hold by +14.8 ps with 299 hold buffers.
 
 tmb_host at 8 sessions (57,725 cells after synthesis) was laid out on
 7ec5430 with two cores beside three other layouts, and its run was held for
-three minutes in detailed routing to free memory. Detailed routing left
+about one minute in detailed routing to free memory. Detailed routing left
 14,403 violations after its first iteration and none at its end, and its
 peak of 10.3 GB was in detailed routing.
 
