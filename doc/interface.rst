@@ -4156,10 +4156,13 @@ descriptor of that session held behind it in the header stage, seven queued
 descriptors that each store a segment, and a segment that then connects
 eight stored segments.
 
-These bounds and totals are derived from the design and are not measured.
-``make test`` measures only the figures of the first table, and
-tcp_fast_retransmit_rx_load the fast retransmission behind a segment that
-removes seven stored segments of another session.
+These bounds and totals are derived from the design. ``make test``
+measures the figures of the first table (tcp_rx_latency), checks the order
+frames offered in E_j + 1, D_j + 1 and T_j + 14 and the request in T_j + 15
+against the rule (rx_effect_load, rx_effect_load_drains), and measures the
+fast retransmission behind segments that remove stored segments of other
+sessions (tcp_fast_retransmit_rx_load, tcp_fast_retransmit_drain). The
+totals under any load are not measured.
 
 12.7 Reset
 ----------
