@@ -305,6 +305,7 @@ void TcpModel::timeout_recovery_ack(ModelSession& session, uint32_t ack, uint32_
 // retransmission starts 19 cycles later on an idle port
 constexpr uint64_t EXPIRY_ENTRY    = 81;
 constexpr uint64_t EXPIRY_TO_START = 19;
+constexpr uint64_t EXPIRY_LEAD     = EXPIRY_ENTRY + EXPIRY_TO_START;
 // Largest idle span between two frames sent back to back: the 12-byte gap
 // and the alignment of /S/ to lane 0 or 4
 constexpr uint64_t BACK_TO_BACK    = 3;
@@ -318,17 +319,23 @@ void TcpModel::note_tx_frame(uint64_t start, uint64_t end) {
   while (tx_frames_.size() > 32) tx_frames_.pop_front();
 }
 
+// Cycles by which `start` lies after the /S/ of the latest expiry grid
+// cycle, or false when it lies before the first one
+bool TcpModel::grid_lateness(uint64_t start, uint64_t& late) const {
+  if (tick_cycles == 0 || start < tick_zero + EXPIRY_LEAD) return false;
+  late = (start - tick_zero - EXPIRY_LEAD) % tick_cycles;
+  return true;
+}
+
 uint64_t TcpModel::expiry_entry(uint64_t start) const {
-  uint64_t lead = EXPIRY_ENTRY + EXPIRY_TO_START;
-  if (tick_cycles == 0 || start < tick_zero + lead) return 0;
-  if ((start - tick_zero - lead) % tick_cycles != 0) return 0;
+  uint64_t late = 0;
+  if (!grid_lateness(start, late) || late != 0) return 0;
   return start - EXPIRY_TO_START;
 }
 
 uint64_t TcpModel::timeout_entry(uint64_t start) const {
-  uint64_t lead = EXPIRY_ENTRY + EXPIRY_TO_START;
-  if (tick_cycles == 0 || start < tick_zero + lead) return 0;
-  uint64_t late = (start - tick_zero - lead) % tick_cycles;
+  uint64_t late = 0;
+  if (!grid_lateness(start, late)) return 0;
   if (late == 0) return start - EXPIRY_TO_START;
 
   // Walk back over the frames ahead while they ran back to back
@@ -340,7 +347,7 @@ uint64_t TcpModel::timeout_entry(uint64_t start) const {
     since = it->first;
     if (since + tick_cycles <= grid) break;
   }
-  if (since > grid || grid < tick_zero + lead + tick_cycles || since <= grid - tick_cycles) return 0;
+  if (since > grid || grid < tick_zero + EXPIRY_LEAD + tick_cycles || since <= grid - tick_cycles) return 0;
   return grid - EXPIRY_TO_START;
 }
 

@@ -207,6 +207,7 @@ class TcpModel {
   int                          reorder_slots_;
   uint32_t                     slot_bytes_;
   std::deque<std::pair<uint64_t, uint64_t>> tx_frames_;
+  bool grid_lateness(uint64_t start, uint64_t& late) const;
   std::map<int, ModelSession>  sessions_;
 };
 
