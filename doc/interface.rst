@@ -4016,8 +4016,9 @@ sent. After a CLOSE, R is the end of the last slot drained. A descriptor of the 
 session taken in the apply cycle is judged against the new state, and so is
 one that waits in the apply cycle for the event of its session's drain
 (section 12.5.3). One taken in the four cycles before the apply cycle
-still produces its event, but changes no state, counts no RX_PAYLOAD_DROP or
-RX_OUT_OF_ORDER, and its payload is discarded. One taken earlier is complete
+still produces its event, but changes no state, counts no RX_OUT_OF_ORDER,
+counts RX_PAYLOAD_DROP only where its row in section 12.5.2, judged against
+the state before the change, counts it, and its payload is discarded. One taken earlier is complete
 and its changes stand until the change overwrites them.
 
 tmb_tcp_state drives ``rx_ctl`` in the cycle of the write-back that causes
