@@ -122,6 +122,7 @@ module tmb_tcp_rx_drain
                             INGRESS_ADDR_W'(rel_start_q[connect_slot]);
       cmd_q.len <= LEN_W'(rel_end_q[connect_slot]);
       cmd_q.free_words <= '0;
+      cmd_q.ord <= '0;
     end
   end
 

@@ -119,29 +119,86 @@ module tmb_tcp_rx_hdr
   // Event issue
   // ===========================================================================
 
-  logic           busy_q;
-  logic     [3:0] stage_q;
-  logic           main_full_q;
-  logic           issue_desc;
-  logic           hold1_q;
-  logic           h1_go;
-  logic           held_full_q;
-  tmb_seg_t       held_q;
+  localparam int BOUND = 1 + REMOVE_DEPTH;
+
+  logic                                busy_q;
+  logic           [               3:0] stage_q;
+  logic                                main_full_q;
+  logic                                issue_desc;
+  logic                                reissue;
+  logic                                reissue1_q;
+  logic                                aside1;
+  logic                                h1_go;
+  logic                                held_full_q;
+  tmb_seg_t                            held_q;
+  logic           [     REMOVE_DEPTH-1:0] rem_valid_q;
+  tmb_seg_t                            rem_q        [REMOVE_DEPTH];
+  logic           [         BOUND-1:0] bound_valid;
+  logic           [BOUND-1:0][SESSION_W-1:0] bound_session;
+  logic                                aside_match;
+  logic                                aside_full;
+  logic                                aside_ready;
+  logic                                aside_ready_q;
+  tmb_rx_desc_t                        aside_desc;
+  logic           [         ORD_W-1:0] aside_ord;
+  logic           [         ORD_W-1:0] ord_q;
 
   // rxd_ready comes from flops only. A descriptor is taken after the segment
   // event before it has left, which costs one cycle when the event leaves at
   // once, and keeps every input of the unit away from its outputs. run_q is
   // low in reset and rises on the first edge after it, so no descriptor is
   // taken in reset and rst_n reaches only the asynchronous flop inputs.
-  logic           run_q;
+  logic                                run_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) run_q <= 1'b0;
     else run_q <= 1'b1;
   end
 
-  assign rxd_ready  = run_q && !busy_q && !main_full_q;
+  // A set-aside descriptor that may go on is taken ahead of rxd, from the
+  // cycle after it became ready, so rxd_ready stays a function of flops. In
+  // the cycle it becomes ready a descriptor on rxd can still be taken.
+  assign rxd_ready  = run_q && !busy_q && !main_full_q && !aside_ready_q && !aside_full;
   assign issue_desc = rxd_ready && rxd_valid;
+  assign reissue    = run_q && !busy_q && !main_full_q && aside_ready_q && aside_ready;
+
+  // Ordinals of descriptors with payload, so ingress frees keep their order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ord_q         <= '0;
+      aside_ready_q <= 1'b0;
+    end else begin
+      aside_ready_q <= aside_ready;
+      if (issue_desc && rxd.payload_len != '0) ord_q <= ord_q + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Sessions bound to a removal
+  // ===========================================================================
+
+  // A session is bound while its event waits for or follows a removal of its
+  // stored segments. Its later descriptors are set aside in H1, and so is
+  // one of a session that already has a descriptor set aside.
+  always_comb begin
+    bound_valid[0]   = held_full_q;
+    bound_session[0] = held_q.session;
+    for (int k = 0; k < REMOVE_DEPTH; k++) begin
+      bound_valid[k+1]   = rem_valid_q[k];
+      bound_session[k+1] = rem_q[k].session;
+    end
+  end
+
+  function automatic logic is_bound(logic [SESSION_W-1:0] session,
+                                    logic [BOUND-1:0] valid,
+                                    logic [BOUND-1:0][SESSION_W-1:0] sessions);
+    logic hit;
+    hit = 1'b0;
+    for (int b = 0; b < BOUND; b++) begin
+      if (valid[b] && sessions[b] == session) hit = 1'b1;
+    end
+    return hit;
+  endfunction
 
   // ===========================================================================
   // H1: table reads
@@ -149,31 +206,57 @@ module tmb_tcp_rx_hdr
 
   tmb_rx_desc_t                 d1_q;
   logic         [SESSION_W-1:0] s1_q;
+  logic         [    ORD_W-1:0] ord1_q;
   logic                         kill_q;
+  tmb_rx_desc_t                 take_desc;
 
   // The H1 registers load in every idle cycle, so rxd_valid stays out of
   // their enables. They matter only in H1, and an idle cycle before H1 is
   // the issue cycle.
+  assign take_desc = aside_ready_q ? aside_desc : rxd;
+
   always_ff @(posedge clk) begin
     if (!busy_q) begin
-      d1_q <= rxd;
-      s1_q <= rxd.session;
+      d1_q   <= take_desc;
+      s1_q   <= take_desc.session;
+      ord1_q <= aside_ready_q ? aside_ord : ord_q;
     end
   end
 
-  // A descriptor of the session whose drain event is held waits in H1 until
-  // that event has left, and reads the table again in every cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      h1_line_q <= '0;
-      hold1_q   <= 1'b0;
+      h1_line_q  <= '0;
+      reissue1_q <= 1'b0;
     end else if (!busy_q) begin
-      h1_line_q <= session_lines(rxd.session);
-      hold1_q   <= held_full_q && (rxd.session == held_q.session);
+      h1_line_q  <= session_lines(take_desc.session);
+      reissue1_q <= reissue;
     end
   end
 
-  assign h1_go = stage_q[0] && !(hold1_q && held_full_q);
+  // A descriptor of a bound session leaves H1 for the set-aside buffer. One
+  // taken from that buffer is the oldest of its session and goes on.
+  assign aside1 = stage_q[0] && !reissue1_q &&
+                  (aside_match || is_bound(s1_q, bound_valid, bound_session));
+  assign h1_go  = stage_q[0] && !aside1;
+
+  tmb_tcp_rx_aside #(
+      .BOUND(BOUND)
+  ) u_aside (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .put          (aside1),
+      .put_desc     (d1_q),
+      .put_ord      (ord1_q),
+      .take         (reissue),
+      .bound_valid  (bound_valid),
+      .bound_session(bound_session),
+      .query_session(s1_q),
+      .query_match  (aside_match),
+      .full         (aside_full),
+      .ready        (aside_ready),
+      .take_desc    (aside_desc),
+      .take_ord     (aside_ord)
+  );
 
   logic [SEQ_W-1:0] win;
   logic [      4:0] shift;
@@ -188,10 +271,12 @@ module tmb_tcp_rx_hdr
   tmb_tcp_state_e                 state2_q;
   logic           [    SEQ_W-1:0] win2_q;
   logic           [    SEQ_W-1:0] off2_q;
+  logic           [    ORD_W-1:0] ord2_q;
 
   always_ff @(posedge clk) begin
     if (h1_go) begin
       d2_q        <= d1_q;
+      ord2_q      <= ord1_q;
       s2_q        <= s1_q;
       rcv2_q      <= h1_rx.rcv_nxt;
       fin_rcvd2_q <= h1_rx.fin_rcvd;
@@ -241,10 +326,12 @@ module tmb_tcp_rx_hdr
   logic           [    SEQ_W-1:0] rel_start3_q  [SLOTS];
   logic           [    SEQ_W-1:0] rel_end3_q    [SLOTS];
   logic           [    SLOTS-1:0] mine3_q;
+  logic           [    ORD_W-1:0] ord3_q;
 
   always_ff @(posedge clk) begin
     if (stage_q[1]) begin
       d3_q          <= d2_q;
+      ord3_q        <= ord2_q;
       s3_q          <= s2_q;
       rcv3_q        <= rcv2_q;
       fin_rcvd3_q   <= fin_rcvd2_q;
@@ -308,11 +395,13 @@ module tmb_tcp_rx_hdr
   logic           [SESSION_W-1:0] s4_q;
   tmb_rx_decide_t                 dec4_q;
   logic           [    SEQ_W-1:0] alloc_end4_q;
+  logic           [    ORD_W-1:0] ord4_q;
   logic                           kill4;
 
   always_ff @(posedge clk) begin
     if (stage_q[2]) begin
       d4_q         <= d3_q;
+      ord4_q       <= ord3_q;
       s4_q         <= s3_q;
       dec4_q       <= dec3;
       alloc_end4_q <= d3_q.seq + SEQ_W'(store_len3);
@@ -330,6 +419,20 @@ module tmb_tcp_rx_hdr
   logic        [    SEQ_W-1:0] main_rcv_q;
   tmb_seg_t                    main_q;
   logic                        hand_off;
+  logic                        main_ctl;
+  logic                        rem_push;
+  logic                        rem_pop;
+  logic                        rem_start;
+  logic                        rem_ctl;
+  logic        [    SEQ_W-1:0] rem_rcv_q  [REMOVE_DEPTH];
+  logic        [REMOVE_DEPTH-1:0] rem_stop_q;
+  logic        [REMOVE_W-1:0]  rem_head_q;
+  logic        [REMOVE_W-1:0]  rem_tail_q;
+  logic                        rem_empty;
+  logic                        rem_full;
+  logic                        drain_start;
+  logic        [SESSION_W-1:0] start_session;
+  logic        [    SEQ_W-1:0] start_rcv_nxt;
   logic                        main_valid;
   logic                        held_valid;
   logic                        sel_main;
@@ -342,17 +445,38 @@ module tmb_tcp_rx_hdr
   logic        [    SEQ_W-1:0] step_rcv_nxt;
   tmb_mv_cmd_t                 step_cmd;
 
-  // The event of a hole fill moves to the held register when that is empty,
-  // unless a control change of its session cancels the drain in this cycle.
-  assign hand_off = main_full_q && main_wait_q && !held_full_q &&
-                    !(ctl_valid_q && ctl_q.session == main_q.session);
+  // The event of a hole fill moves on in the cycle after H4: to the held
+  // register when that and the removal queue are empty, else to the queue,
+  // so the next descriptor is taken as after any other event. A control
+  // change of its session in that cycle cancels the removal instead.
+  assign rem_empty = !(|rem_valid_q);
+  assign rem_full  = &rem_valid_q;
+  assign main_ctl  = ctl_valid_q && ctl_q.session == main_q.session;
+  assign hand_off  = main_full_q && main_wait_q && !main_ctl && !held_full_q && rem_empty;
+  assign rem_push  = main_full_q && main_wait_q && !main_ctl && !hand_off && !rem_full;
+
+  // The queue head takes the held register once its event has left. A head
+  // whose session met a control change starts no drain and is sent as is.
+  assign rem_pop     = !rem_empty && !held_full_q;
+  assign rem_ctl     = ctl_valid_q && ctl_q.session == rem_q[rem_head_q].session;
+  assign rem_start   = rem_pop && !rem_stop_q[rem_head_q] && !rem_ctl;
+  assign drain_start = hand_off || rem_start;
+
+  always_comb begin
+    start_session = main_q.session;
+    start_rcv_nxt = main_rcv_q;
+    if (rem_pop) begin
+      start_session = rem_q[rem_head_q].session;
+      start_rcv_nxt = rem_rcv_q[rem_head_q];
+    end
+  end
 
   tmb_tcp_rx_drain u_drain (
       .clk          (clk),
       .rst_n        (rst_n),
-      .start        (hand_off),
-      .start_session(main_q.session),
-      .start_rcv_nxt(main_rcv_q),
+      .start        (drain_start),
+      .start_session(start_session),
+      .start_rcv_nxt(start_rcv_nxt),
       .ctl_valid    (ctl_valid_q),
       .ctl_session  (ctl_q.session),
       .step_wait    (stage_q[3]),
@@ -374,8 +498,9 @@ module tmb_tcp_rx_hdr
   // H4 and the drain step share the mover queue and never push together. A
   // killed segment still releases its ingress words.
   always_comb begin
-    mv_cmd  = dec4_q.mv;
-    mv_push = stage_q[3] && dec4_q.cmd;
+    mv_cmd     = dec4_q.mv;
+    mv_cmd.ord = ord4_q;
+    mv_push    = stage_q[3] && dec4_q.cmd;
     if (!stage_q[3]) begin
       mv_cmd  = step_cmd;
       mv_push = step_drain;
@@ -392,17 +517,23 @@ module tmb_tcp_rx_hdr
       main_full_q  <= 1'b0;
       main_wait_q  <= 1'b0;
       held_full_q  <= 1'b0;
+      rem_valid_q  <= '0;
+      rem_stop_q   <= '0;
+      rem_head_q   <= '0;
+      rem_tail_q   <= '0;
       kill_q       <= 1'b0;
       slot_valid_q <= '0;
       slot_copy_q  <= '0;
       slot_drain_q <= '0;
       stat_out     <= '0;
     end else begin
-      stage_q <= {stage_q[2:1], h1_go, issue_desc || (stage_q[0] && !h1_go)};
-      if (issue_desc) begin
+      stage_q <= {stage_q[2:1], h1_go, issue_desc || reissue};
+      if (issue_desc || reissue) begin
         busy_q <= 1'b1;
         kill_q <= 1'b0;
-      end else if (ctl_valid_q && busy_q && ctl_q.session == s1_q && !(stage_q[0] && !h1_go)) begin
+      end else if (aside1) begin
+        busy_q <= 1'b0;
+      end else if (ctl_valid_q && busy_q && ctl_q.session == s1_q) begin
         kill_q <= 1'b1;
       end
 
@@ -411,12 +542,28 @@ module tmb_tcp_rx_hdr
         if (sel_main) main_full_q <= 1'b0;
         else held_full_q <= 1'b0;
       end
-      if (hand_off) begin
+      if (hand_off || rem_pop) held_full_q <= 1'b1;
+      if (hand_off || rem_push) begin
         main_full_q <= 1'b0;
         main_wait_q <= 1'b0;
-        held_full_q <= 1'b1;
-      end else if (ctl_valid_q && ctl_q.session == main_q.session) begin
+      end else if (main_ctl) begin
         main_wait_q <= 1'b0;
+      end
+
+      // Removal queue
+      if (rem_pop) begin
+        rem_valid_q[rem_head_q] <= 1'b0;
+        rem_head_q              <= rem_head_q + 1'b1;
+      end
+      if (rem_push) begin
+        rem_valid_q[rem_tail_q] <= 1'b1;
+        rem_stop_q[rem_tail_q]  <= 1'b0;
+        rem_tail_q              <= rem_tail_q + 1'b1;
+      end
+      if (ctl_valid_q) begin
+        for (int k = 0; k < REMOVE_DEPTH; k++) begin
+          if (rem_valid_q[k] && rem_q[k].session == ctl_q.session) rem_stop_q[k] <= 1'b1;
+        end
       end
 
       // Mover completions
@@ -531,6 +678,11 @@ module tmb_tcp_rx_hdr
       main_rcv_q         <= dec4_q.rcv_nxt;
     end
     if (hand_off) held_q <= main_q;
+    else if (rem_pop) held_q <= rem_q[rem_head_q];
+    if (rem_push) begin
+      rem_q[rem_tail_q]     <= main_q;
+      rem_rcv_q[rem_tail_q] <= main_rcv_q;
+    end
   end
   // ===========================================================================
   // Assertions
@@ -632,10 +784,27 @@ module tmb_tcp_rx_hdr
   assert property (@(posedge clk) disable iff (!rst_n) step_valid |-> !stage_q[3])
   else $error("tmb_tcp_rx_hdr: drain step in the cycle of a write-back");
 
-  a_drain_session_apart :
+  a_bound_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      drain_run && busy_q && s1_q == drain_session |-> stage_q[0] && hold1_q)
-  else $error("tmb_tcp_rx_hdr: descriptor of the draining session passed H1");
+      stage_q[1] |-> !is_bound(s2_q, bound_valid, bound_session))
+  else $error("tmb_tcp_rx_hdr: descriptor of a bound session passed H1");
+
+  a_reissue_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_q[0] && reissue1_q |-> !is_bound(s1_q, bound_valid, bound_session))
+  else $error("tmb_tcp_rx_hdr: set-aside descriptor taken while its session is bound");
+
+  a_one_take :
+  assert property (@(posedge clk) disable iff (!rst_n) !(issue_desc && reissue))
+  else $error("tmb_tcp_rx_hdr: rxd and the set-aside buffer taken together");
+
+  a_remove_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rem_push |-> !rem_full || rem_pop)
+  else $error("tmb_tcp_rx_hdr: removal queue overflow");
+
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_start |-> !drain_run)
+  else $error("tmb_tcp_rx_hdr: removal started while another runs");
 
   a_hand_off_idle :
   assert property (@(posedge clk) disable iff (!rst_n) hand_off |-> !busy_q && !drain_run)

@@ -213,8 +213,6 @@ module tmb_tcp_rx_mover
       cur_valid_q      <= 1'b0;
       offset_q         <= '0;
       rem_q            <= '0;
-      ing_free_valid   <= 1'b0;
-      ing_free_words   <= '0;
       copy_done_valid  <= 1'b0;
       copy_done_slot   <= '0;
       drain_done_valid <= 1'b0;
@@ -253,20 +251,15 @@ module tmb_tcp_rx_mover
 
       // Finish
       if (done) act_q <= 1'b0;
-      ing_free_valid   <= 1'b0;
       copy_done_valid  <= 1'b0;
       drain_done_valid <= 1'b0;
       if (done) begin
         if (cq_pop) begin
-          ing_free_valid   <= (cq_head.op != MV_DRAIN) && (cq_head.free_words != '0);
-          ing_free_words   <= cq_head.free_words;
           copy_done_valid  <= (cq_head.op == MV_COPY);
           copy_done_slot   <= cq_head.slot;
           drain_done_valid <= (cq_head.op == MV_DRAIN);
           drain_done_slot  <= cq_head.slot;
         end else begin
-          ing_free_valid   <= (cur_q.op != MV_DRAIN) && (cur_q.free_words != '0);
-          ing_free_words   <= cur_q.free_words;
           copy_done_valid  <= (cur_q.op == MV_COPY);
           copy_done_slot   <= cur_q.slot;
           drain_done_valid <= (cur_q.op == MV_DRAIN);
@@ -279,6 +272,52 @@ module tmb_tcp_rx_mover
   always_ff @(posedge clk) begin
     if (cq_pop) cur_q <= cq_head;
     if (load_cur || (emit && used_end >= 6'd32 && !wf_empty)) cur_word_q <= wf_head;
+  end
+
+  // ===========================================================================
+  // Ingress frees in descriptor order
+  // ===========================================================================
+
+  // A descriptor set aside behind a removal has its command pushed after
+  // those of later descriptors, so a free that is not the next in order is
+  // parked by ordinal until the older ones have left.
+  localparam int ORDS = 1 << ORD_W;
+
+  logic [FREE_W-1:0] fin_words;
+  logic [ ORD_W-1:0] fin_ord;
+  logic              fin_free;
+  logic              fin_next;
+  logic [ ORD_W-1:0] free_head_q;
+  logic [  ORDS-1:0] parked_q;
+  logic [FREE_W-1:0] parked_words_q [ORDS];
+
+  assign fin_words = cq_pop ? cq_head.free_words : cur_q.free_words;
+  assign fin_ord   = cq_pop ? cq_head.ord : cur_q.ord;
+  assign fin_free  = done && ((cq_pop ? cq_head.op : cur_q.op) != MV_DRAIN) && (fin_words != '0);
+  assign fin_next  = fin_free && (fin_ord == free_head_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_head_q    <= '0;
+      parked_q       <= '0;
+      ing_free_valid <= 1'b0;
+      ing_free_words <= '0;
+    end else begin
+      ing_free_valid <= fin_next || parked_q[free_head_q];
+      if (fin_next) begin
+        ing_free_words <= fin_words;
+        free_head_q    <= free_head_q + 1'b1;
+      end else if (parked_q[free_head_q]) begin
+        ing_free_words        <= parked_words_q[free_head_q];
+        parked_q[free_head_q] <= 1'b0;
+        free_head_q           <= free_head_q + 1'b1;
+      end
+      if (fin_free && !fin_next) parked_q[fin_ord] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fin_free && !fin_next) parked_words_q[fin_ord] <= fin_words;
   end
 
   // ===========================================================================
@@ -301,6 +340,14 @@ module tmb_tcp_rx_mover
       ((cq_head.op == MV_COPY) ? int'(cq_head.addr[4:0]) : int'(cq_head.addr[10:0])) +
       int'(cq_head.len) <= SLOT_BYTES)
   else $error("tmb_tcp_rx_mover: command outside its slot");
+
+  a_free_next :
+  assert property (@(posedge clk) disable iff (!rst_n) fin_next |-> !parked_q[free_head_q])
+  else $error("tmb_tcp_rx_mover: ordinal freed twice");
+
+  a_free_once :
+  assert property (@(posedge clk) disable iff (!rst_n) fin_free && !fin_next |-> !parked_q[fin_ord])
+  else $error("tmb_tcp_rx_mover: ordinal freed twice");
 
   a_rxp_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -17,6 +17,10 @@ package tmb_tcp_rx_pkg;
   localparam int LEN_W = 12;  // byte counts up to SLOT_BYTES
   localparam int FREE_W = 9;  // ingress words per descriptor
   localparam int MOVER_DEPTH = 40;  // payload descriptors in flight plus one drain per slot
+  localparam int ASIDE_DEPTH = 8;  // descriptors set aside behind a removal
+  localparam int REMOVE_DEPTH = 8;  // removals waiting for the drain sequencer
+  localparam int REMOVE_W = 3;
+  localparam int ORD_W = 6;  // ordinals of descriptors with payload, at most 34 unfreed
 
   // ===========================================================================
   // Session decode
@@ -62,7 +66,8 @@ package tmb_tcp_rx_pkg;
   } tmb_mv_op_e;
 
   // addr is an ingress byte address, or a byte offset inside the slot for
-  // MV_DRAIN. Ingress words are freed once the command has read them.
+  // MV_DRAIN. Ingress words are freed once the command has read them, in the
+  // order of ord, the descriptor's ordinal among those with payload.
   typedef struct packed {
     tmb_mv_op_e                op;
     logic [SESSION_W-1:0]      session;
@@ -70,6 +75,7 @@ package tmb_tcp_rx_pkg;
     logic [INGRESS_ADDR_W-1:0] addr;
     logic [LEN_W-1:0]          len;
     logic [FREE_W-1:0]         free_words;
+    logic [ORD_W-1:0]          ord;
   } tmb_mv_cmd_t;
 
   // Received payload beat.
