@@ -14,6 +14,7 @@ module tmb_rx_desc_queue #(
     input  logic push,
     input  T     din,
     output logic full,
+    output logic [COUNT_W-1:0] count,
     input  logic ready,
     output logic valid,
     output T     dout
@@ -50,6 +51,7 @@ module tmb_rx_desc_queue #(
   assign body_head  = body_q[rd_ptr_q];
 
   assign full       = valid_q && (body_count_q == COUNT_W'(unsigned'(BODY)));
+  assign count      = body_count_q + COUNT_W'(valid_q);
   assign valid      = valid_q;
   assign dout       = head_q;
 

@@ -24,6 +24,7 @@ module tmb_rx_parse
     input  cam_t                 cam_wr,
     output logic                 rxd_valid,
     input  logic                 rxd_ready,
+    input  logic         [  3:0] rxd_aside,
     output desc_t                rxd,
     input  logic                 ing_rd_en,
     input  logic         [  7:0] ing_rd_addr,
@@ -244,6 +245,8 @@ module tmb_rx_parse
   logic             verdict_full;
   tmb_rx_decision_t verdict;
   logic             rxd_full;
+  logic [      3:0] rxd_count;
+  logic             rxd_room;
   logic             rxd_push;
   desc_t            rxd_in;
   logic             has_payload;
@@ -289,7 +292,7 @@ module tmb_rx_parse
       end else if (verdict.tcp_cand && verdict.dest == DEST_RAW) begin
         stat_d[ST_RX_CAM_MISS] = 1'b1;
       end else if (verdict.dest == DEST_SESSION) begin
-        if (rxd_full || (has_payload && (fr_overflow || desc_full))) begin
+        if (!rxd_room || (has_payload && (fr_overflow || desc_full))) begin
           stat_d[ST_RX_INGRESS_DROP] = 1'b1;
         end else begin
           rxd_push = 1'b1;
@@ -317,6 +320,10 @@ module tmb_rx_parse
     if (has_payload) rxd_in.payload_ptr = {fr_start_word, 2'b00, fin_rec.payload_lane4, 2'b00};
   end
 
+  // Descriptors that tmb_tcp_rx has set aside still count against the
+  // queue, so no more than eight wait there and in the queue together.
+  assign rxd_room = (5'(rxd_count) + 5'(rxd_aside)) < 5'(unsigned'(RXD_DEPTH));
+
   // rxd and rxd_valid leave flops of the queue itself
   tmb_rx_desc_queue #(
       .T    (desc_t),
@@ -327,6 +334,7 @@ module tmb_rx_parse
       .push (rxd_push),
       .din  (rxd_in),
       .full (rxd_full),
+      .count(rxd_count),
       .ready(rxd_ready),
       .valid(rxd_valid),
       .dout (rxd)
@@ -362,6 +370,10 @@ module tmb_rx_parse
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  a_room_in_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) rxd_room |-> !rxd_full)
+  else $error("tmb_rx_parse: descriptor room with a full queue");
+
   a_cam_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) look_valid_q[2] == cam_valid)
   else $error("tmb_rx_parse: CAM result out of step with its frame");

@@ -19,6 +19,7 @@ module tmb_tcp_rx_aside
     input  logic         [       SESSION_W-1:0] query_session,
     output logic                                query_match,
     output logic                                full,
+    output logic         [                 3:0] count,
     output logic                                ready,
     output tmb_rx_desc_t                        take_desc,
     output logic         [           ORD_W-1:0] take_ord
@@ -29,6 +30,7 @@ module tmb_tcp_rx_aside
   // Entry 0 is the oldest. Entries stay packed from 0, and a taken entry
   // closes its gap, so the lowest ready entry is the oldest of its session.
   logic         [ASIDE_DEPTH-1:0] valid_q;
+  logic         [            3:0] count_q;
   tmb_rx_desc_t                   desc_q   [ASIDE_DEPTH];
   logic         [      ORD_W-1:0] ord_q    [ASIDE_DEPTH];
 
@@ -75,6 +77,14 @@ module tmb_tcp_rx_aside
   // Entries
   // ===========================================================================
 
+  assign count = count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) count_q <= '0;
+    else if (take) count_q <= count_q - 1'b1;
+    else if (put) count_q <= count_q + 1'b1;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
@@ -117,6 +127,10 @@ module tmb_tcp_rx_aside
   a_put_or_take :
   assert property (@(posedge clk) disable iff (!rst_n) !(put && take))
   else $error("tmb_tcp_rx_aside: put and take in one cycle");
+
+  a_count :
+  assert property (@(posedge clk) disable iff (!rst_n) count_q == 4'(unsigned'($countones(valid_q))))
+  else $error("tmb_tcp_rx_aside: count differs from the entries");
 
   a_packed :
   assert property (@(posedge clk) disable iff (!rst_n) ((valid_q + 1'b1) & valid_q) == '0)

@@ -13,6 +13,7 @@ module tmb_tcp_rx_hdr
     input  tmb_tcp_state_e    [ SESSIONS-1:0] sess_state,
     input  logic                              rxd_valid,
     output logic                              rxd_ready,
+    output logic              [          3:0] rxd_aside,
     input  tmb_rx_desc_t                      rxd,
     input  logic                              rx_ctl_valid,
     input  tmb_rx_ctl_t                       rx_ctl,
@@ -253,6 +254,7 @@ module tmb_tcp_rx_hdr
       .query_session(s1_q),
       .query_match  (aside_match),
       .full         (aside_full),
+      .count        (rxd_aside),
       .ready        (aside_ready),
       .take_desc    (aside_desc),
       .take_ord     (aside_ord)

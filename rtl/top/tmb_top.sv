@@ -193,6 +193,7 @@ module tmb_top
   tmb_rxb_t                       ctl_rx_beat;
   logic                           rxd_valid;
   logic                           rxd_ready;
+  logic            [         3:0] rxd_aside;
   tmb_rx_desc_t                   rxd;
   logic                           ing_rd_en;
   logic            [         7:0] ing_rd_addr;
@@ -462,6 +463,7 @@ module tmb_top
       .cam_wr        (cam_wr),
       .rxd_valid     (rxd_valid),
       .rxd_ready     (rxd_ready),
+      .rxd_aside     (rxd_aside),
       .rxd           (rxd),
       .ing_rd_en     (ing_rd_en),
       .ing_rd_addr   (ing_rd_addr),
@@ -486,6 +488,7 @@ module tmb_top
       .sess_state    (sess_state),
       .rxd_valid     (rxd_valid),
       .rxd_ready     (rxd_ready),
+      .rxd_aside     (rxd_aside),
       .rxd           (rxd),
       .ing_rd_en     (ing_rd_en),
       .ing_rd_addr   (ing_rd_addr),

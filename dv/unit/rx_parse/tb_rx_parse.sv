@@ -50,6 +50,7 @@ module tb_rx_parse;
       .cam_wr        (cam_wr),
       .rxd_valid     (rxd_valid),
       .rxd_ready     (rxd_ready),
+      .rxd_aside     ('0),
       .rxd           (rxd),
       .ing_rd_en     (ing_rd_en),
       .ing_rd_addr   (ing_rd_addr),
