@@ -448,6 +448,24 @@ ICMP tests are listed in ``dv/tests/cfg.list``.
        fast retransmission in every case, the worst against 32 (target
        ``fast_retransmit_drain``), the retransmission within min(SMSS,
        flight), the fillers' bytes on rxp, recovery
+   * - tcp_fast_retransmit_behind_drain_ack
+     - Pause mode PFC with URGENCY[k] PCP k, window scale 7, timestamps on
+       for odd seeds. Session A (class a) loses the first of four orders.
+       Session B (class b, b not a) holds seven segments of 1 to 60 bytes
+       above a hole of 1 to 100 bytes, and the peer pauses priority b for
+       0xFFFF quanta. Two duplicate ACKs of A 40 cycles apart, then with
+       12-byte gaps B's fill, a pure ACK of B at its final R and A's third
+       duplicate ACK. Also in the 8-session build
+     - Cycles from the third duplicate ACK's last FCS byte to /S/ of the
+       fast retransmission against 32 (target of the test's name), no other
+       frame on XGMII TX from the pause to that /S/, no frame of B while
+       paused, the model's rules for the fill and the pure ACK, B's bytes
+       and runs on rxp, B's ACK within 400 cycles of the release, the ACK
+       rules, recovery
+   * - tcp_fast_retransmit_behind_two_drains
+     - As above, with session C (class b) holding one segment above a hole
+       of 1 to 20 bytes, and C's fill in place of the pure ACK
+     - As above, for B and C
    * - tcp_fast_retransmit_full
      - Twelve orders sent one after the other and lost, so the retransmission
        is a full-size segment of 1,460 bytes
@@ -888,6 +906,14 @@ and no drop counter moved. The test prints ``target rx_rate_64b`` with
      - tcp_fast_retransmit_drain (make test)
      - at most 32 cycles
      - 34, 37, 30, 30, 30 or 34, and 30 cycles (missed for 1 and 2)
+   * - Same behind a fill of B with priority b paused, then a pure ACK of B
+     - tcp_fast_retransmit_behind_drain_ack (make test, make test-reduced)
+     - at most 32 cycles
+     - 39, 41 and 40 cycles with seeds 1 to 3 in both builds (missed)
+   * - Same behind fills of B and C with priority b paused
+     - tcp_fast_retransmit_behind_two_drains (make test)
+     - at most 32 cycles
+     - 33, 36 and 35 cycles with seeds 1 to 3 (missed)
 
 7 Runs
 ======

@@ -498,11 +498,12 @@ void TcpEnv::write_template(int s, int tpl, const tmb_tb::TemplateModel& layout)
   held.valid                  = true;
 }
 
-size_t TcpEnv::submit_order(uint8_t tag, int s, int tpl, uint64_t request_cycle) {
+size_t TcpEnv::submit_order(uint8_t tag, int s, int tpl, uint64_t request_cycle, int urgency) {
   tmb_tb::OrderPlan plan;
   plan.tag           = tag;
   plan.session       = s;
   plan.tpl           = tpl;
+  plan.urgency       = urgency;
   plan.request_cycle = request_cycle;
   plan.decisions.push_back({tmb_tb::DEC_COMMIT, tpl, {tmb_tb::Anchor::DECISION_DEADLINE, 0}});
   return orders->submit(plan);

@@ -212,7 +212,7 @@ class TcpEnv {
   // Orders through the order port and its model; call before start()
   void   enable_orders();
   void   write_template(int session, int tpl, const tmb_tb::TemplateModel& layout);
-  size_t submit_order(uint8_t tag, int session, int tpl, uint64_t request_cycle = 0);
+  size_t submit_order(uint8_t tag, int session, int tpl, uint64_t request_cycle = 0, int urgency = 0);
   std::unique_ptr<tmb_tb::OrderReference> order_model;
   std::unique_ptr<tmb_tb::OrderPort>      orders;
 

@@ -3,10 +3,12 @@
 // =============================================================================
 
 #include <algorithm>
+#include <array>
 #include <functional>
 #include <map>
 #include <set>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "tcp_env.h"
@@ -32,9 +34,9 @@ Bytes random_bytes(TbEnv& env, size_t length) {
   return data;
 }
 
-tmb_tb::RxOptions packed() {
+tmb_tb::RxOptions packed(int gap = PACKED_GAP) {
   tmb_tb::RxOptions options;
-  options.min_gap = PACKED_GAP;
+  options.min_gap = gap;
   options.deficit = false;
   return options;
 }
@@ -274,6 +276,71 @@ HoleLayout store_pieces(TcpEnv& t, int s, size_t hole, int count, size_t low, si
 // Fast retransmit behind drains
 // =============================================================================
 
+namespace {
+
+constexpr int LOST_ORDER_FRAMES = 4;
+
+// Committed order frames of session a, of which the peer loses the first
+// and receives the rest. The peer's own duplicate ACKs stay held in the link
+// for the test to discard.
+PeerSession& lose_first_order(TcpEnv& t, int a, uint8_t first_tag, int urgency, const std::string& where) {
+  t.to_peer.drop_if = [frames = 0](const Bytes&) mutable { return frames++ == 0; };
+  t.hold_link       = true;
+  for (int i = 0; i < LOST_ORDER_FRAMES; i++) t.submit_order(uint8_t(first_tag + i), a, 0, 0, urgency);
+  t.orders->drain(20000);
+  t.env.step(500);
+  PeerSession& pa = t.peer.session(a);
+  t.env.check(pa.out_of_order.size() == LOST_ORDER_FRAMES - 1,
+              text("%s: peer of A holds %zu segments above the loss, expected %d", where.c_str(),
+                   pa.out_of_order.size(), LOST_ORDER_FRAMES - 1));
+  return pa;
+}
+
+// Latest model event of a segment of session s at seq with `length` bytes
+const RxEvent* rx_event(const TcpEnv& t, int s, uint32_t seq, size_t length) {
+  const RxEvent* found = nullptr;
+  for (const RxEvent& event : t.received)
+    if (event.session == s && event.seq == seq && event.length == uint32_t(length)) found = &event;
+  return found;
+}
+
+// Third duplicate ACK of session a and the frame that resends its sequence
+// number, copied so that they outlive later traffic
+struct FastRetransmit {
+  RxEvent       third;
+  bool          sent = false;
+  EngineSegment frame;
+  uint64_t      latency = 9999;  // /S/ of the frame after F of the third
+};
+
+FastRetransmit fast_retransmit(TcpEnv& t, int a, const std::string& where) {
+  FastRetransmit result;
+  bool           found = false;
+  for (const RxEvent& event : t.received)
+    if (event.session == a && event.due.due) {
+      result.third = event;
+      found        = true;
+    }
+  if (!found) t.env.fail(where + ": the model saw no third duplicate ACK");
+  for (const EngineSegment& seen : t.segments)
+    if (seen.session == a && seen.cycle >= result.third.cycle && !seen.segment.payload.empty() &&
+        seen.segment.seq == result.third.due.seq) {
+      result.sent    = true;
+      result.frame   = seen;
+      result.latency = seen.cycle - result.third.cycle;
+      break;
+    }
+  if (result.sent) {
+    uint32_t length = uint32_t(result.frame.segment.payload.size());
+    t.env.check(length > 0 && length <= result.third.due.length,
+                text("%s: retransmission of %u bytes, at most %u allowed", where.c_str(), length,
+                     result.third.due.length));
+  }
+  return result;
+}
+
+}  // namespace
+
 // Session A loses one order frame and the peer receives three later ones.
 // One or two other sessions hold c stored segments above a hole. After two
 // duplicate ACKs of A, the segments that fill those holes and A's third
@@ -294,23 +361,13 @@ TB_TEST(tcp_fast_retransmit_drain) {
   for (size_t n = 0; n < cases.size(); n++) {
     const std::vector<int>& counts = cases[n];
     int                     a      = 5 + int(n);
+    std::string             where  = text("case %zu", n);
     std::vector<int>        fillers;
     for (size_t f = 0; f < counts.size(); f++) fillers.push_back(21 + int(n) + 8 * int(f));
     t.write_template(a, 0, order_template(128, uint8_t(0x61 + n)));
     t.open(a, order_setup(env, a));
     for (int b : fillers) t.open(b, drain_setup(env, b));
-
-    // One order frame of A lost, three received; the peer's own duplicate
-    // ACKs are held and discarded
-    int data_frames   = 0;
-    t.to_peer.drop_if = [&](const Bytes&) { return data_frames++ == 0; };
-    t.hold_link       = true;
-    for (int i = 0; i < 4; i++) t.submit_order(uint8_t(1 + 10 * n + i), a, 0);
-    t.orders->drain(20000);
-    env.step(500);
-    PeerSession& pa = t.peer.session(a);
-    env.check(pa.out_of_order.size() == 3,
-              text("case %zu: peer of A holds %zu segments above the loss, expected 3", n, pa.out_of_order.size()));
+    PeerSession& pa = lose_first_order(t, a, uint8_t(1 + 10 * n), 0, where);
 
     // Stored segments of the filler sessions
     std::vector<HoleLayout> layouts;
@@ -341,46 +398,25 @@ TB_TEST(tcp_fast_retransmit_drain) {
     t.inject(dup, packed());
     env.step(400);
 
-    const RxEvent*              third = nullptr;
-    std::vector<const RxEvent*> fills(fillers.size(), nullptr);
-    for (const RxEvent& event : t.received) {
-      if (event.session == a && event.due.due) third = &event;
-      for (size_t f = 0; f < fillers.size(); f++)
-        if (event.session == fillers[f] && event.seq == layouts[f].base &&
-            event.length == uint32_t(layouts[f].hole.size()))
-          fills[f] = &event;
-    }
-    if (!third) env.fail(text("case %zu: the model saw no third duplicate ACK", n));
-    std::string ahead;
+    FastRetransmit retx = fast_retransmit(t, a, where);
+    std::string    ahead;
     for (size_t f = 0; f < fillers.size(); f++) {
-      if (!fills[f] || fills[f]->cycle >= third->cycle) {
+      const RxEvent* fill = rx_event(t, fillers[f], layouts[f].base, layouts[f].hole.size());
+      if (!fill || fill->cycle >= retx.third.cycle) {
         env.error(text("case %zu: the fill of session %d did not end before the third duplicate ACK", n, fillers[f]));
         continue;
       }
       ahead += text("%s%d stored, fill F - %llu", ahead.empty() ? "" : "; ", counts[f],
-                    (unsigned long long)(third->cycle - fills[f]->cycle));
+                    (unsigned long long)(retx.third.cycle - fill->cycle));
     }
-    const EngineSegment* retx = nullptr;
-    for (const EngineSegment& seen : t.segments)
-      if (seen.session == a && seen.cycle >= third->cycle && !seen.segment.payload.empty() &&
-          seen.segment.seq == third->due.seq) {
-        retx = &seen;
-        break;
-      }
-    uint64_t latency = retx ? retx->cycle - third->cycle : 9999;
-    worst            = std::max(worst, latency);
+    worst = std::max(worst, retx.latency);
     std::string label;
     for (size_t f = 0; f < counts.size(); f++) label += text("%s%d", f ? "+" : "", counts[f]);
-    figures.push_back(text("c=%s: %llu", label.c_str(), (unsigned long long)latency));
+    figures.push_back(text("c=%s: %llu", label.c_str(), (unsigned long long)retx.latency));
     env.note("case %zu (c = %s): %s; third duplicate ACK ends in F = %llu with the transmit link %s, /S/ of the "
              "fast retransmission in F + %llu",
-             n, label.c_str(), ahead.c_str(), (unsigned long long)third->cycle, third->tx_busy ? "busy" : "idle",
-             (unsigned long long)latency);
-    if (retx) {
-      uint32_t length = uint32_t(retx->segment.payload.size());
-      env.check(length > 0 && length <= third->due.length,
-                text("case %zu: retransmission of %u bytes, at most %u allowed", n, length, third->due.length));
-    }
+             n, label.c_str(), ahead.c_str(), (unsigned long long)retx.third.cycle,
+             retx.third.tx_busy ? "busy" : "idle", (unsigned long long)retx.latency);
 
     // Recovery with rxp running again
     t.rxp.set_stall_chance(0.0);
@@ -404,6 +440,228 @@ TB_TEST(tcp_fast_retransmit_drain) {
   t.pcap_rx.allow("tcp.analysis.lost_segment", stored_sent + holes_sent);
   t.pcap_rx.allow("tcp.analysis.out_of_order", stored_sent + holes_sent);
   t.final_checks(true);
+}
+
+// =============================================================================
+// Fast retransmit behind drains with the other class paused
+// =============================================================================
+
+namespace {
+
+constexpr int      BEHIND_STORED   = 7;
+constexpr int      BEHIND_A        = 1;
+constexpr int      BEHIND_B        = 2;
+constexpr int      BEHIND_C        = 3;
+constexpr uint16_t PAUSE_LONGEST   = 0xFFFF;  // quanta
+constexpr uint64_t ACK_AFTER_PAUSE = 400;     // cycles from the release
+constexpr int      C_HOLE_LONGEST  = 20;      // bytes
+
+enum class BehindFill { PURE_ACK, SECOND_DRAIN };
+
+// Sends a PFC frame that sets the quanta of one priority and waits until it
+// has left XGMII RX
+void pause_priority(TcpEnv& t, int priority, uint16_t quanta) {
+  std::array<uint16_t, 8> times{};
+  times[size_t(priority)] = quanta;
+  t.inject(tmb_tb::pfc_frame(mac_bytes(PEER_MAC), uint8_t(1u << priority), times));
+  t.env.wait_until([&] { return t.rx.idle(); }, 1000, "PFC frame on XGMII RX");
+}
+
+// First engine frame of session s from cycle `from` on whose ACK reaches ack
+const EngineSegment* ack_after(const TcpEnv& t, int s, uint64_t from, uint32_t ack) {
+  for (const EngineSegment& seen : t.segments)
+    if (seen.session == s && seen.cycle >= from && (seen.segment.flags & FLAG_ACK) && seq_ge(seen.segment.ack, ack))
+      return &seen;
+  return nullptr;
+}
+
+// Session A (urgency class a) loses the first of four order frames. Session
+// B (class b) holds seven stored segments above a hole, and in the second
+// case session C (class b) one. The peer pauses priority b, which is PCP b
+// of URGENCY[b], so no frame of B or C can take the transmit port and
+// XGMII TX stays empty until A's fast retransmission. Two duplicate ACKs of
+// A 40 cycles apart are followed, with gaps of 12 lanes, by B's fill, which
+// connects the stored segments, then a pure ACK of B at its final R or C's
+// fill, then A's third duplicate ACK.
+void fast_retransmit_behind(TbEnv& env, BehindFill second, const std::string& name) {
+  std::vector<std::pair<uint64_t, uint64_t>> tx_frames;  // /S/ and end of every frame on XGMII TX
+  TcpEnv t(env);
+  t.wscale = 7;
+  t.enable_orders();
+  t.start();
+  RunWatch runs(t);
+  auto     chained = t.on_any_frame;
+  t.on_any_frame   = [&tx_frames, chained](const tmb_tb::TxFrame& frame) {
+    if (chained) chained(frame);
+    tx_frames.push_back({frame.start_cycle, frame.end_cycle});
+  };
+
+  const bool two_drains = second == BehindFill::SECOND_DRAIN;
+  const int  a = BEHIND_A, b = BEHIND_B, c = BEHIND_C;
+  int        class_a = int(env.random(0, TMB_URGENCY_CLASSES - 1));
+  int        class_b = int(env.random(0, TMB_URGENCY_CLASSES - 2));
+  if (class_b >= class_a) class_b++;
+  bool timestamps = env.seed() % 2 == 1;
+
+  // PFC, URGENCY[k] with PCP k
+  t.apb.write_ok(TMB_REG_CTRL, TMB_PAUSE_PFC << TMB_CTRL_PAUSE_MODE_SHIFT);
+  for (unsigned k = 0; k < TMB_URGENCY_CLASSES; k++) t.apb.write_ok(TMB_REG_URGENCY(k), k << TMB_URGENCY_PCP_SHIFT);
+  auto setup = [&](SessionSetup base, int urgency) {
+    base.urgency       = unsigned(urgency);
+    base.offer_ts      = timestamps;
+    base.peer.offer_ts = timestamps;
+    base.peer.offer_ws = true;
+    base.peer.ws       = 7;
+    // A multiple of 128 bytes, so that the unscaled window of the SYN-ACK
+    // equals every later scaled one and the first ACK of A counts as a
+    // duplicate, not as a window update
+    base.peer.window = 0xFFFFu & ~((1u << 7) - 1);
+    return base;
+  };
+  t.write_template(a, 0, order_template(128, 0x61));
+  t.open(a, setup(order_setup(env, a), class_a));
+  t.open(b, setup(drain_setup(env, b), class_b));
+  if (two_drains) t.open(c, setup(drain_setup(env, c), class_b));
+  t.run_until_quiet(20000, "opens settled");
+  uint64_t     pauses_before = t.stat(TMB_STAT_RX_PAUSE);
+  PeerSession& pa            = lose_first_order(t, a, 1, class_a, name);
+
+  // Stored segments of B and C, hole sizes drawn or fixed by +b_hole and
+  // +c_hole. C's hole is kept short, because a longer fill of C lets more of
+  // B's drain pass before the third duplicate ACK of A ends.
+  size_t     hole_b = size_t(env.plusarg_int("b_hole", int64_t(env.random(1, 100))));
+  HoleLayout lb     = store_pieces(t, b, hole_b, BEHIND_STORED, 1, 60);
+  HoleLayout lc;
+  if (two_drains) {
+    size_t hole_c = size_t(env.plusarg_int("c_hole", int64_t(env.random(1, C_HOLE_LONGEST))));
+    lc            = store_pieces(t, c, hole_c, 1, 1, 60);
+  }
+  env.step(1500);
+  env.check(t.model.session(b).held.size() == size_t(BEHIND_STORED),
+            text("session B holds %zu stored segments in the model, %d sent", t.model.session(b).held.size(),
+                 BEHIND_STORED));
+  if (two_drains)
+    env.check(t.model.session(c).held.size() == 1,
+              text("session C holds %zu stored segments in the model, 1 sent", t.model.session(c).held.size()));
+  t.to_engine.clear();
+
+  // Priority b paused for the rest of the measurement
+  pause_priority(t, class_b, PAUSE_LONGEST);
+  env.step(16);
+  uint64_t quiet_from = env.cycle();
+
+  // Two duplicate ACKs of A, then the fills and the third with 12-lane gaps
+  Bytes dup = t.peer.frame(a, pa.snd_nxt, FLAG_ACK, {});
+  t.inject(dup);
+  env.step(40);
+  t.inject(dup);
+  env.step(40);
+  tmb_tb::RxOptions spaced = packed(tmb_tb::NOMINAL_GAP);
+  t.peer.record_sent(b, lb.stream(), env.cycle());
+  if (two_drains) t.peer.record_sent(c, lc.stream(), env.cycle());
+  t.inject(t.peer.frame(b, lb.base, FLAG_ACK | FLAG_PSH, lb.hole), spaced);
+  if (two_drains) t.inject(t.peer.frame(c, lc.base, FLAG_ACK | FLAG_PSH, lc.hole), spaced);
+  else t.inject(t.peer.frame(b, lb.end(), FLAG_ACK, {}), spaced);
+  t.inject(dup, spaced);
+  env.wait_until([&] { return t.rx.idle(); }, 1000, "burst on XGMII RX");
+  env.step(400);
+
+  // The burst as the model took it
+  FastRetransmit retx   = fast_retransmit(t, a, name);
+  uint64_t       F      = retx.third.cycle;
+  const RxEvent* fill_b = rx_event(t, b, lb.base, lb.hole.size());
+  const RxEvent* middle = two_drains ? rx_event(t, c, lc.base, lc.hole.size()) : rx_event(t, b, lb.end(), 0);
+  if (!fill_b || !middle) env.fail(name + ": a segment of the burst is missing from the model");
+  env.check(fill_b->rule == AckRule::NOW && fill_b->rcv_nxt == lb.end(),
+            text("B's fill: model rule %s and R 0x%08x, expected NOW and 0x%08x", ack_rule_name(fill_b->rule),
+                 fill_b->rcv_nxt, lb.end()));
+  if (two_drains)
+    env.check(middle->rule == AckRule::NOW && middle->rcv_nxt == lc.end(),
+              text("C's fill: model rule %s and R 0x%08x, expected NOW and 0x%08x", ack_rule_name(middle->rule),
+                   middle->rcv_nxt, lc.end()));
+  else
+    env.check(middle->rule == AckRule::NONE && middle->rcv_nxt == lb.end(),
+              text("B's pure ACK: model rule %s and R 0x%08x, expected NONE and 0x%08x",
+                   ack_rule_name(middle->rule), middle->rcv_nxt, lb.end()));
+  env.check(fill_b->cycle < middle->cycle && middle->cycle < F, "burst not in the order sent on XGMII RX");
+  uint64_t fill_end   = fill_b->cycle;
+  uint64_t middle_end = middle->cycle;
+
+  // XGMII TX carries nothing but the fast retransmission
+  uint64_t until = retx.sent ? retx.frame.cycle : F + FAST_RETRANSMIT_LIMIT;
+  env.check(!retx.third.tx_busy, "XGMII TX inside a frame at the third duplicate ACK");
+  for (const auto& frame : tx_frames)
+    if (frame.second >= quiet_from && frame.first < until)
+      env.error(text("frame on XGMII TX from /S/ %llu to %llu, inside the measurement from %llu",
+                     (unsigned long long)frame.first, (unsigned long long)frame.second,
+                     (unsigned long long)quiet_from));
+
+  std::string label = two_drains ? "C's fill" : "B's pure ACK";
+  std::string sizes = text("B's hole %zu bytes below %d stored", lb.hole.size(), BEHIND_STORED);
+  if (two_drains) sizes += text(", C's hole %zu bytes below 1", lc.hole.size());
+  env.note("%s: classes a = %d, b = %d, timestamps %s, %s; B's fill ends in F - %llu, %s in F - %llu, the third "
+           "duplicate ACK of A in F = %llu; /S/ of the fast retransmission in F + %llu",
+           name.c_str(), class_a, class_b, timestamps ? "on" : "off", sizes.c_str(),
+           (unsigned long long)(F - fill_end), label.c_str(), (unsigned long long)(F - middle_end),
+           (unsigned long long)F, (unsigned long long)retx.latency);
+  if (retx.latency > FAST_RETRANSMIT_LIMIT)
+    env.error(text("fast retransmission /S/ in F + %llu behind B's drain and %s, limit %llu",
+                   (unsigned long long)retx.latency, label.c_str(), (unsigned long long)FAST_RETRANSMIT_LIMIT));
+  env.target(name, double(retx.latency), double(FAST_RETRANSMIT_LIMIT), "cycles", true,
+             tmb_tb::kSessions == TMB_SESSIONS ? "test" : "test-reduced");
+
+  // Release, then the ACKs of the fills and the recovery of A
+  pause_priority(t, class_b, 0);
+  uint64_t release = env.cycle();
+  for (const EngineSegment& seen : t.segments)
+    if ((seen.session == b || (two_drains && seen.session == c)) && seen.cycle >= quiet_from && seen.cycle < release)
+      env.error(text("session %d sent a frame in cycle %llu while its priority was paused", seen.session,
+                     (unsigned long long)seen.cycle));
+  t.to_peer.drop_if = nullptr;
+  t.hold_link       = false;
+  t.run_until_quiet(600000, "lost order and the data of B and C recovered");
+
+  env.check(t.delivered(b) == lb.stream(),
+            text("session B: rxp carried %zu bytes, expected %zu in order", t.delivered(b).size(), lb.stream().size()));
+  if (two_drains)
+    env.check(t.delivered(c) == lc.stream(), text("session C: rxp carried %zu bytes, expected %zu in order",
+                                                  t.delivered(c).size(), lc.stream().size()));
+  std::vector<std::pair<int, uint32_t>> fills = {{b, lb.end()}};
+  if (two_drains) fills.push_back({c, lc.end()});
+  for (const auto& fill : fills) {
+    const EngineSegment* ack = ack_after(t, fill.first, release, fill.second);
+    if (!ack || ack->cycle > release + ACK_AFTER_PAUSE)
+      env.error(text("session %d: no ACK of 0x%08x within %llu cycles of the release", fill.first, fill.second,
+                     (unsigned long long)ACK_AFTER_PAUSE));
+  }
+  env.check(t.stat(TMB_STAT_RX_PAUSE) - pauses_before == 2, "RX_PAUSE did not count both PFC frames");
+  runs.check(b);
+  if (two_drains) runs.check(c);
+  runs.check_beats();
+  judge_acks(t, b);
+  if (two_drains) judge_acks(t, c);
+
+  // The pause holds the immediate ACKs of the fills, so their slack runs
+  // from the release
+  t.check_ack_rules(std::max<uint64_t>(ACK_AFTER_PAUSE, release + ACK_AFTER_PAUSE - fill_end));
+  unsigned stored = unsigned(BEHIND_STORED + (two_drains ? 1 : 0));
+  unsigned holes  = two_drains ? 2 : 1;
+  t.pcap_tx.allow("tcp.analysis.out_of_order", 16);
+  t.pcap_rx.allow("tcp.analysis.lost_segment", stored + holes);
+  t.pcap_rx.allow("tcp.analysis.out_of_order", stored + holes);
+  t.final_checks(true);
+}
+
+}  // namespace
+
+// Pure ACK of B between its fill and A's third duplicate ACK
+TB_TEST(tcp_fast_retransmit_behind_drain_ack) {
+  fast_retransmit_behind(env, BehindFill::PURE_ACK, "tcp_fast_retransmit_behind_drain_ack");
+}
+
+// Fill of C between B's fill and A's third duplicate ACK
+TB_TEST(tcp_fast_retransmit_behind_two_drains) {
+  fast_retransmit_behind(env, BehindFill::SECOND_DRAIN, "tcp_fast_retransmit_behind_two_drains");
 }
 
 // =============================================================================
