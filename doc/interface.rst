@@ -3787,7 +3787,8 @@ ready. The first beat of a frame leaves 17 cycles after it arrived.
 
 A segment with a session hit is dropped and counts RX_INGRESS_DROP when any
 of the following holds when its last beat has been checked: the descriptor
-queue to tmb_tcp_rx holds 8 descriptors, or the segment has payload and
+queue to tmb_tcp_rx and the descriptors that tmb_tcp_rx has set aside
+(section 12.5.3) hold 8 together, or the segment has payload and
 either the ingress buffer cannot hold its words or 32 descriptors with
 payload are waiting to be freed. A descriptor waits until the payload mover
 has taken the last of its bytes, which can be before they leave on ``rxp``,
@@ -3864,8 +3865,9 @@ SL = payload_len + FIN. A segment is acceptable when:
 
 Every descriptor produces exactly one ``seg`` event. The events of one
 session leave in descriptor order. An event whose segment removes stored
-segments (section 12.5.3) can be passed by events of other sessions, and no
-other event is passed. The event carries the descriptor's fields with ``accepted``, ``fin_take``
+segments (section 12.5.3), and the event of a descriptor set aside behind
+it, can be passed by events of other sessions, and no other event is
+passed. The event carries the descriptor's fields with ``accepted``, ``fin_take``
 and ``ack_req`` chosen by the first row below that applies, where state is
 ``mirror[s].state`` when the descriptor is taken.
 
@@ -3969,13 +3971,31 @@ segment starts at or below R. The ``seg`` event of the segment that caused
 the advance is presented only after R has its final value, so
 ``rx_mirror[s].rcv_nxt`` seen with an event already includes every connected
 slot. R is written to ``rx_mirror`` once for the segment's own bytes and
-once more for each stored segment that extends it. A descriptor of the
-session that is taken while its stored segments are removed waits until the
-event has been transferred, and is then judged against the final R. It
-counts as taken in the cycle of that transfer (sections 12.5.2 and
-12.5.5). A slot
-becomes free again once its bytes have been delivered, which can
-be later than the event when ``rxp`` is stalled.
+once more for each stored segment that extends it. A slot becomes free
+again once its bytes have been delivered, which can be later than the
+event when ``rxp`` is stalled.
+
+The removals run one at a time, in the order of the segments' own
+``rx_mirror`` writes, and the others wait in a queue. A removal starts in
+the cycle after its segment's own write when none is running or waiting,
+and otherwise in the cycle after the event of the removal before it has
+been transferred. Descriptors of other sessions are taken meanwhile as if
+no removal were in progress.
+
+A descriptor of the session that is taken after such a segment and before
+its event has been transferred is set aside, and so is a descriptor of a
+session that already has a descriptor set aside. It leaves the header
+stage in the cycle after it was taken, and the next descriptor can be taken
+in the cycle after that. Set-aside descriptors are taken again, oldest
+first and ahead of ``rxd``, in the first cycle from the second cycle after
+their session's event has been transferred in which the header stage holds
+no descriptor and no event waits to leave it. In the cycle before, a
+descriptor on ``rxd`` can still be taken. A descriptor taken again is judged
+against the final R and counts as taken in the cycle it is taken again
+(sections 12.5.2 and 12.5.5). At most eight descriptors are set aside, and
+while eight are, ``rxd_ready`` is low. The ingress words of a set-aside
+descriptor stay in use, and descriptors are still freed in descriptor order
+(section 12.4.2).
 
 Once the FIN is taken, no stored segment connects. The event that takes the
 FIN discards every stored segment of the session in the cycle of its
@@ -3996,11 +4016,8 @@ Stalling ``rxp`` stalls only the payload mover. Segment events continue at
 one descriptor per 6 cycles (measured by tb_tcp_rx, ``make test``), also
 when a descriptor's segment connects stored segments, while the mover holds
 up to 32 payload descriptors and 8 drains. The stored segments are removed
-beside the descriptors of other sessions, one in every 3 or 4 cycles, and
-one session's removal runs at a time. Two descriptors hold every descriptor
-behind them until the event of a running removal has been transferred: a
-descriptor of the session whose segments are being removed, and a second
-segment that connects stored segments.
+beside the descriptors of other sessions, one in every 3 or 4 cycles
+(section 12.5.3).
 
 12.5.5 Control changes
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -4012,10 +4029,13 @@ the cycle after that. OPEN sets R of the session to ``rx_ctl.rcv_nxt``, clears
 ``fin_rcvd`` and discards the stored segments, and R keeps its value in the
 apply cycle. A drain of stored segments still running in the apply cycle of
 a CLOSE or OPEN stops after the slot in progress, and its event is then
-sent. After a CLOSE, R is the end of the last slot drained. A descriptor of the same
+sent. After a CLOSE, R is the end of the last slot drained. A removal of the
+session that has not started by the apply cycle does not run. Its event is
+then sent with R as after the segment's own bytes, once the removals queued
+before it have ended. A descriptor of the same
 session taken in the apply cycle is judged against the new state, and so is
-one that waits in the apply cycle for the event of its session's drain
-(section 12.5.3). One taken in the four cycles before the apply cycle
+one that is set aside in the apply cycle (section 12.5.3). One taken in the
+four cycles before the apply cycle
 still produces its event, but changes no state, counts no RX_OUT_OF_ORDER,
 counts RX_PAYLOAD_DROP only where its row in section 12.5.2, judged against
 the state before the change, counts it, and its payload is discarded. One taken earlier is complete
@@ -4172,7 +4192,7 @@ While ``rst_n`` is low no descriptor is taken (``rxd_ready`` is low),
 ``raw_rx_valid``, ``ctl_rx_valid``, ``rxp_tvalid`` and ``seg_valid`` are low,
 and every statistic pulse is low. Reset clears the CAM valid bits, the
 ingress pointers and descriptor count, every R and ``fin_rcvd``, the reorder
-slots and the mover queue. A frame in progress when reset is asserted is
+slots, the set-aside descriptors, the waiting removals and the mover queue. A frame in progress when reset is asserted is
 lost. The first cycle after release accepts a CAM write, an ``rx_ctl`` change
 and a frame start. ``rxd_ready`` rises in the second cycle after release,
 because it is formed from a flop that reset holds low. No descriptor can be
