@@ -341,6 +341,49 @@ ICMP tests are listed in ``dv/tests/cfg.list``.
        least one RESET stops a drain between its first and last slot. After
        a CLOSE, which sends no ``rx_ctl`` (section 10.4.6), all of B's bytes.
        C and D delivered in full, with runs, ACK numbers and ACK rules
+   * - rx_setaside_payload
+     - Session B holds two to six stored segments above a hole, for eight
+       rounds. Its fill is followed with gaps of 12 lanes by one to four
+       segments of B at the final R (the first may repeat the end of the
+       last stored segment), sometimes an exact copy of a stored segment,
+       and in a random interleaving two to twelve segments of each of C and
+       D and runs of identical pure ACKs of E. Up to 30 payload descriptors
+       and 224 ingress words per burst, rxp held low for 0 to 1,500 cycles
+       and then stalled in 0 to 90% of cycles
+     - Every session's bytes on rxp once and in order against the model,
+       runs, tuser and tkeep as in rx_drain_interleave, RCV_NXT after each
+       round, the ACK rules of interface section 12.5.2 and ACK numbers;
+       the copy judged against the final R; RX_SEGMENTS, RX_OUT_OF_ORDER
+       and RX_UNACCEPTABLE equal to the model's counts, and no
+       RX_PAYLOAD_DROP, RX_REORDER_DROP or RX_INGRESS_DROP
+   * - rx_setaside_many_fills
+     - Eight rounds over sessions 0 to 9 (0 to 7 in the reduced build).
+       Four to eight sessions hold one or more stored segments, eight at
+       most in all. Their fills follow, each with a further segment of its
+       session at the final R and up to four data segments or pure ACKs of
+       other sessions, or all fills back to back and the rest after them.
+       rxp held low for 0 to 600 cycles, then stalled at random
+     - As rx_setaside_payload
+   * - rx_setaside_close
+     - As rx_setaside_many_fills over sessions 20 to 27 plus a new session
+       V in each of 12 rounds, which holds at least two stored segments. In
+       alternate rounds the peer's RST of V is placed anywhere after V's
+       fill, or CMD RESET of V is written 0 to 4 c + 60 cycles after the
+       last FCS byte of V's fill
+     - The other sessions as in rx_setaside_many_fills. V's bytes on rxp
+       are its stream up to a run end, all of its fill and drained slots
+       before a peer RST and all its bytes when the RST follows its further
+       segment; V is CLOSED with RCV_NXT at the end of its delivered bytes
+       and sends nothing after the engine's RST; RST_RCVD and RST_SENT count
+       each close; RX_SEGMENTS and RX_CAM_MISS together count every segment
+   * - rx_setaside_random
+     - Sixteen sessions, batches of 30 to 70 frames with gaps of 12 lanes up
+       to 3,000 frames: data of 1 to 1,400 bytes, half of it up to 64,
+       runs of one to three identical pure ACKs, exact copies of earlier
+       segments and data held back by one to four segments of its session.
+       Each batch stores at most eight segments and keeps to the ingress
+       room above, and rxp is held low or stalled at random in each
+     - As rx_setaside_payload
    * - tcp_ring_before_window
      - The link loses every engine data segment while 32 orders of 128
        bytes fill the ring (cwnd 4,380), then 40 requests come every 27
@@ -975,6 +1018,17 @@ the slots drained then rose by one for about every 5 cycles of delay, to
 all six from 40 cycles. tcp_fast_retransmit_drain fails (section 6).
 A copy of rx_drain_interleave that moved some seen tlast positions by one byte
 and a 20-cycle RCV_NXT bound failed on both checks.
+
+The set-aside tests (rx_setaside_payload, rx_setaside_many_fills,
+rx_setaside_close and rx_setaside_random) were written from interface
+sections 12.3.3 and 12.5 for descriptors that meet a queued or running
+removal, and pass on the RTL of this tree with seeds 1 to 3, and 1 to 4 for
+rx_setaside_random, and rx_setaside_many_fills also with seeds 1 to 3 in
+the reduced build. Their bursts reach 24 payload descriptors and 224 ingress
+words. In rx_setaside_close a RESET written 0 or 2 cycles after V's fill
+left nothing of V on rxp, and RESETs up to 91 cycles after it stopped V's
+removal when other removals were ahead of it. Their pure ACKs find no engine
+data outstanding, so they start no fast retransmission.
 
 rx_effect_load and rx_effect_load_drains check the recurrence of interface
 section 12.6 with the terms of the drain sequencer, and both pass with seed
