@@ -6,23 +6,27 @@ module tmb_tcp_rx_aside
   import tmb_pkg::*;
   import tmb_tcp_rx_pkg::*;
 #(
-    parameter int BOUND = 1
+    parameter int QUEUED = 1
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                put,
-    input  tmb_rx_desc_t                        put_desc,
-    input  logic         [           ORD_W-1:0] put_ord,
-    input  logic                                take,
-    input  logic         [           BOUND-1:0] bound_valid,
-    input  logic         [BOUND-1:0][SESSION_W-1:0] bound_session,
-    input  logic         [       SESSION_W-1:0] query_session,
-    output logic                                query_match,
-    output logic                                full,
-    output logic         [                 3:0] count,
-    output logic                                ready,
-    output tmb_rx_desc_t                        take_desc,
-    output logic         [           ORD_W-1:0] take_ord
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 put,
+    input  tmb_rx_desc_t                         put_desc,
+    input  logic         [            ORD_W-1:0] put_ord,
+    input  logic                                 take,
+    input  logic                                 take_held,
+    input  logic                                 held_valid,
+    input  logic         [        SESSION_W-1:0] held_session,
+    input  logic         [           QUEUED-1:0] queued_valid,
+    input  logic         [QUEUED-1:0][SESSION_W-1:0] queued_session,
+    input  logic         [        SESSION_W-1:0] query_session,
+    output logic                                 query_match,
+    output logic                                 full,
+    output logic         [                  3:0] count,
+    output logic                                 ready,
+    output logic                                 ready_held,
+    output tmb_rx_desc_t                         take_desc,
+    output logic         [            ORD_W-1:0] take_ord
 );
 
   localparam int IDX_W = $clog2(ASIDE_DEPTH);
@@ -38,23 +42,33 @@ module tmb_tcp_rx_aside
   // Ready entries
   // ===========================================================================
 
-  logic [ASIDE_DEPTH-1:0] held_back;
+  // ready_held names the entries that are ready once the held event has
+  // left, so one can be taken in the cycle of that transfer.
+  logic [ASIDE_DEPTH-1:0] by_queue;
+  logic [ASIDE_DEPTH-1:0] by_held;
   logic [ASIDE_DEPTH-1:0] eligible;
+  logic [ASIDE_DEPTH-1:0] eligible_held;
   logic [      IDX_W-1:0] pick;
+  logic [      IDX_W-1:0] pick_held;
+  logic [      IDX_W-1:0] pick_sel;
   logic [      IDX_W-1:0] fill;
 
   always_comb begin
     for (int k = 0; k < ASIDE_DEPTH; k++) begin
-      held_back[k] = 1'b0;
-      for (int b = 0; b < BOUND; b++) begin
-        if (bound_valid[b] && bound_session[b] == desc_q[k].session) held_back[k] = 1'b1;
+      by_queue[k] = 1'b0;
+      for (int b = 0; b < QUEUED; b++) begin
+        if (queued_valid[b] && queued_session[b] == desc_q[k].session) by_queue[k] = 1'b1;
       end
-      eligible[k] = valid_q[k] && !held_back[k];
+      by_held[k]       = held_valid && held_session == desc_q[k].session;
+      eligible_held[k] = valid_q[k] && !by_queue[k];
+      eligible[k]      = eligible_held[k] && !by_held[k];
     end
 
-    pick = '0;
+    pick      = '0;
+    pick_held = '0;
     for (int k = ASIDE_DEPTH - 1; k >= 0; k--) begin
       if (eligible[k]) pick = IDX_W'(unsigned'(k));
+      if (eligible_held[k]) pick_held = IDX_W'(unsigned'(k));
     end
 
     fill = '0;
@@ -68,29 +82,46 @@ module tmb_tcp_rx_aside
     end
   end
 
-  assign full      = valid_q[ASIDE_DEPTH-1];
-  assign ready     = |eligible;
-  assign take_desc = desc_q[pick];
-  assign take_ord  = ord_q[pick];
+  assign pick_sel   = take_held ? pick_held : pick;
+  assign full       = valid_q[ASIDE_DEPTH-1];
+  assign count      = count_q;
+  assign ready      = |eligible;
+  assign ready_held = |eligible_held;
+  assign take_desc  = desc_q[pick_sel];
+  assign take_ord   = ord_q[pick_sel];
 
   // ===========================================================================
   // Entries
   // ===========================================================================
 
-  assign count = count_q;
+  // A taken entry is removed in the next cycle, so the take, which can
+  // follow seg_ready, reaches only two flops. The header stage holds the
+  // taken descriptor then, and neither puts nor takes in that cycle.
+  logic             remove_q;
+  logic [IDX_W-1:0] remove_idx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      remove_q     <= 1'b0;
+      remove_idx_q <= '0;
+    end else begin
+      remove_q     <= take;
+      remove_idx_q <= pick_sel;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) count_q <= '0;
-    else if (take) count_q <= count_q - 1'b1;
+    else if (remove_q) count_q <= count_q - 1'b1;
     else if (put) count_q <= count_q + 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
-    end else if (take) begin
+    end else if (remove_q) begin
       for (int k = 0; k < ASIDE_DEPTH; k++) begin
-        if (k >= int'(pick)) valid_q[k] <= (k < ASIDE_DEPTH - 1) ? valid_q[k+1] : 1'b0;
+        if (k >= int'(remove_idx_q)) valid_q[k] <= (k < ASIDE_DEPTH - 1) ? valid_q[k+1] : 1'b0;
       end
     end else if (put) begin
       valid_q[fill] <= 1'b1;
@@ -98,9 +129,9 @@ module tmb_tcp_rx_aside
   end
 
   always_ff @(posedge clk) begin
-    if (take) begin
+    if (remove_q) begin
       for (int k = 0; k < ASIDE_DEPTH - 1; k++) begin
-        if (k >= int'(pick)) begin
+        if (k >= int'(remove_idx_q)) begin
           desc_q[k] <= desc_q[k+1];
           ord_q[k]  <= ord_q[k+1];
         end
@@ -121,12 +152,12 @@ module tmb_tcp_rx_aside
   else $error("tmb_tcp_rx_aside: put into a full buffer");
 
   a_take_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> ready)
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> (take_held ? ready_held : ready))
   else $error("tmb_tcp_rx_aside: take without a ready entry");
 
-  a_put_or_take :
-  assert property (@(posedge clk) disable iff (!rst_n) !(put && take))
-  else $error("tmb_tcp_rx_aside: put and take in one cycle");
+  a_take_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !((put || take) && remove_q) && !(put && take))
+  else $error("tmb_tcp_rx_aside: put, take and removal in one cycle");
 
   a_count :
   assert property (@(posedge clk) disable iff (!rst_n) count_q == 4'(unsigned'($countones(valid_q))))

@@ -139,7 +139,10 @@ module tmb_tcp_rx_hdr
   logic                                aside_match;
   logic                                aside_full;
   logic                                aside_ready;
+  logic                                aside_ready_held;
   logic                                aside_ready_q;
+  logic                                via_ready;
+  logic                                held_xfer;
   tmb_rx_desc_t                        aside_desc;
   logic           [         ORD_W-1:0] aside_ord;
   logic           [         ORD_W-1:0] ord_q;
@@ -156,12 +159,15 @@ module tmb_tcp_rx_hdr
     else run_q <= 1'b1;
   end
 
-  // A set-aside descriptor that may go on is taken ahead of rxd, from the
-  // cycle after it became ready, so rxd_ready stays a function of flops. In
-  // the cycle it becomes ready a descriptor on rxd can still be taken.
+  // A set-aside descriptor that may go on is taken ahead of rxd. rxd_ready
+  // stays a function of flops, so it sees that from aside_ready_q, which
+  // counts the held event's transfer ahead. In the cycle of that transfer a
+  // set-aside descriptor of its session is taken when rxd gives none.
+  assign via_ready  = aside_ready_q && aside_ready;
   assign rxd_ready  = run_q && !busy_q && !main_full_q && !aside_ready_q && !aside_full;
   assign issue_desc = rxd_ready && rxd_valid;
-  assign reissue    = run_q && !busy_q && !main_full_q && aside_ready_q && aside_ready;
+  assign reissue    = run_q && !busy_q && !main_full_q && !issue_desc &&
+                      (via_ready || (held_xfer && aside_ready_held));
 
   // Ordinals of descriptors with payload, so ingress frees keep their order
   always_ff @(posedge clk or negedge rst_n) begin
@@ -169,7 +175,7 @@ module tmb_tcp_rx_hdr
       ord_q         <= '0;
       aside_ready_q <= 1'b0;
     end else begin
-      aside_ready_q <= aside_ready;
+      aside_ready_q <= held_xfer ? aside_ready_held : aside_ready;
       if (issue_desc && rxd.payload_len != '0) ord_q <= ord_q + 1'b1;
     end
   end
@@ -181,10 +187,13 @@ module tmb_tcp_rx_hdr
   // A session is bound while its event waits for or follows a removal of its
   // stored segments. Its later descriptors are set aside in H1, and so is
   // one of a session that already has a descriptor set aside.
+  logic [REMOVE_DEPTH-1:0][SESSION_W-1:0] rem_session;
+
   always_comb begin
     bound_valid[0]   = held_full_q;
     bound_session[0] = held_q.session;
     for (int k = 0; k < REMOVE_DEPTH; k++) begin
+      rem_session[k]     = rem_q[k].session;
       bound_valid[k+1]   = rem_valid_q[k];
       bound_session[k+1] = rem_q[k].session;
     end
@@ -208,19 +217,21 @@ module tmb_tcp_rx_hdr
   tmb_rx_desc_t                 d1_q;
   logic         [SESSION_W-1:0] s1_q;
   logic         [    ORD_W-1:0] ord1_q;
+  tmb_tcp_state_e               state1_q;
   logic                         kill_q;
   tmb_rx_desc_t                 take_desc;
 
   // The H1 registers load in every idle cycle, so rxd_valid stays out of
   // their enables. They matter only in H1, and an idle cycle before H1 is
   // the issue cycle.
-  assign take_desc = aside_ready_q ? aside_desc : rxd;
+  assign take_desc = issue_desc ? rxd : aside_desc;
 
   always_ff @(posedge clk) begin
     if (!busy_q) begin
-      d1_q   <= take_desc;
-      s1_q   <= take_desc.session;
-      ord1_q <= aside_ready_q ? aside_ord : ord_q;
+      d1_q     <= take_desc;
+      s1_q     <= take_desc.session;
+      ord1_q   <= issue_desc ? ord_q : aside_ord;
+      state1_q <= sess_state[take_desc.session];
     end
   end
 
@@ -241,23 +252,27 @@ module tmb_tcp_rx_hdr
   assign h1_go  = stage_q[0] && !aside1;
 
   tmb_tcp_rx_aside #(
-      .BOUND(BOUND)
+      .QUEUED(REMOVE_DEPTH)
   ) u_aside (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .put          (aside1),
-      .put_desc     (d1_q),
-      .put_ord      (ord1_q),
-      .take         (reissue),
-      .bound_valid  (bound_valid),
-      .bound_session(bound_session),
-      .query_session(s1_q),
-      .query_match  (aside_match),
-      .full         (aside_full),
-      .count        (rxd_aside),
-      .ready        (aside_ready),
-      .take_desc    (aside_desc),
-      .take_ord     (aside_ord)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .put           (aside1),
+      .put_desc      (d1_q),
+      .put_ord       (ord1_q),
+      .take          (reissue),
+      .take_held     (!via_ready),
+      .held_valid    (held_full_q),
+      .held_session  (held_q.session),
+      .queued_valid  (rem_valid_q),
+      .queued_session(rem_session),
+      .query_session (s1_q),
+      .query_match   (aside_match),
+      .full          (aside_full),
+      .count         (rxd_aside),
+      .ready         (aside_ready),
+      .ready_held    (aside_ready_held),
+      .take_desc     (aside_desc),
+      .take_ord      (aside_ord)
   );
 
   logic [SEQ_W-1:0] win;
@@ -282,7 +297,7 @@ module tmb_tcp_rx_hdr
       s2_q        <= s1_q;
       rcv2_q      <= h1_rx.rcv_nxt;
       fin_rcvd2_q <= h1_rx.fin_rcvd;
-      state2_q    <= sess_state[s1_q];
+      state2_q    <= state1_q;
       win2_q      <= win;
       off2_q      <= d1_q.seq - h1_rx.rcv_nxt;
     end
@@ -659,6 +674,7 @@ module tmb_tcp_rx_hdr
   assign sel_main   = main_valid && !lock_q;
   assign seg_valid  = main_valid || held_valid;
   assign seg        = sel_main ? main_q : held_q;
+  assign held_xfer  = held_valid && !sel_main && seg_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) lock_q <= 1'b0;
