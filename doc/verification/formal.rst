@@ -51,7 +51,8 @@ TIMEOUT, or a missing result, fails the run.
 The following table lists every proof. Times were measured with
 ``make formal`` (``scripts/run_formal.sh``) running two proofs at a time,
 and the whole run took 85 s on the
-shared build machine. The simulation form of each runs in
+shared build machine. The time of ``tmb_tcp_rx_slots`` was measured with
+the same script running that proof alone. The simulation form of each runs in
 ``make test-unit``.
 
 .. list-table::
@@ -186,11 +187,13 @@ shared build machine. The simulation form of each runs in
      - PASS
      - ``make formal``
    * - tmb_tcp_rx_slots
-     - No reorder slot lost or handed out twice, record held while owned
-     - header stage of ``tmb_tcp_rx``, full size (8 slots, 64 sessions)
+     - No reorder slot lost or handed out twice, record held while owned,
+       removals kept apart from later descriptors, none lost
+     - header stage of ``tmb_tcp_rx``, full size (8 slots, 64 sessions,
+       8 queued removals, 8 set-aside descriptors)
      - unbounded (k = 8)
      - smtbmc bitwuzla
-     - 6 s
+     - 32 s
      - PASS
      - ``make formal``
    * - tmb_spec_ctx
@@ -447,8 +450,10 @@ bypass fails the proof.
 --------------------------------
 
 The header stage ``tmb_tcp_rx_hdr`` is proved at full size, 8 slots and 64
-sessions, with its H3 decision (``tmb_tcp_rx_decide``) and the drain
-sequencer (``tmb_tcp_rx_drain``). Descriptors, session
+sessions, with its H3 decision (``tmb_tcp_rx_decide``), the drain
+sequencer (``tmb_tcp_rx_drain``) and the set-aside buffer
+(``tmb_tcp_rx_aside``). The removal queue and the set-aside buffer are kept
+whole at their depth of 8 entries, so nothing is cut there. Descriptors, session
 states, the window, control changes and ``seg_ready`` are free inputs. A
 control change acts on the slots one cycle after it arrives, so the
 reference below follows the control register rather than the input. The H1
@@ -491,19 +496,38 @@ copy command. The properties are listed below.
 * While a slot has an owner, its record equals the one taken at its copy
   command.
 
+A session is bound while its hole-fill event is in the held register or in
+the removal queue. The same module checks the removals.
+
+* No descriptor of a bound session is in H2, H3 or H4, and a descriptor
+  re-issued from the set-aside buffer is of a session that is not bound in
+  H1. A queued removal's session therefore has no descriptor in H2 to H4.
+* A hole-fill event waiting in the event register names no bound session,
+  and the held event and the queued removals name distinct sessions.
+* A reference count of hole-fill events, raised when one moves to the held
+  register or the removal queue and lowered when the held event is sent,
+  equals the number of held and queued events, so no removal is lost or
+  duplicated.
+* A drain starts only while the drain sequencer is idle.
+* A push into the removal queue names a free entry, and a pop a valid one,
+  so the queue never overflows.
+
 Further assertions in the proof top keep one event in the pipeline, carry
 its session through the stages, tie the decision fields of the write-back
 stage to the command it pushes, and require the slot named by the
 write-back to be free for an allocation and owned by the event's session for
 a discard. For the drain sequencer they require a held event of the
-sequencer's session, no descriptor of that session past H1, the slots that
-Compare found to stay valid and the session's own, and a step's command to
-name its selected slot and session. The proof is a k-induction at k = 8.
+sequencer's session, the slots that Compare found to stay valid and the
+session's own, and a step's command to name its selected slot and session.
+The valid entries of the removal queue must run from its head to its tail.
+The proof is a k-induction at k = 8.
 
 Progress is outside the proof. A slot owned by its session is given up only
 by a drain, a release, a discard or a control change, and the first two wait
 for the peer to fill the hole below it. The mover's completions are taken as given.
 In simulation the completion rule is asserted against the real mover.
+The order of one session's events through the set-aside buffer and the wait
+of a set-aside descriptor are not proved.
 
 3.11 Order contexts of tmb_spec_tx
 ----------------------------------
@@ -601,6 +625,15 @@ of 7 cycles: a control change for one session cleared the valid bit of a
 slot that was being allocated to another session in the same cycle, because
 the slot's stale record named the first session. The design now clears only
 valid slots. A slot allocation that ignores a pending drain ended UNKNOWN.
+Six faulty copies of the removals ended UNKNOWN: a descriptor of a bound
+session not set aside, a set-aside descriptor re-issued while its session is
+bound, a push into a full removal queue, a queue head taken while the held
+register is full, a hand-off past a waiting queue and a queue head that
+leaves without filling the held register. A bounded run of 26 cycles on the
+first failed at step 16. A queue head stopped by a control
+change that starts a drain all the same is not caught, because the change
+has already discarded the session's slots and the session, still bound, can
+store no new ones.
 For the order contexts, three faulty copies ended UNKNOWN: the next sequence
 number not advanced by a committed outcome, a context released before its
 end event, and a binding that takes ``snd_max`` while commits of the session

@@ -23,5 +23,21 @@ bind tmb_tcp_rx_hdr tmb_tcp_rx_slots_props u_slots_props (
     .slot_valid      (slot_valid_q),
     .slot_copy       (slot_copy_q),
     .slot_drain      (slot_drain_q),
-    .slot_rec        (slot_q)
+    .slot_rec        (slot_q),
+    .stage           (stage_q),
+    .reissue_h1      (reissue1_q),
+    .stage_session   ({s4_q, s3_q, s2_q, s1_q}),
+    .fill_wait       (main_full_q && main_wait_q),
+    .fill_session    (main_q.session),
+    .bound_valid     (bound_valid),
+    .bound_session   (bound_session),
+    .remove_valid    (rem_valid_q),
+    .remove_head     (rem_head_q),
+    .remove_tail     (rem_tail_q),
+    .remove_push     (rem_push),
+    .remove_pop      (rem_pop),
+    .fill_move       (hand_off || rem_push),
+    .held_send       (seg_valid && seg_ready && !sel_main),
+    .drain_start     (drain_start),
+    .drain_run       (drain_run)
 );

@@ -10,9 +10,10 @@ depth 8
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS --top tmb_tcp_rx_slots_top tmb_pkg.sv tmb_tcp_rx_pkg.sv tmb_tcp_rx_table.sv tmb_tcp_rx_decide.sv tmb_tcp_rx_drain.sv tmb_tcp_rx_hdr.sv tmb_tcp_rx_slots_props.sv tmb_tcp_rx_slots_top.sv
+read_slang -D FORMAL -D SYNTHESIS --top tmb_tcp_rx_slots_top tmb_pkg.sv tmb_tcp_rx_pkg.sv tmb_tcp_rx_table.sv tmb_tcp_rx_decide.sv tmb_tcp_rx_drain.sv tmb_tcp_rx_aside.sv tmb_tcp_rx_hdr.sv tmb_tcp_rx_slots_props.sv tmb_tcp_rx_slots_top.sv
 prep -top tmb_tcp_rx_slots_top
-# Slot arrays become flops, and the receive sequence space is cut
+# Slot arrays become flops, and the receive sequence space is cut. The
+# removal queue and the set-aside buffer are kept whole.
 memory_map
 cutpoint w:u_dut.h1_rx
 prep -top tmb_tcp_rx_slots_top
@@ -23,6 +24,7 @@ prep -top tmb_tcp_rx_slots_top
 ../../rtl/tcp_rx/tmb_tcp_rx_table.sv
 ../../rtl/tcp_rx/tmb_tcp_rx_decide.sv
 ../../rtl/tcp_rx/tmb_tcp_rx_drain.sv
+../../rtl/tcp_rx/tmb_tcp_rx_aside.sv
 ../../rtl/tcp_rx/tmb_tcp_rx_hdr.sv
 tmb_tcp_rx_slots_props.sv
 tmb_tcp_rx_slots_top.sv

@@ -84,7 +84,23 @@ module tmb_tcp_rx_slots_top
       .slot_valid      (u_dut.slot_valid_q),
       .slot_copy       (u_dut.slot_copy_q),
       .slot_drain      (u_dut.slot_drain_q),
-      .slot_rec        (u_dut.slot_q)
+      .slot_rec        (u_dut.slot_q),
+      .stage           (u_dut.stage_q),
+      .reissue_h1      (u_dut.reissue1_q),
+      .stage_session   ({u_dut.s4_q, u_dut.s3_q, u_dut.s2_q, u_dut.s1_q}),
+      .fill_wait       (u_dut.main_full_q && u_dut.main_wait_q),
+      .fill_session    (u_dut.main_q.session),
+      .bound_valid     (u_dut.bound_valid),
+      .bound_session   (u_dut.bound_session),
+      .remove_valid    (u_dut.rem_valid_q),
+      .remove_head     (u_dut.rem_head_q),
+      .remove_tail     (u_dut.rem_tail_q),
+      .remove_push     (u_dut.rem_push),
+      .remove_pop      (u_dut.rem_pop),
+      .fill_move       (u_dut.hand_off || u_dut.rem_push),
+      .held_send       (u_dut.seg_valid && u_dut.seg_ready && !u_dut.sel_main),
+      .drain_start     (u_dut.drain_start),
+      .drain_run       (u_dut.drain_run)
   );
 
   // ===========================================================================
@@ -103,7 +119,7 @@ module tmb_tcp_rx_slots_top
   logic              drain_ok;
   logic [ SLOTS-1:0] drain_mine_ok;
   logic              step_ok;
-  logic              apart_ok;
+  logic              ring_ok;
   logic              decided;
 
   assign slot4 = u_dut.dec4_q.slot;
@@ -135,16 +151,31 @@ module tmb_tcp_rx_slots_top
   assign target_ok = !u_dut.stage_q[3] || !u_dut.dec4_q.alloc ||
       !(u_dut.slot_valid_q[slot4] || u_dut.slot_copy_q[slot4] || u_dut.slot_drain_q[slot4]);
 
-  // The drain sequencer works for the session of the held event, no
-  // descriptor of that session is past H1, and the slots it decided on in
-  // Compare are still valid and its session's own in Select and Step.
+  // The drain sequencer works for the session of the held event, and the
+  // slots it decided on in Compare are still valid and its session's own in
+  // Select and Step.
   assign decided = (u_dut.u_drain.state_q == 2'd2) || (u_dut.u_drain.state_q == 2'd3);
 
   assign drain_ok = !u_dut.drain_run ||
       (u_dut.held_full_q && u_dut.held_q.session == u_dut.drain_session);
 
-  assign apart_ok = !u_dut.drain_run || !u_dut.busy_q || u_dut.s1_q != u_dut.drain_session ||
-      (u_dut.stage_q[0] && u_dut.hold1_q);
+  // Queued removals fill the ring from head to tail
+  logic [REMOVE_W-1:0] rem_count;
+
+  assign rem_count = u_dut.rem_tail_q - u_dut.rem_head_q;
+
+  always_comb begin
+    ring_ok = 1'b1;
+    if (u_dut.rem_full) begin
+      ring_ok = (rem_count == '0);
+    end else begin
+      for (int k = 0; k < REMOVE_DEPTH; k++) begin
+        if (u_dut.rem_valid_q[k] != (REMOVE_W'(REMOVE_W'(k) - u_dut.rem_head_q) < rem_count)) begin
+          ring_ok = 1'b0;
+        end
+      end
+    end
+  end
 
   for (genvar k = 0; k < SLOTS; k++) begin : g_drain_mine
     assign drain_mine_ok[k] = !decided || !u_dut.u_drain.mine_q[k] ||
@@ -169,7 +200,7 @@ module tmb_tcp_rx_slots_top
       assert (target_ok);
       assert (discard_ok == '1);
       assert (drain_ok);
-      assert (apart_ok);
+      assert (ring_ok);
       assert (drain_mine_ok == '1);
       assert (step_ok);
     end
