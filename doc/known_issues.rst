@@ -5,8 +5,9 @@ Tombolo-TOE Known Issues
 1 Status
 ========
 
-One test of ``make test`` is known to fail on the current design,
-tcp_fast_retransmit_drain (listed below).
+Two tests of ``make test`` are known to fail on the current design,
+tcp_fast_retransmit_drain and the unit testbench of tmb_tcp_rx (listed
+below).
 A test that fails is named in ``dv/tests/known_failures.list``, alone or
 with its seed, and is listed below with its reason. The long soak of ``make
 perf`` (24 seeds from 101, 1,000,000 cycles each) passes 24 of 24 seeds on
@@ -163,6 +164,17 @@ weakness of the design is listed below, with its reason or effect.
        ``rxp`` ahead of the third duplicate ACK and measures a 512-byte range
        only. Behind a hole fill of another session the figure is missed
        (listed below).
+   * - Failing test
+     - A CLOSE applied in the cycle after a descriptor of its session is taken
+     - The unit testbench of tmb_tcp_rx (aside control, op 0 at 21) takes a
+       set-aside in-order payload descriptor again and applies a CLOSE of its
+       session in the next cycle, with the session state CLOSED from the
+       apply cycle as tmb_tcp_state writes it. Interface section 12.5.5
+       judges such a descriptor against the state before the change (event
+       accepted with ACKREQ_DELAYED, no state changed). tmb_tcp_rx reads the
+       session state in H1, which is the apply cycle, and sends the event of
+       state CLOSED (not accepted, ACKREQ_NONE). A descriptor taken from
+       ``rxd`` one cycle before the apply cycle is read the same way
    * - Missed target
      - Fast retransmit behind a hole fill of another session
      - tmb_tcp_rx removes stored segments in a drain sequencer beside its

@@ -203,18 +203,30 @@ module tb_tcp_rx;
   int rcv_seen;  // rcv_nxt with the last event of an unchecked drain
 
   // Expected events, per session in descriptor order. Each carries its
-  // place in the descriptor order, and whether its segment removes stored
-  // segments, which is the only kind of event that may be passed.
+  // place in the descriptor order, whether its segment removes stored
+  // segments, and whether its descriptor was set aside, which it is when an
+  // earlier event of its session that removes stored segments, or an earlier
+  // set-aside one, was still untransferred when it was taken from rxd. Only
+  // those two kinds of event may be passed by other sessions.
   typedef struct {
     tmb_seg_t    seg;
     logic [31:0] rcv;
     bit          rcv_any;
     bit          connects;
+    bit          taken;
+    bit          aside;
     int          index;
   } exp_t;
 
   exp_t exp_q   [SESSIONS][$];
   bit   exp_open[int];
+
+  // Cycles of each expected event's take from rxd and transfer on seg, and
+  // of the last rx_mirror write of each session
+  int   tick;
+  int   take_at [int];
+  int   seg_at  [int];
+  int   wr_at   [SESSIONS];
 
   function automatic void expect_event(tmb_seg_t e, logic [31:0] r, bit connects, bit rcv_any = 0);
     exp_t x;
@@ -231,6 +243,8 @@ module tb_tcp_rx;
   function automatic void expect_clear();
     for (int i = 0; i < SESSIONS; i++) exp_q[i].delete();
     exp_open.delete();
+    take_at.delete();
+    seg_at.delete();
     exp_count = 0;
   endfunction
   int exp_stat[STAT_N];
@@ -435,6 +449,7 @@ module tb_tcp_rx;
   bit rand_rxp;
   bit rand_seg;
   bit hold_rxp;
+  bit hold_seg;
 
   always @(posedge clk) begin
     if (rst_n && seg_valid && seg_ready) begin
@@ -449,10 +464,13 @@ module tb_tcp_rx;
         r = x.rcv;
         exp_count--;
         exp_open.delete(x.index);
+        seg_at[x.index] = tick;
+        if (!x.taken) fail($sformatf("seg: s%0d event %0d before its descriptor was taken",
+                                     seg.session, x.index));
         foreach (exp_open[i]) begin
           if (i < x.index && !exp_open[i]) begin
             fail($sformatf(
-                 "seg: s%0d event %0d passed event %0d, which removes no stored segment",
+                 "seg: s%0d event %0d passed event %0d, which removes no stored segment and was not set aside",
                  seg.session,
                  x.index,
                  i
@@ -507,11 +525,38 @@ module tb_tcp_rx;
       end
     end
     if (rst_n) for (int i = 0; i < STAT_N; i++) got_stat[i] += int'(stat_out[i]);
+
+    // Takes follow the transfers of the same cycle, because an event that
+    // leaves in the cycle its session's next descriptor is taken no longer
+    // holds that descriptor.
+    if (rst_n && rxd_valid && rxd_ready) note_take(int'(rxd.session));
+    if (rst_n) begin
+      for (int l = 0; l < RXM_LANES; l++) if (rxm_wr_valid[l]) wr_at[int'(rxm_wr[l].session)] = tick;
+    end
+    tick++;
   end
+
+  // Mark the oldest untaken expected event of session s as taken
+  function automatic void note_take(int s);
+    bit behind = 0;
+    bit found = 0;
+    for (int k = 0; k < exp_q[s].size() && !found; k++) begin
+      if (!exp_q[s][k].taken) begin
+        exp_q[s][k].taken = 1;
+        exp_q[s][k].aside = behind;
+        exp_open[exp_q[s][k].index] = exp_q[s][k].connects || behind;
+        take_at[exp_q[s][k].index] = tick;
+        found = 1;
+      end else if (exp_q[s][k].connects || exp_q[s][k].aside) begin
+        behind = 1;
+      end
+    end
+    if (!found) fail($sformatf("rxd: s%0d descriptor taken with no expected event", s));
+  endfunction
 
   always @(negedge clk) begin
     rxp_tready <= !hold_rxp && (!rand_rxp || ($urandom_range(3) != 0));
-    seg_ready  <= !rand_seg || ($urandom_range(2) != 0);
+    seg_ready  <= !hold_seg && (!rand_seg || ($urandom_range(2) != 0));
   end
 
   // ===========================================================================
@@ -1078,7 +1123,10 @@ module tb_tcp_rx;
 
   // A hole fill of session s is followed at once by descriptors of three
   // other sessions, with and without payload, and by one of its own session
-  // while its stored segments are removed. Rounds alternate a stalled rxp.
+  // while its stored segments are removed. Its own descriptor is set aside,
+  // so every descriptor is taken within 6 cycles of the one before. The wait
+  // of its own session runs from the fill's event to its own event. Rounds
+  // alternate a stalled rxp.
   task automatic test_drain_beside();
     int s = 26;
     int others[3] = '{27, 28, 29};
@@ -1088,25 +1136,31 @@ module tb_tcp_rx;
     for (int round = 0; round < 4; round++) begin
       int k = 7 - 2 * round;
       int worst = 0;
+      int over;
+      int fill;
+      int own;
       open(s, 32'h2600_0000 + 32'(round) * 32'h0100_0000);
       store_above(s, k, len);
       hold_rxp = (round % 2 == 0);
       accept_cycles = {};
       push_desc(s, m_rcv[s], len);
+      fill = exp_next - 1;
       for (int i = 0; i < 6; i++) begin
         int o = others[i%3];
-        if (i == 3) push_desc(s, m_rcv[s], 50);
-        else push_desc(o, m_rcv[o], (i % 2 == 0) ? 0 : 200, (i % 2 == 0) ? 8'h10 : 8'h18);
+        if (i == 3) begin
+          push_desc(s, m_rcv[s], 50);
+          own = exp_next - 1;
+        end else begin
+          push_desc(o, m_rcv[o], (i % 2 == 0) ? 0 : 200, (i % 2 == 0) ? 8'h10 : 8'h18);
+        end
       end
       push_desc(others[0], m_rcv[others[0]], 64);
       while (drv_q.size() != 0) @(negedge clk);
-      for (int i = 1; i <= 4; i++) begin
-        if (accept_cycles[i] - accept_cycles[i-1] > worst)
-          worst = accept_cycles[i] - accept_cycles[i-1];
-      end
+      wait_seg(own, "drain beside");
+      worst = worst_gap(seg_at[fill] + 1, over);
       $display("drain beside: %0d removed, worst interval %0d cycles, own session waited %0d", k,
-               worst, accept_cycles[5] - accept_cycles[4]);
-      if (worst > 6) fail($sformatf("drain beside: %0d cycles between descriptors", worst));
+               worst, seg_at[own] - seg_at[fill]);
+      if (over != 0) fail($sformatf("drain beside: %0d cycles between descriptors", worst));
       repeat (40) @(negedge clk);
       hold_rxp = 0;
       quiesce();
@@ -1252,6 +1306,549 @@ module tb_tcp_rx;
     settle("drain release");
   endtask
 
+  // ===========================================================================
+  // Descriptors set aside and removals queued
+  // ===========================================================================
+
+  // Wait, at negedges, until event idx has been transferred or taken. The
+  // wait ends in the cycle after that.
+  task automatic wait_seg(int idx, string phase);
+    int guard = 0;
+    while (!seg_at.exists(idx) && guard < 4000) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (!seg_at.exists(idx)) fail($sformatf("%s: event %0d never transferred", phase, idx));
+  endtask
+
+  task automatic wait_take(int idx, string phase);
+    int guard = 0;
+    while (!take_at.exists(idx) && guard < 4000) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (!take_at.exists(idx)) fail($sformatf("%s: descriptor %0d never taken", phase, idx));
+  endtask
+
+  // Drive a control change from this negedge for one cycle. It is applied in
+  // the next cycle, whose number is returned. sess_state follows from the
+  // apply cycle, as tmb_tcp_state writes it there.
+  task automatic pulse_ctl(int s, bit open_op, logic [31:0] r, output int apply);
+    apply        = tick + 1;
+    rx_ctl_valid = 1'b1;
+    rx_ctl       = '{session: SESSION_W'(s), op: open_op ? RXCTL_OPEN : RXCTL_CLOSE, rcv_nxt: r};
+    @(negedge clk);
+    rx_ctl_valid = 1'b0;
+    if (!open_op) sess_state[s] = TCP_CLOSED;
+  endtask
+
+  // Model a control change of session s at the end of the descriptors
+  // already modeled
+  function automatic void model_ctl(int s, bit open_op, logic [31:0] r);
+    for (int k = m_slots.size() - 1; k >= 0; k--) if (m_slots[k].session == s) m_slots.delete(k);
+    m_fin[s] = 0;
+    if (open_op) m_rcv[s] = r;
+  endfunction
+
+  // Where a control change met an in-order descriptor of 1 to 2047 bytes
+  typedef enum int {
+    MET_BEFORE,  // applied at or before the take: judged against the new state
+    MET_KILLED,  // taken in the four cycles before the apply cycle
+    MET_DONE     // taken earlier: complete
+  } met_e;
+
+  // Expected event of in-order descriptor d, with R = r before the change.
+  // r_open is the R that an OPEN sets, far above d. rcv_any leaves R seen
+  // with the event unchecked.
+  function automatic void expect_met(tmb_rx_desc_t d, bit open_op, logic [31:0] r,
+                                     logic [31:0] r_open, met_e met, bit rcv_any);
+    tmb_seg_t    e = '0;
+    logic [31:0] rcv = open_op ? r_open : r;
+    e.session     = d.session;
+    e.seq         = d.seq;
+    e.ack         = d.ack;
+    e.flags       = d.flags;
+    e.window      = d.window;
+    e.opts        = d.opts;
+    e.payload_len = d.payload_len;
+    e.accepted    = 1'b1;
+    e.ack_req     = ACKREQ_DELAYED;
+    exp_stat[ST_RX_SEGMENTS]++;
+    if (met == MET_BEFORE && open_op) begin
+      e.accepted = 1'b0;
+      e.ack_req  = ACKREQ_DUP;
+      exp_stat[ST_RX_UNACCEPTABLE]++;
+    end else if (met == MET_BEFORE) begin
+      e.accepted = 1'b0;
+      e.ack_req  = ACKREQ_NONE;
+    end else if (met == MET_DONE) begin
+      rcv = r + 32'(d.payload_len);
+    end
+    expect_event(e, rcv, 0, rcv_any);
+  endfunction
+
+  // A removal stopped by a control change ends on a whole slot: R at the
+  // end of the fill's own bytes plus j slots of len bytes, and rxp delivered
+  // exactly up to there. Returns that end.
+  function automatic logic [31:0] stopped_end(string phase, int s, bit open_op, logic [31:0] base,
+                                              int len, int slots);
+    logic [31:0] r_end = open_op ? m_next_byte[s] : rx_mirror[s].rcv_nxt;
+    bit          ok = 0;
+    for (int j = 1; j <= slots + 1; j++) if (r_end == base + 32'(j * len)) ok = 1;
+    if (!ok) fail($sformatf("%s: s%0d removal stopped at %h", phase, s, r_end));
+    if (m_next_byte[s] != r_end) begin
+      fail($sformatf("%s: s%0d delivered up to %h, stopped at %h", phase, s, m_next_byte[s], r_end));
+    end
+    return r_end;
+  endfunction
+
+  // Longest gap between descriptors taken from rxd. A set-aside descriptor
+  // taken again uses the header stage for one descriptor time, so the gap
+  // that holds the cycle after the event it waited for (cycle ready) may
+  // reach two descriptor times.
+  function automatic int worst_gap(int ready, output int gap_over);
+    int worst = 0;
+    bit spent = 0;
+    gap_over = 0;
+    for (int i = 1; i < accept_cycles.size(); i++) begin
+      int gap = accept_cycles[i] - accept_cycles[i-1];
+      int limit = 6;
+      if (!spent && ready >= 0 && accept_cycles[i] > ready) begin
+        limit = 12;
+        spent = 1;
+      end
+      if (gap > worst) worst = gap;
+      if (gap > limit) gap_over++;
+    end
+    return worst;
+  endfunction
+
+  // A descriptor of the draining session followed by descriptors of three
+  // other sessions. Its descriptor is set aside, the others pass the fill's
+  // event, and every descriptor is taken within 6 cycles of the one before.
+  // The removal of seven stored segments takes at least 21 cycles after the
+  // fill's own write, in which at least three descriptors of 6 cycles each
+  // produce their events.
+  task automatic test_aside_pass();
+    int s = 26;
+    int others[3] = '{27, 28, 29};
+    int len = 100;
+    while (m_slots.size() != 0) close(m_slots[0].session);
+    foreach (others[i]) open(others[i], 32'h4700_0000 + 32'(i) * 32'h0100_0000);
+    for (int round = 0; round < 2; round++) begin
+      int fill;
+      int own;
+      int idx[$];
+      int passed = 0;
+      int worst = 0;
+      int over;
+      int latency = 0;
+      open(s, 32'h4600_0000 + 32'(round) * 32'h0100_0000);
+      store_above(s, 7, len);
+      hold_rxp = (round == 1);
+      accept_cycles = {};
+      push_desc(s, m_rcv[s], len);
+      fill = exp_next - 1;
+      push_desc(s, m_rcv[s], (round == 0) ? 0 : 40, (round == 0) ? 8'h10 : 8'h18);
+      own = exp_next - 1;
+      for (int i = 0; i < 6; i++) begin
+        int o = others[i%3];
+        push_desc(o, m_rcv[o], (i % 2 == 1) ? 150 : 0, (i % 2 == 1) ? 8'h18 : 8'h10);
+        idx.push_back(exp_next - 1);
+      end
+      while (drv_q.size() != 0) @(negedge clk);
+      foreach (idx[i]) wait_seg(idx[i], "aside pass");
+      wait_seg(own, "aside pass");
+      worst = worst_gap(seg_at[fill] + 1, over);
+      foreach (idx[i]) begin
+        if (seg_at[idx[i]] < seg_at[fill]) passed++;
+        if (seg_at[idx[i]] - take_at[idx[i]] > latency) latency = seg_at[idx[i]] - take_at[idx[i]];
+      end
+      $display("aside pass: round %0d, %0d passed the fill, worst interval %0d, worst event %0d cycles after its take, own session waited %0d",
+               round, passed, worst, latency, seg_at[own] - seg_at[fill]);
+      if (over != 0) fail($sformatf("aside pass: %0d cycles between descriptors", worst));
+      if (passed < 3) fail($sformatf("aside pass: %0d events passed the fill's event", passed));
+      if (seg_at[own] <= seg_at[fill]) fail("aside pass: own descriptor before the fill's event");
+      hold_rxp = 0;
+      quiesce();
+      close(s);
+    end
+    settle("aside pass");
+  endtask
+
+  // n hole fills of different sessions back to back, then descriptors of a
+  // third session. The fills after the first wait in the removal queue, so
+  // every descriptor is taken within 6 cycles of the one before. The
+  // removals run one at a time in descriptor order: the final R of a fill is
+  // written after the event of the fill before it has been transferred, and
+  // each event sees its own final R.
+  task automatic test_remove_queue();
+    int sessions[8] = '{12, 13, 14, 15, 21, 22, 23, 25};
+    int sizes[4] = '{2, 3, 5, 8};
+    int c = 16;
+    int len = 70;
+    while (m_slots.size() != 0) close(m_slots[0].session);
+    open(c, 32'h1600_0000);
+    foreach (sizes[r]) begin
+      int n = sizes[r];
+      int per = 8 / n;
+      int fills[$];
+      int idx[$];
+      int worst = 0;
+      int passed = 0;
+      for (int i = 0; i < n; i++) begin
+        open(sessions[i], 32'h5000_0000 + 32'(r * 8 + i) * 32'h0100_0000);
+        store_above(sessions[i], per, len);
+      end
+      hold_rxp = (r % 2 == 1);
+      accept_cycles = {};
+      for (int i = 0; i < n; i++) begin
+        push_desc(sessions[i], m_rcv[sessions[i]], len);
+        fills.push_back(exp_next - 1);
+      end
+      for (int i = 0; i < 3; i++) begin
+        push_desc(c, m_rcv[c], (i == 1) ? 120 : 0, (i == 1) ? 8'h18 : 8'h10);
+        idx.push_back(exp_next - 1);
+      end
+      while (drv_q.size() != 0) @(negedge clk);
+      foreach (fills[i]) wait_seg(fills[i], "remove queue");
+      repeat (30) @(negedge clk);
+      hold_rxp = 0;
+      quiesce();
+      for (int i = 1; i < accept_cycles.size(); i++) begin
+        if (accept_cycles[i] - accept_cycles[i-1] > worst)
+          worst = accept_cycles[i] - accept_cycles[i-1];
+      end
+      foreach (idx[i]) if (seg_at[idx[i]] < seg_at[fills[n-1]]) passed++;
+      $display("remove queue: %0d fills of %0d stored segments, worst interval %0d, %0d passed the last fill",
+               n, per, worst, passed);
+      if (worst > 6) fail($sformatf("remove queue: %0d cycles between descriptors", worst));
+      for (int i = 1; i < n; i++) begin
+        if (wr_at[sessions[i]] <= seg_at[fills[i-1]]) begin
+          fail($sformatf("remove queue: removal %0d of %0d ended in %0d, before event %0d left in %0d",
+                         i, n, wr_at[sessions[i]], i - 1, seg_at[fills[i-1]]));
+        end
+      end
+      for (int i = 0; i < n; i++) begin
+        if (rx_mirror[sessions[i]].rcv_nxt != m_rcv[sessions[i]]) fail("remove queue: final R off");
+        close(sessions[i]);
+      end
+    end
+    settle("remove queue");
+  endtask
+
+  // Payload descriptors of a session set aside behind its removal, mixed with
+  // payload descriptors of other sessions. The word counts differ from one
+  // descriptor to the next, so the ingress model sees any free out of
+  // descriptor order, and rxp must carry each session's bytes in order.
+  task automatic test_aside_payload();
+    int s = 30;
+    int others[2] = '{31, 32};
+    int own_len[3] = '{33, 480, 70};
+    int other_len[4] = '{300, 10, 900, 160};
+    while (m_slots.size() != 0) close(m_slots[0].session);
+    foreach (others[i]) open(others[i], 32'h5800_0000 + 32'(i) * 32'h0100_0000);
+    for (int round = 0; round < 3; round++) begin
+      open(s, 32'h5700_0000 + 32'(round) * 32'h0100_0000);
+      store_above(s, 5, 100);
+      rand_rxp = (round == 2);
+      hold_rxp = (round == 1);
+      push_desc(s, m_rcv[s], 100);
+      for (int i = 0; i < 4; i++) begin
+        int o = others[i%2];
+        push_desc(o, m_rcv[o], other_len[(i+round)%4]);
+        if (i < 3) push_desc(s, m_rcv[s], own_len[(i+round)%3]);
+      end
+      while (drv_q.size() != 0) @(negedge clk);
+      repeat (40) @(negedge clk);
+      hold_rxp = 0;
+      quiesce();
+      rand_rxp = 0;
+      if (outstanding != 0) fail("aside payload: ingress words left unfreed");
+      close(s);
+    end
+    settle("aside payload");
+  endtask
+
+  // CLOSE and OPEN against a removal in the queue. A has six stored
+  // segments, B two. The change of B is applied 5 to 8 cycles after the take
+  // of its fill, when its event has left the header stage and A's removal
+  // still runs, so B's removal never starts and its event is sent with R at
+  // the end of its own bytes (CLOSE) or at the OPEN value. With k = 9 the
+  // change is of A instead, whose removal stops after the slot in progress
+  // while B's runs whole after it.
+  task automatic aside_queued(bit open_op, int k);
+    int          a = 33;
+    int          b = 34;
+    int          len = 80;
+    int          fill_a;
+    int          fill_b;
+    int          apply;
+    int          target = (k == 9) ? a : b;
+    logic [31:0] base_a;
+    logic [31:0] base_b;
+    logic [31:0] r_open;
+    string       phase = $sformatf("aside queued op %0d k %0d", open_op, k);
+    while (m_slots.size() != 0) close(m_slots[0].session);
+    open(a, 32'h6000_0000 + 32'(k) * 32'h0100_0000);
+    open(b, 32'h6800_0000 + 32'(k) * 32'h0100_0000);
+    base_a = m_rcv[a];
+    base_b = m_rcv[b];
+    r_open = m_rcv[target] + 32'h0008_0000;
+    store_above(a, 6, len);
+    store_above(b, 2, len);
+    push_desc(a, base_a, len);
+    fill_a = exp_next - 1;
+    push_desc(b, base_b, len);
+    fill_b = exp_next - 1;
+    if (target == a) exp_q[a][exp_q[a].size()-1].rcv_any = 1;
+    else exp_q[b][exp_q[b].size()-1].rcv = open_op ? r_open : base_b + 32'(len);
+    wait_take(fill_b, phase);
+    repeat (k - 2) @(negedge clk);
+    pulse_ctl(target, open_op, r_open, apply);
+    model_ctl(target, open_op, r_open);
+    quiesce();
+    if (seg_at[fill_a] <= apply) fail($sformatf("%s: A's event left before the apply cycle", phase));
+    if (target == b) begin
+      if (m_next_byte[b] != base_b + 32'(len)) begin
+        fail($sformatf("%s: B delivered up to %h", phase, m_next_byte[b]));
+      end
+      if (rx_mirror[b].rcv_nxt != (open_op ? r_open : base_b + 32'(len))) begin
+        fail($sformatf("%s: B rcv_nxt %h", phase, rx_mirror[b].rcv_nxt));
+      end
+      if (rx_mirror[a].rcv_nxt != m_rcv[a]) fail($sformatf("%s: A rcv_nxt off", phase));
+      if (!open_op) m_rcv[b] = base_b + 32'(len);
+      else m_next_byte[b] = r_open;
+    end else begin
+      logic [31:0] r_end = stopped_end(phase, a, open_op, base_a, len, 6);
+      if (open_op && rx_mirror[a].rcv_nxt != r_open) fail($sformatf("%s: OPEN value lost", phase));
+      if (!open_op) m_rcv[a] = r_end;
+      else m_next_byte[a] = r_open;
+      if (rx_mirror[b].rcv_nxt != m_rcv[b] || m_next_byte[b] != m_rcv[b]) begin
+        fail($sformatf("%s: B's removal not whole", phase));
+      end
+    end
+    close(a);
+    close(b);
+  endtask
+
+  // CLOSE and OPEN of a draining session A against its next descriptor D,
+  // an in-order payload descriptor that is set aside. The change is applied
+  // in D's H1 (at = 0), while D waits in the buffer (at = 4), in the cycle D
+  // is taken again (at = 20, the second cycle after the fill's event left),
+  // and in the five cycles after that (at = 21 to 25). D counts as taken in
+  // the cycle it is taken again, so it is judged against the new state up to
+  // and including that cycle, is killed in the four cycles after it, and is
+  // complete in the fifth. A change before the fill's event stops its removal
+  // after the slot in progress.
+  task automatic aside_met(bit open_op, int at);
+    int           a = 35;
+    int           len = 90;
+    int           fill;
+    int           apply;
+    int           taken;
+    logic  [31:0] base;
+    logic  [31:0] r_fill;
+    logic  [31:0] r_open;
+    met_e         met;
+    tmb_rx_desc_t d;
+    string        phase = $sformatf("aside met op %0d at %0d", open_op, at);
+    bit           early = (at < 20);
+    while (m_slots.size() != 0) close(m_slots[0].session);
+    open(a, 32'h7000_0000 + 32'(at) * 32'h0100_0000);
+    base   = m_rcv[a];
+    r_open = base + 32'h0008_0000;
+    store_above(a, 6, len);
+    push_desc(a, base, len);
+    fill = exp_next - 1;
+    r_fill = m_rcv[a];
+    if (early) exp_q[a][exp_q[a].size()-1].rcv_any = 1;
+    if (at < 20) met = MET_BEFORE;
+    else if (at == 20) met = MET_BEFORE;
+    else if (at <= 24) met = MET_KILLED;
+    else met = MET_DONE;
+    d = make_desc(a, r_fill, 50, 8'h18);
+    expect_met(d, open_op, r_fill, r_open, met, early);
+    drv_q.push_back(d);
+    if (at == 0) begin
+      // Drive the change in the cycle D is taken, so it applies in D's H1
+      int guard = 0;
+      while (!(rxd_ready && drv_q.size() == 1) && guard < 200) begin
+        @(negedge clk);
+        guard++;
+      end
+      taken = tick;
+      pulse_ctl(a, open_op, r_open, apply);
+      if (!take_at.exists(exp_next - 1) || take_at[exp_next-1] != taken) begin
+        fail($sformatf("%s: D not taken in the planned cycle", phase));
+      end
+    end else if (at == 4) begin
+      wait_take(exp_next - 1, phase);
+      repeat (2) @(negedge clk);
+      pulse_ctl(a, open_op, r_open, apply);
+    end else begin
+      wait_seg(fill, phase);
+      repeat (at - 20) @(negedge clk);
+      pulse_ctl(a, open_op, r_open, apply);
+      if (apply != seg_at[fill] + 2 + at - 20) fail($sformatf("%s: change off its cycle", phase));
+    end
+    quiesce();
+    if (early) begin
+      logic [31:0] r_end;
+      if (seg_at[fill] <= apply) fail($sformatf("%s: fill's event left before the change", phase));
+      r_end = stopped_end(phase, a, open_op, base, len, 6);
+      if (!open_op && rx_mirror[a].rcv_nxt != r_end) fail($sformatf("%s: D changed R", phase));
+    end else begin
+      logic [31:0] r_expect = (met == MET_DONE) ? r_fill + 32'd50 : r_fill;
+      if (m_next_byte[a] != r_expect) begin
+        fail($sformatf("%s: delivered up to %h, expected %h", phase, m_next_byte[a], r_expect));
+      end
+      if (rx_mirror[a].rcv_nxt != (open_op ? r_open : r_expect)) begin
+        fail($sformatf("%s: rcv_nxt %h", phase, rx_mirror[a].rcv_nxt));
+      end
+    end
+    for (int k = m_slots.size() - 1; k >= 0; k--) if (m_slots[k].session == a) m_slots.delete(k);
+    m_fin[a] = 0;
+    m_rcv[a] = rx_mirror[a].rcv_nxt;
+    if (open_op) m_next_byte[a] = r_open;
+    close(a);
+  endtask
+
+  task automatic test_aside_control();
+    for (int op = 0; op < 2; op++) begin
+      for (int k = 5; k <= 9; k++) aside_queued(op[0], k);
+      aside_met(op[0], 0);
+      aside_met(op[0], 4);
+      for (int at = 20; at <= 25; at++) aside_met(op[0], at);
+    end
+    settle("aside control");
+  endtask
+
+  // Eight fills of eight sessions with seg stalled: the first removal's
+  // event waits, so the seven others fill the removal queue as far as eight
+  // slots allow. One descriptor of each of those sessions is then set aside,
+  // which fills the set-aside buffer, and rxd_ready stays low until seg
+  // runs again. Nothing is lost and everything moves on in order.
+  task automatic test_aside_full();
+    int sessions[8] = '{12, 13, 14, 15, 21, 22, 23, 25};
+    int c = 16;
+    int fills[8];
+    int later[8];
+    int worst = 0;
+    int taken;
+    while (m_slots.size() != 0) close(m_slots[0].session);
+    open(c, 32'h1700_0000);
+    for (int i = 0; i < 8; i++) begin
+      open(sessions[i], 32'h7800_0000 + 32'(i) * 32'h0100_0000);
+      store_above(sessions[i], 1, 60);
+    end
+    hold_seg = 1;
+    accept_cycles = {};
+    for (int i = 0; i < 8; i++) begin
+      push_desc(sessions[i], m_rcv[sessions[i]], 60);
+      fills[i] = exp_next - 1;
+    end
+    for (int i = 0; i < 8; i++) begin
+      push_desc(sessions[i], m_rcv[sessions[i]], (i % 2 == 0) ? 0 : 40,
+                (i % 2 == 0) ? 8'h10 : 8'h18);
+      later[i] = exp_next - 1;
+    end
+    push_desc(c, m_rcv[c], 0, 8'h10);
+    push_desc(c, m_rcv[c], 100);
+    repeat (150) @(negedge clk);
+    taken = accept_cycles.size();
+    for (int i = 1; i < accept_cycles.size(); i++) begin
+      if (accept_cycles[i] - accept_cycles[i-1] > worst)
+        worst = accept_cycles[i] - accept_cycles[i-1];
+    end
+    $display("aside full: %0d taken with seg stalled, worst interval %0d", taken, worst);
+    if (taken != 16) fail($sformatf("aside full: %0d descriptors taken with seg stalled", taken));
+    if (worst > 6) fail($sformatf("aside full: %0d cycles between descriptors", worst));
+    if (rxd_ready) fail("aside full: rxd_ready high with the set-aside buffer full");
+    if (seg_at.exists(fills[0])) fail("aside full: event transferred with seg stalled");
+    hold_seg = 0;
+    settle("aside full");
+    for (int i = 0; i < 8; i++) begin
+      if (i > 0 && seg_at[fills[i]] <= seg_at[fills[i-1]]) fail("aside full: fills out of order");
+      if (i > 0 && wr_at[sessions[i]] <= seg_at[fills[i-1]]) fail("aside full: removals overlap");
+      if (seg_at[later[i]] <= seg_at[fills[i]]) fail("aside full: set-aside event before its fill");
+      close(sessions[i]);
+    end
+    close(c);
+    settle("aside full");
+  endtask
+
+  // Reset with two removals (one running, one queued), payload descriptors
+  // set aside and a free of a later descriptor waiting for an older one. In
+  // the first cycle after reset an OPEN and a descriptor arrive. No stale
+  // event, byte or free may appear, every slot is free, and a fill with a
+  // set-aside payload descriptor then runs as before.
+  task automatic test_reset_aside();
+    int a = 36;
+    int b = 37;
+    int o = 38;
+    for (int round = 0; round < 3; round++) begin
+      int           fill_b;
+      int           guard = 0;
+      tmb_rx_desc_t d;
+      while (m_slots.size() != 0) close(m_slots[0].session);
+      open(a, 32'h3600_0000);
+      open(b, 32'h3700_0000);
+      open(o, 32'h3800_0000);
+      store_above(a, 5, 100);
+      store_above(b, 2, 100);
+      hold_rxp = (round == 2);
+      push_desc(a, m_rcv[a], 100);
+      push_desc(b, m_rcv[b], 100);
+      fill_b = exp_next - 1;
+      push_desc(a, m_rcv[a], 40);
+      push_desc(o, m_rcv[o], 200);
+      push_desc(b, m_rcv[b], 30);
+      push_desc(o, m_rcv[o], 0, 8'h10);
+      wait_take(fill_b, "reset aside");
+      repeat (4 + 6 * round) @(negedge clk);
+      assert_reset();
+      hold_rxp = 0;
+      if (rxd_ready || seg_valid || rxp_tvalid) fail("reset aside: output valid in reset");
+      rst_n = 1'b1;
+      rx_ctl_valid = 1'b1;
+      rx_ctl = '{session: SESSION_W'(a), op: RXCTL_OPEN, rcv_nxt: 32'h0A00_0000};
+      d = make_desc(a, 32'h0A00_0000, 150, 8'h18);
+      m_rcv[a] = 32'h0A00_0000;
+      m_next_byte[a] = 32'h0A00_0000;
+      model(d);
+      drv_q.push_back(d);
+      rxd_valid = 1'b1;
+      rxd = d;
+      if (rxd_ready || seg_valid || rxp_tvalid) fail("reset aside: output valid in the first cycle");
+      @(negedge clk);
+      rx_ctl_valid = 1'b0;
+      while (drv_q.size() != 0 && guard < 20) begin
+        @(negedge clk);
+        guard++;
+      end
+      if (drv_q.size() != 0) fail("reset aside: descriptor after reset not taken");
+      quiesce();
+      if (m_next_byte[a] != 32'h0A00_0096) fail("reset aside: payload after reset not delivered");
+      open(b, 32'h0B00_0000);
+      for (int j = 1; j <= 8; j++) send(b, m_rcv[b] + 32'(j * 200), 100);
+      quiesce();
+      if (m_slots.size() != 8) fail("reset aside: slots not all free after reset");
+      close(b);
+      open(o, 32'h0C00_0000);
+      open(a, m_rcv[a]);
+      store_above(a, 2, 100);
+      push_desc(a, m_rcv[a], 100);
+      push_desc(o, m_rcv[o], 300);
+      push_desc(a, m_rcv[a], 60);
+      push_desc(o, m_rcv[o], 20);
+      settle("reset aside");
+      if (outstanding != 0) fail("reset aside: ingress words left unfreed");
+      close(a);
+      close(o);
+    end
+  endtask
+
   // Reset while a drain of four stored segments runs, with rxp stalled.
   // seg_valid must be low in reset and in the first cycle after it, and the
   // slots must all be free again.
@@ -1386,6 +1983,8 @@ module tb_tcp_rx;
     rand_rxp           = 0;
     rand_seg           = 0;
     hold_rxp           = 0;
+    hold_seg           = 0;
+    tick               = 0;
     errors             = 0;
     alloc_word         = 0;
     exp_count          = 0;
@@ -1423,9 +2022,15 @@ module tb_tcp_rx;
     test_drain_back_to_back();
     test_drain_control();
     test_drain_release();
+    test_aside_pass();
+    test_remove_queue();
+    test_aside_payload();
+    test_aside_control();
+    test_aside_full();
     test_reset();
     test_reset_drain();
     test_first_cycle();
+    test_reset_aside();
 
     if (errors == 0) begin
       $display(
