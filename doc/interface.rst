@@ -3987,10 +3987,12 @@ its event has been transferred is set aside, and so is a descriptor of a
 session that already has a descriptor set aside. It leaves the header
 stage in the cycle after it was taken, and the next descriptor can be taken
 in the cycle after that. Set-aside descriptors are taken again, oldest
-first and ahead of ``rxd``, in the first cycle from the second cycle after
-their session's event has been transferred in which the header stage holds
-no descriptor and no event waits to leave it. In the cycle before, a
-descriptor on ``rxd`` can still be taken. A descriptor taken again is judged
+first and ahead of ``rxd``, once their session's event has been
+transferred. The first is taken in the cycle of that transfer when the
+header stage holds no descriptor, no event waits to leave it and no
+descriptor is taken from ``rxd`` in that cycle, and otherwise in the first
+later cycle in which the header stage holds none and no event waits. A
+descriptor taken again is judged
 against the final R and counts as taken in the cycle it is taken again
 (sections 12.5.2 and 12.5.5). At most eight descriptors are set aside, and
 while eight are, ``rxd_ready`` is low. The ingress words of a set-aside
