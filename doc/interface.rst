@@ -4112,32 +4112,49 @@ bytes. F_j and d_j are F and d of segment j, and c_j is the number of stored
 segments that segment j removes when R advances (section 12.5.3). For a
 segment with c_j > 0, G_j is the cycle in which its removal starts, D_j the
 cycle of its last ``rx_mirror`` write and X_j the latest cycle of its
-transfer on ``seg``. p(j) is the last segment before j with c > 0, and q(j)
-the last segment before j of the same session with c > 0 (X is 0 when there
-is none). The bound E_j is defined by the lines below, where the term
-G_(j-1) + 5 counts only when c_(j-1) > 0.
+transfer on ``seg``. q(j) is the last segment before j of the same session
+with c > 0, and segment j can be set aside when q(j) exists (section
+12.5.3). M_j is the largest X_r over the segments r < j with c_r > 0, and
+X and M are 0 where there is none. W_j is the sum of 4 c_r + 5 over the
+segments r > j with c_r > 0 and F_r + 15 + d_r <= E_j. P_j bounds the write
+of a segment's own bytes when it is judged as first taken, and E_j bounds
+it in every case. The lines below define them in the order of j.
 
 .. code-block:: text
 
-   E_1 = F_1 + 15 + d_1
-   E_j = max(F_j + 15 + d_j, E_(j-1) + 7, G_(j-1) + 5, X_q(j) + 4,
-             X_p(j-1) + 7)
-   G_j = max(E_j + 1, X_p(j) + 1)                  when c_j > 0
-   D_j = G_j + 4 c_j,  X_j = D_j + 4               when c_j > 0
-   D_j = E_j                                       when c_j = 0
+   P_1  = F_1 + 15 + d_1
+   P'_j = max(F_j + 15 + d_j, P_(j-1) + 7)
+   P_j  = max(P'_j, E_i + 7 for every i < j that can be set aside
+                    and has X_q(i) + 4 < P'_j)
+   E_j  = P_j                                      when j can't be set aside
+   E'_j = max(P_j, X_q(j) + 4, X_q(j) + 11 when a segment k > j
+                    has F_k + 11 + d_k <= X_q(j))
+   E_j  = max(E'_j, E_h + 7 for every h < j that can be set aside
+                    and has X_q(h) + 4 < E'_j)      when j can be set aside
+   G_j  = max(E_j + 1, M_j + 1)                    when c_j > 0, j can't be set aside
+   G_j  = max(E_j + 1, M_j + 1) + W_j              when c_j > 0, j can be set aside
+   D_j  = G_j + 4 c_j,  X_j = D_j + 4              when c_j > 0
+   D_j  = E_j                                      when c_j = 0
 
 Each descriptor ahead of a segment costs at most 7 cycles. Six of them are
 the header stage of tmb_tcp_rx, and the seventh covers a ``seg`` transfer
 that tmb_tcp_state holds while an event of the same session is in its
-pipeline. A segment that removes stored segments leaves the header stage in
-its sixth cycle (G_j + 5 = E_j + 6) when no earlier removal is in progress,
-and otherwise once the earlier removal's event has been transferred. Each
-stored segment costs the removal 3 cycles, and 4 when its write meets the
-write of a later descriptor. The transfer of the removal's event waits for at
-most one event of another session and one cycle that tmb_tcp_state holds it,
-and a descriptor's event that meets it waits until it has gone. A
-descriptor of the same session waits until that transfer, holding every
-descriptor behind it, and then takes 4 cycles to its own write. A verifier that cannot tell whether a segment was
+pipeline. A descriptor that is set aside costs 2 of them. A segment that
+removes stored segments leaves the header stage in its sixth cycle, as any
+other, and its removal starts after the removals whose segments were
+written before it. Each stored segment costs the removal 3 cycles, and 4
+when its write meets the write of a later descriptor. The transfer of the
+removal's event waits for at most one event of another session and one
+cycle that tmb_tcp_state holds it. A set-aside descriptor is taken in the
+cycle of that transfer and writes its own bytes 4 cycles later, unless a
+descriptor taken by then is still in the header stage (X_q(j) + 11) or
+older set-aside descriptors are taken first. Set-aside descriptors that
+become ready before a descriptor on ``rxd`` is taken are taken before it
+(the terms E_i + 7). A set-aside segment that removes stored segments
+can find removals of later segments ahead of it (W_j). The rule holds
+while fewer than eight removals wait, which is always so unless a CLOSE or
+OPEN has stopped a waiting removal and its slots have been used again.
+A verifier that cannot tell whether a segment was
 dropped at ingress may number it too, because an extra segment only raises
 the bounds that follow. The effects of segment j come no later than the
 cycles listed below, where T_j is E_j + 1 when c_j = 0 and D_j + 2 when
