@@ -45,7 +45,7 @@ The sub-modules are listed below.
    * - tmb_rx_dispatch
      - Delay line, route and late-drop queues, raw and control streams
    * - tmb_rx_desc_queue
-     - Eight-entry shifting descriptor queue with flop outputs
+     - Eight-entry descriptor queue with flop outputs and a fill count
    * - tmb_rx_parse
      - Decision, TCP checksum fold, verdict, statistics
 
@@ -159,12 +159,22 @@ the frame's decision, the end record, the options and the TCP checksum. It
 pushes the descriptor, commits or rolls back the ingress words, pushes the
 late-drop flag that sets ``error`` on the last beat of a raw or control frame,
 and pulses at most one statistic. The descriptor queue holds eight
-descriptors in tmb_rx_desc_queue, a packed vector that shifts toward the
-head on a pop. ``rxd`` is the head entry and ``rxd_valid`` a flop of its own,
-so both ports leave flops. A FIFO with a read pointer would be synthesized as
-a memory whose read register sits on the address, with the entry mux between
-that flop and the port. At most 32 payload descriptors may wait for their words to be
-freed, which bounds the mover queue in tmb_tcp_rx.
+descriptors in tmb_rx_desc_queue, a head register and a ring of seven
+entries. ``rxd`` is the head register and ``rxd_valid`` a flop of its own, so
+both ports leave flops. A FIFO whose head is read from the array would be
+synthesized as a memory whose read register sits on the address, with the
+entry mux between that flop and the port. At most 32 payload descriptors may
+wait for their words to be freed, which bounds the mover queue in
+tmb_tcp_rx.
+
+A session segment is pushed only when the descriptors in the queue and those
+that tmb_tcp_rx has set aside number fewer than eight together. The queue
+gives its fill count (the ring count plus the head valid flop), and
+``rxd_aside`` gives the count of set-aside descriptors from a flop in
+tmb_tcp_rx. The verdict adds the two and compares the sum with 8, and a
+segment that finds no room is dropped with RX_INGRESS_DROP. A descriptor
+that tmb_tcp_rx holds in its header stage is in neither count.
+An assertion checks that the queue is never full when the sum leaves room.
 
 4 Timing
 ========
@@ -201,8 +211,10 @@ below. Wires are not yet counted in these figures.
      - Input to a 9-bit add
      - 457 ps after the input delay
 
-The unit has no path from an input to an output. The placed figures are in
-the timing document.
+``rxd_aside`` leaves a flop in tmb_tcp_rx and meets the queue's fill count
+in a 5-bit add and compare ahead of the push and the drop statistic. The
+figures above do not include this path. The unit has no path from an input
+to an output. The placed figures are in the timing document.
 The option walker stages are one packed register array, so synthesis keeps
 them as flops and infers no memory. As an unpacked array they were inferred
 as a 5,096-bit memory, which the flow refuses above 4,096 bits. The largest
@@ -229,8 +241,8 @@ The storage is listed below.
      - 16 x 76 bits
      - Flops
    * - Descriptor queue
-     - 8 x 206 bits
-     - tmb_fifo
+     - 8 x 205 bits
+     - Flops (tmb_rx_desc_queue)
    * - Option walker and end pipeline
      - 5 x about 480 bits
      - Flops
@@ -241,8 +253,10 @@ The storage is listed below.
 The unit testbench (dv/unit/rx_parse) builds frames with an independent
 builder and checksum, predicts every destination, descriptor, payload byte
 and statistic with its own model, and acts as tmb_tcp_rx on the ingress
-ports. It was run with ``scripts/run_unit_tests.sh build/unit rx_parse``
-and passes. It covers the cases listed below.
+ports. It holds ``rxd_aside`` at 0, so the drop for set-aside descriptors is
+not exercised there. It was run with
+``scripts/run_unit_tests.sh build/unit rx_parse`` and passes. It covers the
+cases listed below.
 
 .. list-table::
    :header-rows: 1

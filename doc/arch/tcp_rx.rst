@@ -9,27 +9,34 @@ tmb_tcp_rx owns the receive sequence space. A header stage judges every
 descriptor from tmb_rx_parse against rcv_nxt and the advertised window,
 updates rcv_nxt and the reorder slot table, and sends one segment event to
 tmb_tcp_state. When a segment's bytes reach stored segments of its session,
-the header stage hands the event to a drain sequencer, which removes the
-connected slots one at a time and advances rcv_nxt while the header stage
-goes on with the next descriptor. Both queue payload work for a separate
-mover, which copies bytes from the ingress buffer to ``rxp`` or into the
-reorder buffer and drains stored slots. Host backpressure on ``rxp`` stalls
-only the mover. The rules seen at the ports are in the receive path rules
-(section 4 and 5).
+its event goes to a drain sequencer, which removes the connected slots one at
+a time and advances rcv_nxt while the header stage goes on with the next
+descriptor. Removals that cannot start at once wait in a removal queue. A
+later descriptor of a session whose removal is running or waiting is set
+aside and taken again once the removal's event has left. The header stage
+and the sequencer queue payload work for a separate mover, which copies bytes
+from the ingress buffer to ``rxp`` or into the reorder buffer, drains stored
+slots and frees ingress words in descriptor order. Host backpressure on
+``rxp`` stalls only the mover. The rules seen at the ports are in the receive
+path rules (section 4 and 5).
 
 The dataflow is shown below.
 
 ::
 
-   rxd --> header stage H1..H4 --> event register --+--> seg
-   rx_ctl --> control register  |        | hand-off   |
-             |                  |        v            |
-             |                  |   drain sequencer --+ (held event)
-             |   rcv_nxt, fin_rcvd (64 x flops) --> rxm_wr (2 lanes), rxm_rd
-             |   slot table (8 x flops)
-             +--> mover queue (40) --> mover --> rxp skid --> rxp
-                                         |  ^
-                          ing_rd / ing_free   reorder RAM 512 x 256
+   rxd --+--> header stage H1..H4 --> event register ---------------------+--> seg
+         ^          |                       | hole fill                   |
+         |          v                       v                             |
+         +-- set-aside buffer (8)     removal queue (8) --> held event ---+
+                                                                |
+                                                         drain sequencer
+
+   rx_ctl --> control register --> rcv_nxt, fin_rcvd (64 x flops) --> rxm_wr (2 lanes), rxm_rd
+                                   slot table (8 x flops)
+
+   H4, drain Step --> mover queue (40) --> mover --> rxp skid --> rxp
+                                             |  ^
+                              ing_rd / ing_free   reorder RAM 512 x 256
 
 The sub-modules are listed below.
 
@@ -40,8 +47,11 @@ The sub-modules are listed below.
      - Function
    * - tmb_tcp_rx_hdr
      - Event issue, four-stage header pipeline, control register, slot
-       table, event and held event registers, write lane and command
-       arbitration, statistics
+       table, event and held event registers, removal queue, write lane and
+       command arbitration, statistics
+   * - tmb_tcp_rx_aside
+     - Set-aside buffer of eight descriptors, ready test against the bound
+       sessions, pick of the oldest ready entry
    * - tmb_tcp_rx_decide
      - Decision of H3 for a descriptor
    * - tmb_tcp_rx_drain
@@ -51,7 +61,7 @@ The sub-modules are listed below.
        addressed by registered session lines and the APB read port
    * - tmb_tcp_rx_mover
      - Command queue, ingress and reorder reads, byte packer, slot copies,
-       ingress frees
+       ingress frees in ordinal order
    * - tmb_tcp_rx
      - Connection of the header stage and the mover
 
@@ -62,17 +72,26 @@ The sub-modules are listed below.
 ----------
 
 The header stage handles one descriptor at a time in four registered
-stages. A descriptor takes six cycles from acceptance to the next
+stages. A descriptor takes six cycles from its acceptance to the next
 acceptance when its segment event leaves at once, and also when its event
-is handed to the drain sequencer.
+moves on to the held event register or the removal queue. A descriptor that
+is set aside in H1 takes two cycles.
 
-``rxd_ready`` is formed from flops only: the run flop set, no descriptor in
-the stages and the event register empty. A descriptor is therefore taken in
-the cycle after the previous segment event leaves or is handed off, never in
-the same cycle, which keeps ``rxd_valid`` and ``seg_ready`` away from the
-output. The run flop is reset low and set on the first edge after reset, so
-no descriptor is taken in reset and ``rst_n`` drives only the asynchronous
-inputs of the flops.
+A descriptor is taken from ``rxd`` or from the set-aside buffer (a
+re-issue), never from both in one cycle. ``rxd_ready`` is formed from flops
+only. It is high when the run flop is set, no descriptor is in the stages,
+the event register is empty, the set-aside buffer has a free entry and no
+set-aside descriptor was ready in the cycle before. A descriptor is
+therefore taken in the cycle after the previous segment event leaves or
+moves on, never in the same cycle, which keeps ``rxd_valid`` and
+``seg_ready`` away from the output. The run flop is reset low and set on the
+first edge after reset, so no descriptor is taken in reset and ``rst_n``
+drives only the asynchronous inputs of the flops.
+
+A descriptor with payload that is taken from ``rxd`` gets the value of a
+6-bit ordinal counter, which then counts up. The ordinal travels with the
+descriptor through the stages and the set-aside buffer into its mover
+command (section 3.1).
 
 The stages are listed below.
 
@@ -82,13 +101,14 @@ The stages are listed below.
    * - Stage
      - Work
    * - Issue
-     - Take a descriptor (``rxd_ready``), register the decoded session lines
-       of its session, and mark it held when the drain sequencer runs for
-       its session
+     - Take a descriptor from ``rxd`` or the set-aside buffer, register the
+       decoded session lines of its session, and give a descriptor with
+       payload from ``rxd`` its ordinal
    * - H1
      - rcv_nxt and fin_rcvd from read port 0, state from ``sess_state``,
-       form the window, subtract seq - rcv_nxt. A held descriptor stays in
-       H1 until the drain event of its session has been transferred
+       form the window, subtract seq - rcv_nxt. Compare the session with the
+       bound sessions and the set-aside descriptors, and set the descriptor
+       aside on a match (section 2.3)
    * - H2
      - Segment length, acceptability compares, front trim, new bytes, room
        to the right edge, distance of every slot start and end from rcv_nxt
@@ -99,19 +119,27 @@ The stages are listed below.
      - Write rcv_nxt, fin_rcvd and the slot table, push the mover command,
        load the event register, pulse statistics
 
-2.2 Drain sequencer
--------------------
+2.2 Drain sequencer and removal queue
+-------------------------------------
 
 When H3 finds that a stored slot of the session starts at or below the new
 rcv_nxt (a hole fill), H4 writes the segment's own advance as usual and
 loads the event register with the event marked for a drain, together with
 the new rcv_nxt. A killed event is never marked, so it is presented from the
-event register like any other. In the next cycle, when the sequencer is free, the event
-moves to the held event register and the sequencer starts on its session
-(the hand-off). The event register is then empty, and the next descriptor is
-taken in the cycle after. When the sequencer is still busy with an earlier
-drain, the event waits in the event register, which also stops the header
-stage, and the hand-off follows once the held event register is empty.
+event register like any other. In the next cycle the marked event moves on.
+When the held event register and the removal queue are empty, it moves to
+the held event register and the sequencer starts on its session (the
+hand-off). Otherwise it is written at the tail of the removal queue with its
+rcv_nxt. The event register is empty in the following cycle in both cases,
+and the next descriptor is taken then. Only a full removal queue keeps the
+event in the event register, and the header stage then takes no descriptor
+until the event has moved on.
+
+The removal queue is a ring of eight entries with head and tail pointers.
+In the cycle after the held event has been transferred on ``seg``, the held
+event register is empty, the head entry moves into it and the sequencer
+starts on its session with the entry's rcv_nxt. Removals therefore run one
+at a time, in the order of their segments' H4 writes.
 
 The sequencer (tmb_tcp_rx_drain) keeps the session and its own copy R of
 rcv_nxt and runs one step per connected slot in three registered cycles,
@@ -138,54 +166,84 @@ with the logic depth of H2 to H4:
 
 The Step cycle waits one cycle when it meets a descriptor in H4, because
 both need lane 0 and the mover queue. H4 comes at most once in six cycles,
-so a step takes three or four cycles. For a hand-off in cycle h, slot i of c
-has its write in cycle h + 3i at the earliest and h + 4i at the latest, and
-the held event is presented from the cycle after the last step. An
-assertion checks that no slot of the session starts at or below R when the
-drain stops. Reset clears the sequencer state, both event registers and the
-lock.
+so a step takes three or four cycles. For a start in cycle h, from the event
+register or from the queue, slot i of c has its write in cycle h + 3i at the
+earliest and h + 4i at the latest, and the held event is presented from the
+cycle after the last step. An assertion checks that no slot of the session
+starts at or below R when the drain stops. Reset clears the sequencer state,
+both event registers, the removal queue and the lock.
 
-A segment that takes the FIN never hands off, because every stored byte
+A segment that takes the FIN never starts a drain, because every stored byte
 lies above the FIN. Its H4 write-back clears the valid bits of all the
 session's slots (those that H2 found to be the session's own), in the cycle
 of its lane 0 write. An assertion in tmb_tcp_rx_hdr checks that fin_rcvd
 of the session stays clear while a drain runs.
 
-2.3 Descriptors of the draining session
----------------------------------------
+2.3 Set-aside descriptors
+-------------------------
 
-A descriptor of the session that the sequencer works for must be judged
+A session is bound while its hole-fill event is in the held event register
+or in the removal queue. A descriptor of a bound session must be judged
 against the final rcv_nxt and the slots that are left, and its event must
-follow the held event. It is marked held in its issue cycle (its session
-compared with the held event's session while the held event register is
-full) and stays in H1 until that register is empty, which is after the last
-step and the transfer of the held event. H1 reads the table again in every
-cycle, so the cycle it leaves sees the last lane 0 write, and sess_state is
-sampled in that cycle too. The header stage takes no other descriptor
-meanwhile, which is head-of-line blocking of the descriptor queue behind the
-drain of one session. A descriptor of any other session passes H1 to H4
-beside the drain, and its slot compares involve only its own session's
-slots, which the sequencer does not touch. No descriptor of the draining
-session is ever in H2 to H4 while the sequencer runs, because the hand-off
-happens with the stages empty. An assertion checks this.
+follow the hole fill's event. In H1 its session is compared with the
+sessions of the held event register and of the eight removal queue entries,
+where they are valid, and with the sessions of the set-aside descriptors. On
+a match the descriptor is written into the set-aside buffer
+(tmb_tcp_rx_aside) with its ordinal instead of going on to H2, and the
+stages are empty from the next cycle. A descriptor of a session that already
+has a descriptor set aside is set aside too, also when its session is no
+longer bound, so the descriptors of one session stay in order. A descriptor
+of any other session passes H1 to H4 beside the drain, and its slot compares
+involve only its own session's slots, which the sequencer does not touch.
+
+The buffer holds eight descriptors packed from entry 0, oldest first. A
+descriptor that is set aside is written into the first free entry, and a
+re-issue closes its gap by moving the younger entries down by one. An entry
+is ready when its session is not bound. The lowest ready entry is picked,
+which is the oldest descriptor of its session and the oldest ready one in
+the buffer. The ready flag of the buffer is registered. A re-issue takes
+place in a cycle in which the stages and the event register are empty, an
+entry was ready in the cycle before and one is still ready, and it goes
+ahead of ``rxd`` because the registered flag holds ``rxd_ready`` low. The
+held event register is empty from the cycle after the transfer of its
+event, so the first re-issue can come in the second cycle after the
+transfer. A descriptor on ``rxd`` can still be taken in the cycle before,
+and the re-issue then follows that descriptor. While all eight entries are
+used, ``rxd_ready`` is low. The number of set-aside descriptors leaves on
+``rxd_aside`` from a 4-bit counter, and tmb_rx_parse counts it against its
+descriptor queue (tmb_rx_parse microarchitecture section 3.2). Reset clears
+the buffer.
+
+A re-issued descriptor carries a flag into H1 and goes on to H2 without the
+test. Its session can't have become bound since the re-issue, because a
+session becomes bound only through the event register, which stays empty
+while the descriptor is in the stages, and a session in the removal queue
+was bound already. H1 reads the table in the cycle after the re-issue, so
+the descriptor sees the final rcv_nxt and the ``sess_state`` of that cycle.
+The next set-aside descriptor of its session follows it, unless its event is
+a hole fill, which binds the session again. No descriptor of a bound session
+is ever in H2 to H4. Assertions check this in H2 and check that the session
+of a re-issued descriptor is not bound in H1. The ingress words of a
+set-aside descriptor stay in use until its mover command completes.
 
 2.4 Segment events
 ------------------
 
 ``seg`` has two sources, the event register (loaded in H4) and the held
-event register (loaded at the hand-off, presented once its drain has
-stopped). The event register is chosen when it holds an event that is not
-waiting for its hand-off, so a segment of another session is never delayed
-by a drain, except that a held event already presented and stalled by
-``seg_ready`` stays on the output until it is taken. The select is formed
-from the lock flop and the event register's valid flops, so ``seg`` and
-``seg_valid`` are a 2:1 select after flops. The event register holds an
-event for one cycle when it is taken at once, and the next one comes at
-least six cycles later, so a held event waits at most for one event ahead of
-it. Events of one session leave in descriptor order. A held event can be
-passed by events of other sessions, and it leaves before any event of its
-own session taken after it, because such a descriptor waits in H1 until the
-held event has been transferred.
+event register (loaded at the hand-off or from the removal queue, and
+presented once its drain has stopped). The event register is chosen when it
+holds an event that is not waiting to move on, so a segment of another
+session is never delayed by a drain, except that a held event already
+presented and stalled by ``seg_ready`` stays on the output until it is
+taken. The select is formed from the lock flop and the event register's
+valid flops, so ``seg`` and ``seg_valid`` are a 2:1 select after flops. The
+event register holds an event for one cycle when it is taken at once, and
+the next one comes at least six cycles later, so a held event waits at most
+for one event ahead of it. Events of one session leave in descriptor order.
+A held event can be passed by events of other sessions, and so can the event
+of a descriptor set aside behind it. A held event leaves before any event of
+its own session taken after it, because such a descriptor is set aside until
+the held event has been transferred.
 
 2.5 Slot table
 --------------
@@ -220,13 +278,18 @@ A change for the session of the drain sequencer stops it in the apply
 cycle. A Step in that cycle is suppressed, so the drain ends after the slot
 whose step came before, whose DRAIN is queued and completes, and R in the
 table is the end of that slot, which a CLOSE keeps on lane 1. The held event
-is then presented. A held descriptor of that session is not marked killed
-in a cycle in which it is held, because it reads the table again after the
-change, so it is judged against the new state. A held descriptor leaves H1
-in the cycle after the transfer of the held event, so it counts as taken in
-the cycle of that transfer, and the kill rule above applies from there. A change for the session of an event
-that waits in the event register for its hand-off cancels the hand-off, and
-the event is presented from the event register.
+is then presented. A change for the session of a removal queue entry sets
+the entry's stop bit in the apply cycle, and a head entry that moves to the
+held event register in the apply cycle of a change for its session is
+treated alike. Such an entry starts no drain, and its event is presented
+from the held event register in the cycle after the move. A change for the
+session of an event that waits in the event register to move on cancels the
+move, and the event is presented from the event register.
+
+A descriptor that is set aside in the apply cycle is not marked killed. A
+set-aside descriptor reads the table again when it is re-issued, after the
+change, so it is judged against the new state. It counts as taken in the
+cycle of its re-issue, and the kill rule above applies from there.
 
 2.7 Sequence space write-back and read ports
 --------------------------------------------
@@ -261,9 +324,9 @@ active. Lane 1 is applied after lane 0, which is the priority the control
 change has in the unit. The two never name one session in a cycle, because
 a control change kills the write-back of H4 and the Step of its session.
 The H1 values carried to H4 can't be stale, since only one descriptor is in
-the pipeline, the sequencer writes only the session that no descriptor in H2
-to H4 holds, and a control change for its session kills it. Assertions check
-these.
+the pipeline, the sequencer writes only a bound session, whose descriptors
+are set aside in H1 while it is bound, and a control change for its session
+kills it. Assertions check these.
 
 The table (tmb_tcp_rx_table) has three read ports, listed below.
 
@@ -275,8 +338,8 @@ The table (tmb_tcp_rx_table) has three read ports, listed below.
      - Read
      - Use
    * - 0
-     - Session lines of the event, registered in the issue cycle from
-       ``rxd.session``
+     - Session lines of the descriptor, registered in the issue cycle from
+       the session of ``rxd`` or of the set-aside entry taken
      - In H1, combinational
      - rcv_nxt and fin_rcvd in H1
    * - 1
@@ -339,15 +402,26 @@ listed below.
 
 Commands are pushed by H4 and by the sequencer's Step, which never push in
 one cycle. Every descriptor with payload produces exactly one DELIVER, COPY
-or FREE in H4, so ingress words are freed in descriptor order. A session's
-bytes reach ``rxp`` in sequence order because the DELIVER of a hole fill is
-pushed in its H4, before the hand-off, the DRAINs of its slots follow in the
-order of the steps, and the next descriptor of the session waits in H1 until
-the last Step. Commands of other sessions can lie between them, and each run
-ends with its own ``tlast``. tmb_rx_parse lets at most 32 descriptors with
-payload wait, and each slot has at most one drain queued, so the 40-entry
-queue never fills and neither the header stage nor the sequencer waits for
-the mover. An assertion checks this.
+or FREE in H4, and the command carries the descriptor's ordinal. A set-aside
+descriptor pushes its command after those of descriptors taken after it, so
+completions can come out of descriptor order. The mover frees ingress words
+in ordinal order, which is descriptor order. A completion whose ordinal is
+the next to be freed loads ``ing_free_valid`` and ``ing_free_words`` in its
+completion cycle. Any other completion parks its word count in a 64-entry
+table indexed by its ordinal, and a parked count leaves once its ordinal is
+the next, one per cycle. At most 34 descriptors with payload wait to be
+freed (interface section 12.3.3), so a 6-bit ordinal never meets an older
+one of the same value.
+
+A session's bytes reach ``rxp`` in sequence order because the DELIVER of a
+hole fill is pushed in its H4, before its drain starts, the DRAINs of its
+slots follow in the order of the steps, and a later descriptor of the
+session is set aside until the held event has been transferred, which is
+after the last Step. Commands of other sessions can lie between them, and
+each run ends with its own ``tlast``. tmb_rx_parse lets at most 32
+descriptors with payload wait, and each slot has at most one drain queued,
+so the 40-entry queue never fills and neither the header stage nor the
+sequencer waits for the mover. An assertion checks this.
 
 3.2 Reads and packing
 ---------------------
@@ -366,23 +440,39 @@ A command costs about three cycles of start-up.
 ========
 
 No path runs from an input port to an output port. Every output of the
-header stage (``rxd_ready``, ``seg``, ``rxm_wr``, ``rxm_rd``) is driven from
-flops, through at most a 6-bit compare for the kill of lane 0, a 2:1 select
-of lane 0 between H4 and the Step, the AND-OR of read port 1 and a 2:1
-select for the rcv_nxt of lane 1, a 2:1 select of ``seg`` by two flops, and
-an OR of the eight group registers for ``rxm_rd``. The input paths end in
-the session line flops, the hold flag, the group registers of the APB read
-port, the control register and the H1 registers. The H1 registers load in
-every idle cycle, so ``rxd_valid`` enables only the stage flops. The H2
-registers load when H1 is not held, which is a gate of three flops. H1 holds
-the AND-OR of read port 0 and a 32-bit subtract. H2 holds sixteen parallel
-32-bit subtracts of the slot bounds and the window compares. H3 holds 12-bit
-compares and an 8-way priority select. The sequencer repeats the same split:
-sixteen subtracts in Compare, the sign tests, the 8-way select and the 32-bit
-compares of the further slot in Select, and only registered values in Step.
-The packer is a 32:1 byte mux after registered offsets. The
-figures of ``make synth-unit UNIT=tmb_tcp_rx`` and of its layout are in
-``doc/timing.rst`` sections 7.2 and 7.5.
+header stage (``rxd_ready``, ``rxd_aside``, ``seg``, ``rxm_wr``, ``rxm_rd``)
+is driven from flops, through at most a 6-bit compare for the kill of lane
+0, a 2:1 select of lane 0 between H4 and the Step, the AND-OR of read port 1
+and a 2:1 select for the rcv_nxt of lane 1, a 2:1 select of ``seg`` by two
+flops, and an OR of the eight group registers for ``rxm_rd``. ``rxd_ready``
+is a gate of five flops and ``rxd_aside`` is a counter flop. The input paths
+end in the session line flops, the group registers of the APB read port, the
+control register and the H1 registers. The H1 registers and session lines
+load in every idle cycle through a 2:1 select between ``rxd`` and the picked
+set-aside entry, driven by the registered ready flag, so ``rxd_valid``
+enables only the stage flops.
+
+The ready test of the set-aside buffer compares the sessions of its eight
+entries with those of the held event register and the eight removal queue
+entries (72 6-bit compares), picks the lowest ready entry and selects it
+with an 8:1 mux ahead of that 2:1 select, all from flops. The H2 registers
+load when H1 does not set its descriptor aside, which is an OR of seventeen
+6-bit compares of the H1 session (held event, queue entries and set-aside
+entries) gated by two flops. The head of the
+removal queue reaches the start of the sequencer through an 8:1 select of
+its session and rcv_nxt. H1 holds the AND-OR of read port 0 and a 32-bit
+subtract. H2 holds sixteen parallel 32-bit subtracts of the slot bounds and
+the window compares. H3 holds 12-bit compares and an 8-way priority select.
+The sequencer repeats the same split: sixteen subtracts in Compare, the sign
+tests, the 8-way select and the 32-bit compares of the further slot in
+Select, and only registered values in Step. The packer is a 32:1 byte mux
+after registered offsets. The ingress frees take a 6-bit compare of the
+completing ordinal with the next one and a 64:1 select of the parked word
+counts into the ``ing_free`` flops.
+
+The figures of ``make synth-unit UNIT=tmb_tcp_rx`` and of its layout in
+``doc/timing.rst`` sections 7.2 and 7.5 do not include the set-aside buffer,
+the removal queue and the ordered ingress frees.
 
 5 Memories and storage
 ======================
@@ -413,12 +503,25 @@ The storage is listed below.
    * - Event and held event registers
      - 2 x 196 bits, and 32 bits of rcv_nxt for the hand-off
      - Flops
+   * - Removal queue
+     - 8 x 228 bits (event and rcv_nxt), 8 valid and 8 stop bits, two
+       3-bit pointers
+     - Flops
+   * - Set-aside buffer
+     - 8 x 211 bits (descriptor and ordinal), 8 valid bits, 4-bit count
+     - Flops (tmb_tcp_rx_aside)
+   * - Ordinals
+     - 6-bit counter, and 4 x 6 bits in H1 to H4
+     - Flops
    * - Drain sequencer
      - 16 x 32 bits of distances, session, R and one decided step
      - Flops (tmb_tcp_rx_drain)
    * - Mover queue
-     - 40 x 45 bits
+     - 40 x 51 bits
      - tmb_fifo
+   * - Parked ingress frees
+     - 64 x 9 bits of word counts, 64 parked bits, 6-bit next ordinal
+     - Flops (tmb_tcp_rx_mover)
    * - Word buffer and packer
      - 3 x 256 bits
      - Flops
@@ -447,8 +550,11 @@ that copy. On every cycle it reads a random session through the read port and
 compares the result with the copy of the cycle before. Segment events are expected per session, and an event may pass
 only events whose segment removes stored segments. It was run with
 ``scripts/run_unit_tests.sh build/unit tcp_rx``, which also runs the seeds
-listed in ``dv/unit/tcp_rx/seeds`` (2 and 3), and passes. It covers the
-cases listed below.
+listed in ``dv/unit/tcp_rx/seeds`` (2 and 3). It fails on all three seeds
+with one error in the first round of the drain beside case, where an event
+of another session passes the event of a descriptor that was set aside
+behind the hole fill. Interface section 12.5.2 allows this, and the bench's
+rule does not. Every other case passes. The cases are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -494,7 +600,7 @@ cases listed below.
        before to 6 cycles after the acceptance of a descriptor of the
        session. The event (with ``fin_take``), rcv_nxt with the event,
        rcv_nxt and fin_rcvd after it, the delivered bytes and
-       RX_OUT_OF_ORDER are checked against the rule of section 2.4 for each
+       RX_OUT_OF_ORDER are checked against the rule of section 2.6 for each
        offset
    * - header rate
      - ``rxp`` held low while 32 payload and 32 header-only descriptors pass,
