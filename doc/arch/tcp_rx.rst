@@ -80,8 +80,8 @@ is set aside in H1 takes two cycles.
 A descriptor is taken from ``rxd`` or from the set-aside buffer (a
 re-issue), never from both in one cycle. ``rxd_ready`` is formed from flops
 only. It is high when the run flop is set, no descriptor is in the stages,
-the event register is empty, the set-aside buffer has a free entry and no
-set-aside descriptor was ready in the cycle before. A descriptor is
+the event register is empty, the set-aside buffer has a free entry and the
+registered ready flag of the buffer is low (section 2.3). A descriptor is
 therefore taken in the cycle after the previous segment event leaves or
 moves on, never in the same cycle, which keeps ``rxd_valid`` and
 ``seg_ready`` away from the output. The run flop is reset low and set on the
@@ -201,15 +201,19 @@ descriptor that is set aside is written into the first free entry, and a
 re-issue closes its gap by moving the younger entries down by one. An entry
 is ready when its session is not bound. The lowest ready entry is picked,
 which is the oldest descriptor of its session and the oldest ready one in
-the buffer. The ready flag of the buffer is registered. A re-issue takes
-place in a cycle in which the stages and the event register are empty, an
-entry was ready in the cycle before and one is still ready, and it goes
-ahead of ``rxd`` because the registered flag holds ``rxd_ready`` low. The
-held event register is empty from the cycle after the transfer of its
-event, so the first re-issue can come in the second cycle after the
-transfer. A descriptor on ``rxd`` can still be taken in the cycle before,
-and the re-issue then follows that descriptor. While all eight entries are
-used, ``rxd_ready`` is low. The number of set-aside descriptors leaves on
+the buffer. A second test leaves the held event's session out and finds the
+entries that will be ready once the held event has left. The ready flag is
+registered from the first test, and in a cycle in which the held event is
+transferred from the second, so it is high from the cycle after the
+transfer. While the flag is high, ``rxd_ready`` is low, and a re-issue
+takes place when the stages and the event register are empty and an entry
+is still ready. In the cycle of the transfer itself a re-issue of an entry
+of the second test takes place when the stages and the event register are
+empty and no descriptor is taken from ``rxd``, because ``rxd_ready`` can't
+see the transfer. The re-issued descriptor then writes its own bytes four
+cycles after the transfer. The buffer removes a taken entry in the next
+cycle, so the take, which can follow ``seg_ready``, reaches only two of its
+flops. While all eight entries are used, ``rxd_ready`` is low. The number of set-aside descriptors leaves on
 ``rxd_aside`` from a 4-bit counter, and tmb_rx_parse counts it against its
 descriptor queue (tmb_rx_parse microarchitecture section 3.2). Reset clears
 the buffer.
@@ -218,8 +222,10 @@ A re-issued descriptor carries a flag into H1 and goes on to H2 without the
 test. Its session can't have become bound since the re-issue, because a
 session becomes bound only through the event register, which stays empty
 while the descriptor is in the stages, and a session in the removal queue
-was bound already. H1 reads the table in the cycle after the re-issue, so
-the descriptor sees the final rcv_nxt and the ``sess_state`` of that cycle.
+was bound already. The session state is sampled from ``sess_state`` in the
+cycle of the take, from ``rxd`` and from the buffer alike, and H1 reads the
+table in the cycle after it, so a re-issued descriptor sees the final
+rcv_nxt.
 The next set-aside descriptor of its session follows it, unless its event is
 a hole fill, which binds the session again. No descriptor of a bound session
 is ever in H2 to H4. Assertions check this in H2 and check that the session
@@ -449,8 +455,12 @@ is a gate of five flops and ``rxd_aside`` is a counter flop. The input paths
 end in the session line flops, the group registers of the APB read port, the
 control register and the H1 registers. The H1 registers and session lines
 load in every idle cycle through a 2:1 select between ``rxd`` and the picked
-set-aside entry, driven by the registered ready flag, so ``rxd_valid``
-enables only the stage flops.
+set-aside entry, selected by the take from ``rxd``, and the session state
+through a 64:1 select by the session so chosen. ``rxd_valid`` therefore
+drives that select and the stage flops, and ``seg_ready`` reaches the stage
+flops and the two removal flops of the set-aside buffer through a take in
+the cycle of a held event's transfer. Both come from flops in the
+neighbouring units.
 
 The ready test of the set-aside buffer compares the sessions of its eight
 entries with those of the held event register and the eight removal queue
