@@ -1135,3 +1135,97 @@ Nothing was simulated in the review. The findings are listed below.
      - Low
      - All three are reset in the RTL, which the plan now states.
      - tb_tcp_rx reset drain (reset 4, 8 and 12 cycles into a drain)
+
+10 Review of the set-aside buffer and removal queue of tmb_tcp_rx
+=================================================================
+
+The header stage of tmb_tcp_rx was changed so that a descriptor of a
+session whose removal runs or waits is set aside and descriptors of other
+sessions pass it, and so that a second hole fill's removal waits in a queue
+instead of the event register (tmb_tcp_rx microarchitecture sections 2.2
+and 2.3, interface sections 12.5.3 to 12.6). A reviewer who had not seen
+the RTL read the plan, the requirements and interface sections 10.4.2,
+10.4.4 and 12.3 to 12.7, and worked cases through it with the stage timing
+of the specification. Nothing was simulated in the review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - RS-1
+     - Session A has two descriptors set aside. The first is taken again,
+       finds the second in the buffer and is set aside behind it, and the
+       two swap for ever with ``rxd_ready`` low.
+     - High
+     - A descriptor taken from the buffer carries a flag into H1 and goes on
+       to H2 without the test. Assertion a_reissue_free checks that its
+       session is not bound.
+     - tb_tcp_rx aside pass and aside payload, the tcp_rx slot proof
+   * - RS-2
+     - A fill of A connects three stored segments, a descriptor of A is set
+       aside, and a descriptor of B is taken in the cycle of A's event
+       transfer. The set-aside descriptor writes 6 or 7 cycles after the
+       bound X_q(j) + 4 of interface section 12.6.
+     - Medium
+     - A set-aside descriptor is taken in the cycle of its session's event
+       transfer when no descriptor is taken from ``rxd`` then, and writes
+       4 cycles later as before. The rule of section 12.6 was restated with
+       the term X_q(j) + 11 for a descriptor still in the header stage and
+       terms for set-aside descriptors taken ahead of others, and
+       tmb_rx_parse counts set-aside descriptors against its queue of eight.
+     - rx_effect_load, rx_effect_load_drains
+   * - RS-3
+     - Sections 12.5.2 to 12.5.5 still said that only a removal's event is
+       passed and that a descriptor of the draining session waits in H1, and
+       the cycle in which a set-aside descriptor is taken again was not
+       given in terms of the ports, so a CLOSE near it had no defined
+       outcome.
+     - Medium
+     - The sections were rewritten, and section 12.5.3 gives the cycle from
+       the event transfer and the take from ``rxd``.
+     - tb_tcp_rx aside control (CLOSE and OPEN around the take)
+   * - RS-4
+     - A fill of A connects seven stored segments and three descriptors of A
+       are set aside. The third duplicate ACK of B arrives as A's event
+       leaves, and waits for the three, which are taken first because they
+       are older (about 45 cycles to B's fast retransmission).
+     - Medium
+     - None. Taking ``rxd`` ahead of older set-aside descriptors would let
+       their bounds grow with the load behind them. Listed in the known
+       issues.
+     - Not tested
+   * - RS-5
+     - A set-aside descriptor with payload is discarded after a CLOSE. If its
+       ordinal never completed, no later free would leave.
+     - High
+     - Every descriptor with payload pushes exactly one DELIVER, COPY or
+       FREE with its ordinal, discards included, and the mover frees in
+       ordinal order (assertions a_free_next, a_free_once).
+     - tb_tcp_rx aside payload and aside control, rx_setaside_payload,
+       rx_setaside_close
+   * - RS-6
+     - The plan did not say what reset does to the set-aside buffer, the
+       removal queue, the ordinals and the table of parked frees.
+     - Low
+     - Reset clears all of them, and interface section 12.7 lists the
+       set-aside descriptors and waiting removals.
+     - tb_tcp_rx reset aside
+   * - RS-7
+     - A ninth descriptor taken while the eighth is being set aside would
+       have nowhere to go.
+     - Low
+     - ``rxd_ready`` is low while a descriptor is in the header stage, so the
+       count of the buffer includes the entry being written when the next
+       descriptor can be taken. Assertion a_put_room.
+     - tb_tcp_rx aside full
+   * - RS-8
+     - The plan gave 34 payload descriptors waiting to be freed as the limit
+       of interface section 12.3.3, which gives 32 at the check.
+     - Low
+     - Corrected in the plan. Both are below the 64 ordinals.
+     - None needed
