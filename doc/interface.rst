@@ -4124,13 +4124,15 @@ it in every case. The lines below define them in the order of j.
 
    P_1  = F_1 + 15 + d_1
    P'_j = max(F_j + 15 + d_j, P_(j-1) + 7)
-   P_j  = max(P'_j, E_i + 7 for every i < j that can be set aside
-                    and has X_q(i) + 4 < P'_j)
+   L_i  = max(F_q(i) + 17 + d_q(i) + 3 c_q(i), F_i + 13 + d_i) + 4
+   P"_j = max(P'_j, E_i + 7 for every i < j that can be set aside
+                    and has L_i < P"_j)
+   P_j  = P"_j + 1 when M_j + 7 > P"_j, else P"_j
    E_j  = P_j                                      when j can't be set aside
    E'_j = max(P_j, X_q(j) + 4, X_q(j) + 11 when a segment k > j
                     has F_k + 11 + d_k <= X_q(j))
    E_j  = max(E'_j, E_h + 7 for every h < j that can be set aside
-                    and has X_q(h) + 4 < E'_j)      when j can be set aside
+                    and has L_h < E_j)              when j can be set aside
    G_j  = max(E_j + 1, M_j + 1)                    when c_j > 0, j can't be set aside
    G_j  = max(E_j + 1, M_j + 1) + W_j              when c_j > 0, j can be set aside
    D_j  = G_j + 4 c_j,  X_j = D_j + 4              when c_j > 0
@@ -4150,7 +4152,10 @@ cycle of that transfer and writes its own bytes 4 cycles later, unless a
 descriptor taken by then is still in the header stage (X_q(j) + 11) or
 older set-aside descriptors are taken first. Set-aside descriptors that
 become ready before a descriptor on ``rxd`` is taken are taken before it
-(the terms E_i + 7). A set-aside segment that removes stored segments
+(the terms E_i + 7). L_i is the earliest write of a set-aside descriptor's
+own bytes, and P"_j and E_j are the smallest values that meet their lines.
+A held event that was offered and stalled goes ahead of the event register
+once, which adds one cycle behind a removal's transfer (M_j + 7). A set-aside segment that removes stored segments
 can find removals of later segments ahead of it (W_j). The rule holds
 while fewer than eight removals wait, which is always so unless a CLOSE or
 OPEN has stopped a waiting removal and its slots have been used again.
@@ -4184,17 +4189,16 @@ c_j > 0.
      - T_j + 15
 
 A segment that is given a descriptor is checked against the queue in cycle
-F + 10 + d and finds at most seven descriptors there, one in the header stage
-of tmb_tcp_rx and one removal in the drain sequencer, while at most eight
-stored segments are valid at a time. With the rule above applied to these
-descriptors, under any load the effects come no later than F + 130 + d for
-the ``rx_mirror`` write of the segment's own bytes, F + 133 + d for the write
-of its final R, F + 135 + d for its transfer on ``seg`` and F + 142 + d for
-its entry into the TCB pipeline. The worst case for the last three is a
-removal of seven stored segments handed off two cycles before the check, a
-descriptor of that session held behind it in the header stage, seven queued
-descriptors that each store a segment, and a segment that then connects
-eight stored segments.
+F + 10 + d. It then finds at most seven descriptors in the queue and set
+aside together and one in the header stage of tmb_tcp_rx, while removals
+wait in the held register and the removal queue and at most eight stored
+segments are valid. The rule above is the bound under any load. No total
+independent of the arrival pattern is given, because a set-aside segment
+that removes stored segments can wait for the removals of later segments
+(W_j), and the rule then exceeds F + 130 + d for the ``rx_mirror`` write of
+the segment's own bytes, F + 133 + d for the write of its final R, F + 135
++ d for its transfer on ``seg`` and F + 142 + d for its entry into the TCB
+pipeline.
 
 These bounds and totals are derived from the design. ``make test``
 measures the figures of the first table (tcp_rx_latency), checks the order
