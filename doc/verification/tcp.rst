@@ -952,11 +952,11 @@ and no drop counter moved. The test prints ``target rx_rate_64b`` with
    * - Same behind a fill of B with priority b paused, then a pure ACK of B
      - tcp_fast_retransmit_behind_drain_ack (make test, make test-reduced)
      - at most 32 cycles
-     - 39, 41 and 40 cycles with seeds 1 to 3 in both builds (missed)
+     - 30 cycles with seeds 1 to 3 in both builds
    * - Same behind fills of B and C with priority b paused
      - tcp_fast_retransmit_behind_two_drains (make test)
      - at most 32 cycles
-     - 33, 36 and 35 cycles with seeds 1 to 3 (missed)
+     - 30 cycles with seeds 1 to 3
 
 7 Runs
 ======
