@@ -178,24 +178,31 @@ weakness of the design is listed below, with its reason or effect.
    * - Missed target
      - Fast retransmit behind a hole fill of another session
      - tmb_tcp_rx removes stored segments in a drain sequencer beside its
-       header stage, so a duplicate ACK of another session no longer waits
-       for a drain. tcp_fast_retransmit_rx_load (``make test``) measures 30
+       header stage, sets a later descriptor of the removing session aside
+       and queues a second removal, so a duplicate ACK of another session
+       no longer waits for a removal. tcp_fast_retransmit_rx_load,
+       tcp_fast_retransmit_behind_drain_ack and
+       tcp_fast_retransmit_behind_two_drains (``make test``) measure 30
        cycles from the third duplicate ACK to the /S/ of its fast
-       retransmission on seeds 1 to 3, behind a fill that connects seven
-       stored segments (64 before the sequencer). tcp_fast_retransmit_drain
-       (``make test``, listed as a known failure) puts fills of other
-       sessions 9 to 26 cycles ahead of the third duplicate ACK, with gaps
-       of 5 lanes and ``rxp`` held low, and measures 34, 37, 30 and 30
-       cycles when the fill connects 1, 2, 4 and 8 stored segments, and 30
-       or 34 and 30 cycles behind two fills that connect 4 + 4 and 1 + 7
-       (seeds 1 and 2), against 32. The misses come from the immediate ACK
-       that a fill with one or two stored segments requests: it is offered
-       before the retransmission and takes the idle transmit port first,
-       and the scheduler does not preempt a started frame. A descriptor of
-       the draining session taken ahead of the duplicate ACK also holds it
-       behind the drain (about 42 cycles with seven stored segments, worked
-       through the design and not tested). This is the second attempt. The
-       first, before the sequencer, measured 64 cycles.
+       retransmission on seeds 1 to 3. tcp_fast_retransmit_drain (``make
+       test``, listed as a known failure) puts fills of other sessions 9 to
+       26 cycles ahead of the third duplicate ACK, with gaps of 5 lanes and
+       ``rxp`` held low, and measures 34, 37, 30 and 30 cycles when the fill
+       connects 1, 2, 4 and 8 stored segments, and 30 or 34 and 30 cycles
+       behind two fills that connect 4 + 4 and 1 + 7 (seeds 1 and 2),
+       against 32. The misses come from the immediate ACK that a fill with
+       one or two stored segments requests: it is offered before the
+       retransmission and takes the idle transmit port first, and the
+       scheduler does not preempt a started frame. This is the second
+       attempt. The first, before the sequencer, measured 64 cycles.
+   * - Weakness
+     - A duplicate ACK waits for older set-aside descriptors
+     - Set-aside descriptors are taken again ahead of ``rxd`` once their
+       session's removal has ended, oldest first. A duplicate ACK that
+       arrives just as a removal ends, behind descriptors of that session
+       set aside during it, waits 6 or 7 cycles for each of them (about 45
+       cycles to the fast retransmission behind three, worked through the
+       design in review RS-4 and not tested).
    * - Weakness
      - An acknowledgment that arrives before its commit enters is ignored
      - Interface section 10.4.5 lets a commit wait for the segments of its
