@@ -1059,12 +1059,11 @@ Nothing was simulated in the review. The findings are listed below.
        about F + 50 and its fast retransmission starts about 42 cycles after
        the duplicate ACK, against 32.
      - High
-     - None. Removing every connected slot in a fixed time would need an
-       8 x 8 reach matrix and a multi-slot drain command, and parking the
-       waiting descriptor aside would free ingress words out of descriptor
-       order (interface section 12.4.2). The head-of-line wait is stated in
-       interface sections 12.5.4 and 12.6 and listed in the known issues.
-     - Not tested
+     - None in this change. Removing every connected slot in a fixed time
+       would need an 8 x 8 reach matrix and a multi-slot drain command.
+       The wait was mended later by the set-aside buffer, with ingress frees
+       kept in descriptor order by ordinals (section 10).
+     - tcp_fast_retransmit_behind_drain_ack
    * - RD-2
      - Session A has one stored segment and its hole fill ends at F. The
        third duplicate ACK of B ends at F + 10. A's immediate ACK is offered
@@ -1118,15 +1117,16 @@ Nothing was simulated in the review. The findings are listed below.
        one cycle too. The next descriptor has its H4 one cycle after the
        bound E_B + 7.
      - Low
-     - The term X_p(j-1) + 7 was added to E_j in interface section 12.6.
+     - Interface section 12.6 bounds it, now with the term M_j + 7.
      - Not tested
    * - RD-8
      - The rate rule of interface section 12.5.4 named only a second hole
        fill as holding later descriptors, and said that an OPEN leaves R at
        the end of the last slot drained.
      - Low
-     - Section 12.5.4 names both holds, and section 12.5.5 gives the end of
-       the last slot drained for a CLOSE only.
+     - Section 12.5.3 now describes the removal queue and the set-aside
+       descriptors that replaced both holds, and section 12.5.5 gives the
+       end of the last slot drained for a CLOSE only.
      - None needed
    * - RD-9
      - The plan did not say that reset clears the held event register, the
