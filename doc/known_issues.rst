@@ -165,16 +165,19 @@ weakness of the design is listed below, with its reason or effect.
        only. Behind a hole fill of another session the figure is missed
        (listed below).
    * - Failing test
-     - A CLOSE applied in the cycle after a descriptor of its session is taken
-     - The unit testbench of tmb_tcp_rx (aside control, op 0 at 21) takes a
-       set-aside in-order payload descriptor again and applies a CLOSE of its
-       session in the next cycle, with the session state CLOSED from the
-       apply cycle as tmb_tcp_state writes it. Interface section 12.5.5
-       judges such a descriptor against the state before the change (event
-       accepted with ACKREQ_DELAYED, no state changed). tmb_tcp_rx reads the
-       session state in H1, which is the apply cycle, and sends the event of
-       state CLOSED (not accepted, ACKREQ_NONE). A descriptor taken from
-       ``rxd`` one cycle before the apply cycle is read the same way
+     - A set-aside descriptor that is in H1 when its session's event leaves
+     - The unit testbench of tmb_tcp_rx (aside control, PLACE_LATE) has a
+       set-aside in-order payload descriptor taken from ``rxd`` in the cycle
+       before its session's event is transferred (cycle T), so it holds the
+       header stage in T and is set aside there. Interface section 12.5.3
+       takes it again in T + 1, and section 12.5.5 then kills it for a
+       change applied in T + 2 (event accepted with ACKREQ_DELAYED, no state
+       changed) and completes it for one applied in T + 6. tmb_tcp_rx takes
+       it again in T + 2, because the readiness flop sampled in T does not
+       yet see the entry, so it judges the first against the new state (not
+       accepted, ACKREQ_NONE after a CLOSE, ACKREQ_DUP after an OPEN) and
+       kills the second. In T + 1 ``rxd_ready`` is high, so a descriptor on
+       ``rxd`` can also be taken ahead of it, which no test drives yet
    * - Missed target
      - Fast retransmit behind a hole fill of another session
      - tmb_tcp_rx removes stored segments in a drain sequencer beside its

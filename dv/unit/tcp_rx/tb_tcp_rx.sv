@@ -227,6 +227,45 @@ module tb_tcp_rx;
   int   take_at [int];
   int   seg_at  [int];
   int   wr_at   [SESSIONS];
+  int   xfer_at [SESSIONS];
+
+  // Header stage occupancy and second takes of set-aside descriptors. A
+  // descriptor taken in cycle t holds the header stage from t + 1, only in
+  // t + 1 when it is set aside, and else through t + 4, after which its
+  // event waits up to its transfer. An event that removes stored segments
+  // leaves in t + 5 unless a control change of its session met it.
+  typedef struct {
+    int index;
+    int session;
+  } aside_t;
+
+  aside_t aside_q      [$];
+  int     retake_at    [int];
+  int     hdr_at;
+  int     hdr_index;
+  int     hdr_session;
+  bit     hdr_aside;
+  bit     hdr_leaves;
+
+  // Where a control change met an in-order descriptor of 1 to 2047 bytes
+  typedef enum int {
+    MET_BEFORE,  // applied at or before the take: judged against the new state
+    MET_KILLED,  // taken in the four cycles before the apply cycle
+    MET_DONE     // taken earlier: complete
+  } met_e;
+
+  // A set-aside descriptor watched against one control change. Its outcome
+  // is settled once its second take and the apply cycle are known, which is
+  // at least five cycles before its event can leave.
+  int           met_index;
+  int           met_apply;
+  met_e         met_now;
+  bit           met_unacceptable;
+  tmb_rx_desc_t met_desc;
+  bit           met_open;
+  logic  [31:0] met_rcv;
+  logic  [31:0] met_rcv_open;
+  bit           met_rcv_any;
 
   function automatic void expect_event(tmb_seg_t e, logic [31:0] r, bit connects, bit rcv_any = 0);
     exp_t x;
@@ -245,6 +284,12 @@ module tb_tcp_rx;
     exp_open.delete();
     take_at.delete();
     seg_at.delete();
+    retake_at.delete();
+    aside_q.delete();
+    hdr_at    = -100;
+    hdr_index = -1;
+    hdr_aside = 1;
+    met_index = -1;
     exp_count = 0;
   endfunction
   int exp_stat[STAT_N];
@@ -465,6 +510,7 @@ module tb_tcp_rx;
         exp_count--;
         exp_open.delete(x.index);
         seg_at[x.index] = tick;
+        xfer_at[int'(seg.session)] = tick;
         if (!x.taken) fail($sformatf("seg: s%0d event %0d before its descriptor was taken",
                                      seg.session, x.index));
         foreach (exp_open[i]) begin
@@ -529,12 +575,61 @@ module tb_tcp_rx;
     // Takes follow the transfers of the same cycle, because an event that
     // leaves in the cycle its session's next descriptor is taken no longer
     // holds that descriptor.
+    if (rst_n) note_retake(rxd_valid && rxd_ready);
     if (rst_n && rxd_valid && rxd_ready) note_take(int'(rxd.session));
+    if (rst_n && rx_ctl_valid && !hdr_aside && hdr_leaves && int'(rx_ctl.session) == hdr_session &&
+        tick + 1 <= hdr_at + 5) begin
+      hdr_leaves = 0;
+    end
     if (rst_n) begin
       for (int l = 0; l < RXM_LANES; l++) if (rxm_wr_valid[l]) wr_at[int'(rxm_wr[l].session)] = tick;
     end
     tick++;
   end
+
+  // Whether the header stage holds no descriptor and no waiting event in
+  // cycle c, from the last descriptor taken before c
+  function automatic bit header_free(int c);
+    if (hdr_aside) return c > hdr_at + 1;
+    if (c <= hdr_at + 4) return 0;
+    if (hdr_leaves) return c > hdr_at + 5;
+    return seg_at.exists(hdr_index) && seg_at[hdr_index] < c;
+  endfunction
+
+  function automatic void hold_header(int index, int s, bit aside, bit leaves);
+    hdr_at      = tick;
+    hdr_index   = index;
+    hdr_session = s;
+    hdr_aside   = aside;
+    hdr_leaves  = leaves;
+  endfunction
+
+  // Set-aside descriptors are taken again oldest first and ahead of rxd
+  // once every earlier event of their session has left. In the cycle of
+  // that transfer a descriptor taken from rxd goes first.
+  function automatic void note_retake(bit rxd_take);
+    int pick = -1;
+    if (!header_free(tick)) return;
+    foreach (aside_q[i]) begin
+      int s = aside_q[i].session;
+      if (exp_q[s].size() != 0 && exp_q[s][0].index == aside_q[i].index) begin
+        bit fresh = (xfer_at[s] == tick);
+        if (rxd_take && !fresh) begin
+          fail($sformatf("rxd: s%0d descriptor taken while set-aside event %0d was due",
+                         rxd.session, aside_q[i].index));
+        end
+        if (pick < 0) pick = i;
+      end
+    end
+    if (pick < 0 || rxd_take) return;
+    begin
+      aside_t a = aside_q[pick];
+      retake_at[a.index] = tick;
+      hold_header(a.index, a.session, 0, exp_q[a.session][0].connects);
+      aside_q.delete(pick);
+      met_update();
+    end
+  endfunction
 
   // Mark the oldest untaken expected event of session s as taken
   function automatic void note_take(int s);
@@ -546,12 +641,17 @@ module tb_tcp_rx;
         exp_q[s][k].aside = behind;
         exp_open[exp_q[s][k].index] = exp_q[s][k].connects || behind;
         take_at[exp_q[s][k].index] = tick;
+        hold_header(exp_q[s][k].index, s, behind, exp_q[s][k].connects);
+        if (behind) aside_q.push_back('{index: exp_q[s][k].index, session: s});
         found = 1;
       end else if (exp_q[s][k].connects || exp_q[s][k].aside) begin
         behind = 1;
       end
     end
-    if (!found) fail($sformatf("rxd: s%0d descriptor taken with no expected event", s));
+    if (!found) begin
+      fail($sformatf("rxd: s%0d descriptor taken with no expected event", s));
+      hold_header(-1, s, 1, 0);
+    end
   endfunction
 
   always @(negedge clk) begin
@@ -1123,8 +1223,9 @@ module tb_tcp_rx;
 
   // A hole fill of session s is followed at once by descriptors of three
   // other sessions, with and without payload, and by one of its own session
-  // while its stored segments are removed. Its own descriptor is set aside,
-  // so every descriptor is taken within 6 cycles of the one before. The wait
+  // while its stored segments are removed. Its own descriptor is set aside
+  // when the removal still runs, and every descriptor is taken within 6
+  // cycles of the one before. The wait
   // of its own session runs from the fill's event to its own event. Rounds
   // alternate a stalled rxp.
   task automatic test_drain_beside();
@@ -1157,7 +1258,7 @@ module tb_tcp_rx;
       push_desc(others[0], m_rcv[others[0]], 64);
       while (drv_q.size() != 0) @(negedge clk);
       wait_seg(own, "drain beside");
-      worst = worst_gap(seg_at[fill] + 1, over);
+      worst = worst_gap(second_take(own, "drain beside", 0), over);
       $display("drain beside: %0d removed, worst interval %0d cycles, own session waited %0d", k,
                worst, seg_at[own] - seg_at[fill]);
       if (over != 0) fail($sformatf("drain beside: %0d cycles between descriptors", worst));
@@ -1321,6 +1422,13 @@ module tb_tcp_rx;
     if (!seg_at.exists(idx)) fail($sformatf("%s: event %0d never transferred", phase, idx));
   endtask
 
+  // Second take of set-aside descriptor idx, or -1 when it was taken once
+  function automatic int second_take(int idx, string phase, bit must = 1);
+    if (retake_at.exists(idx)) return retake_at[idx];
+    if (must) fail($sformatf("%s: descriptor %0d was not set aside", phase, idx));
+    return -1;
+  endfunction
+
   task automatic wait_take(int idx, string phase);
     int guard = 0;
     while (!take_at.exists(idx) && guard < 4000) begin
@@ -1350,20 +1458,10 @@ module tb_tcp_rx;
     if (open_op) m_rcv[s] = r;
   endfunction
 
-  // Where a control change met an in-order descriptor of 1 to 2047 bytes
-  typedef enum int {
-    MET_BEFORE,  // applied at or before the take: judged against the new state
-    MET_KILLED,  // taken in the four cycles before the apply cycle
-    MET_DONE     // taken earlier: complete
-  } met_e;
-
   // Expected event of in-order descriptor d, with R = r before the change.
-  // r_open is the R that an OPEN sets, far above d. rcv_any leaves R seen
-  // with the event unchecked.
-  function automatic void expect_met(tmb_rx_desc_t d, bit open_op, logic [31:0] r,
-                                     logic [31:0] r_open, met_e met, bit rcv_any);
-    tmb_seg_t    e = '0;
-    logic [31:0] rcv = open_op ? r_open : r;
+  // r_open is the R that an OPEN sets, far above d.
+  function automatic tmb_seg_t met_event(tmb_rx_desc_t d, bit open_op, met_e met);
+    tmb_seg_t e = '0;
     e.session     = d.session;
     e.seq         = d.seq;
     e.ack         = d.ack;
@@ -1373,18 +1471,61 @@ module tb_tcp_rx;
     e.payload_len = d.payload_len;
     e.accepted    = 1'b1;
     e.ack_req     = ACKREQ_DELAYED;
-    exp_stat[ST_RX_SEGMENTS]++;
-    if (met == MET_BEFORE && open_op) begin
+    if (met == MET_BEFORE) begin
       e.accepted = 1'b0;
-      e.ack_req  = ACKREQ_DUP;
-      exp_stat[ST_RX_UNACCEPTABLE]++;
-    end else if (met == MET_BEFORE) begin
-      e.accepted = 1'b0;
-      e.ack_req  = ACKREQ_NONE;
-    end else if (met == MET_DONE) begin
-      rcv = r + 32'(d.payload_len);
+      e.ack_req  = open_op ? ACKREQ_DUP : ACKREQ_NONE;
     end
-    expect_event(e, rcv, 0, rcv_any);
+    return e;
+  endfunction
+
+  // Expect the event of set-aside descriptor d, met by a control change
+  // whose apply cycle is not yet known. rcv_any leaves R seen with the event
+  // unchecked.
+  function automatic void expect_met(tmb_rx_desc_t d, bit open_op, logic [31:0] r,
+                                     logic [31:0] r_open, bit rcv_any);
+    met_desc         = d;
+    met_open         = open_op;
+    met_rcv          = r;
+    met_rcv_open     = r_open;
+    met_rcv_any      = rcv_any;
+    met_apply        = -1;
+    met_now          = MET_DONE;
+    met_unacceptable = 0;
+    exp_stat[ST_RX_SEGMENTS]++;
+    expect_event(met_event(d, open_op, MET_DONE), r + 32'(d.payload_len), 0, rcv_any);
+    met_index = exp_next - 1;
+  endfunction
+
+  // Settle the watched outcome from the second take and the apply cycle.
+  // Until the apply cycle is known the descriptor counts as complete, which
+  // holds unless the change comes within four cycles of that take.
+  function automatic void met_update();
+    int          s;
+    int          r;
+    met_e        met;
+    bit          found = 0;
+    logic [31:0] rcv;
+    if (met_index < 0 || !retake_at.exists(met_index)) return;
+    r = retake_at[met_index];
+    if (met_apply < 0 || met_apply > r + 4) met = MET_DONE;
+    else if (met_apply <= r) met = MET_BEFORE;
+    else met = MET_KILLED;
+    if (met == met_now) return;
+    s = int'(met_desc.session);
+    if (met == MET_DONE) rcv = met_rcv + 32'(met_desc.payload_len);
+    else rcv = met_open ? met_rcv_open : met_rcv;
+    foreach (exp_q[s][k]) begin
+      if (exp_q[s][k].index == met_index) begin
+        exp_q[s][k].seg = met_event(met_desc, met_open, met);
+        exp_q[s][k].rcv = rcv;
+        found = 1;
+      end
+    end
+    if (!found) fail($sformatf("met: event %0d left before its outcome was settled", met_index));
+    if (met_unacceptable) exp_stat[ST_RX_UNACCEPTABLE]--;
+    met_unacceptable = (met == MET_BEFORE) && met_open;
+    if (met_unacceptable) exp_stat[ST_RX_UNACCEPTABLE]++;
+    met_now = met;
   endfunction
 
   // A removal stopped by a control change ends on a whole slot: R at the
@@ -1404,8 +1545,7 @@ module tb_tcp_rx;
 
   // Longest gap between descriptors taken from rxd. A set-aside descriptor
   // taken again uses the header stage for one descriptor time, so the gap
-  // that holds the cycle after the event it waited for (cycle ready) may
-  // reach two descriptor times.
+  // that holds its second take (cycle ready) may reach two descriptor times.
   function automatic int worst_gap(int ready, output int gap_over);
     int worst = 0;
     bit spent = 0;
@@ -1459,7 +1599,7 @@ module tb_tcp_rx;
       while (drv_q.size() != 0) @(negedge clk);
       foreach (idx[i]) wait_seg(idx[i], "aside pass");
       wait_seg(own, "aside pass");
-      worst = worst_gap(seg_at[fill] + 1, over);
+      worst = worst_gap(second_take(own, "aside pass"), over);
       foreach (idx[i]) begin
         if (seg_at[idx[i]] < seg_at[fill]) passed++;
         if (seg_at[idx[i]] - take_at[idx[i]] > latency) latency = seg_at[idx[i]] - take_at[idx[i]];
@@ -1632,74 +1772,122 @@ module tb_tcp_rx;
     close(b);
   endtask
 
+  // Where a change of session A meets its set-aside descriptor D
+  typedef enum int {
+    PLACE_H1,      // in D's H1
+    PLACE_BUFFER,  // while D waits in the set-aside buffer
+    PLACE_XFER,    // rel cycles after the fill's event left
+    PLACE_LATE     // the same, with D taken in the cycle before that transfer
+  } place_e;
+
+  int met_rounds;
+  int fill_lag;  // cycles from the take of the fill to its event, unchanged
+
   // CLOSE and OPEN of a draining session A against its next descriptor D,
   // an in-order payload descriptor that is set aside. The change is applied
-  // in D's H1 (at = 0), while D waits in the buffer (at = 4), in the cycle D
-  // is taken again (at = 20, the second cycle after the fill's event left),
-  // and in the five cycles after that (at = 21 to 25). D counts as taken in
-  // the cycle it is taken again, so it is judged against the new state up to
+  // in D's H1, while D waits in the buffer, or from one cycle before to
+  // seven cycles after the fill's event leaves (cycle T). D is taken again
+  // in T when the header stage is idle then, and in T + 1 when D was taken
+  // from rxd in T - 1 and so held the stage in T. D counts as taken in the
+  // cycle it is taken again, so it is judged against the new state up to
   // and including that cycle, is killed in the four cycles after it, and is
-  // complete in the fifth. A change before the fill's event stops its removal
-  // after the slot in progress.
-  task automatic aside_met(bit open_op, int at);
+  // complete in the fifth. A change before T stops the fill's removal after
+  // the slot in progress. Changes up to T + 1, and D in T - 1, are placed
+  // with the lag of earlier rounds, because T is known only once it has
+  // passed.
+  task automatic aside_met(bit open_op, place_e place, int rel);
     int           a = 35;
     int           len = 90;
     int           fill;
+    int           own;
     int           apply;
     int           taken;
+    int           xfer;
     logic  [31:0] base;
     logic  [31:0] r_fill;
     logic  [31:0] r_open;
-    met_e         met;
     tmb_rx_desc_t d;
-    string        phase = $sformatf("aside met op %0d at %0d", open_op, at);
-    bit           early = (at < 20);
+    string        phase;
+    bit           early = (place == PLACE_H1 || place == PLACE_BUFFER || rel < 0);
+    bit           planned = (place == PLACE_LATE) || (place == PLACE_XFER && rel <= 1);
+    phase = $sformatf("aside met op %0d %s %0d", open_op, place.name(), rel);
     while (m_slots.size() != 0) close(m_slots[0].session);
-    open(a, 32'h7000_0000 + 32'(at) * 32'h0100_0000);
+    open(a, 32'h7000_0000 + 32'(met_rounds) * 32'h0100_0000);
+    met_rounds++;
     base   = m_rcv[a];
     r_open = base + 32'h0008_0000;
     store_above(a, 6, len);
     push_desc(a, base, len);
-    fill = exp_next - 1;
+    fill   = exp_next - 1;
     r_fill = m_rcv[a];
     if (early) exp_q[a][exp_q[a].size()-1].rcv_any = 1;
-    if (at < 20) met = MET_BEFORE;
-    else if (at == 20) met = MET_BEFORE;
-    else if (at <= 24) met = MET_KILLED;
-    else met = MET_DONE;
     d = make_desc(a, r_fill, 50, 8'h18);
-    expect_met(d, open_op, r_fill, r_open, met, early);
-    drv_q.push_back(d);
-    if (at == 0) begin
+    expect_met(d, open_op, r_fill, r_open, early);
+    own = met_index;
+    if (place != PLACE_LATE) drv_q.push_back(d);
+    if (planned && fill_lag == 0) fail($sformatf("%s: no lag measured to place the change", phase));
+    if (place == PLACE_H1) begin
       // Drive the change in the cycle D is taken, so it applies in D's H1
       int guard = 0;
       while (!(rxd_ready && drv_q.size() == 1) && guard < 200) begin
         @(negedge clk);
         guard++;
       end
-      taken = tick;
+      taken     = tick;
+      met_apply = tick + 1;
       pulse_ctl(a, open_op, r_open, apply);
-      if (!take_at.exists(exp_next - 1) || take_at[exp_next-1] != taken) begin
+      if (!take_at.exists(own) || take_at[own] != taken) begin
         fail($sformatf("%s: D not taken in the planned cycle", phase));
       end
-    end else if (at == 4) begin
-      wait_take(exp_next - 1, phase);
+    end else if (place == PLACE_BUFFER) begin
+      wait_take(own, phase);
       repeat (2) @(negedge clk);
+      met_apply = tick + 1;
+      pulse_ctl(a, open_op, r_open, apply);
+    end else if (planned) begin
+      wait_take(fill, phase);
+      xfer = take_at[fill] + fill_lag;
+      if (place == PLACE_LATE) begin
+        while (tick < xfer - 1) @(negedge clk);
+        if (!rxd_ready) fail($sformatf("%s: rxd_ready low in the planned cycle", phase));
+        drv_q.push_back(d);
+        rxd_valid = 1'b1;
+        rxd       = d;
+        @(negedge clk);
+      end
+      while (tick < xfer + rel - 1) @(negedge clk);
+      met_apply = tick + 1;
       pulse_ctl(a, open_op, r_open, apply);
     end else begin
       wait_seg(fill, phase);
-      repeat (at - 20) @(negedge clk);
+      repeat (rel - 2) @(negedge clk);
+      met_apply = tick + 1;
       pulse_ctl(a, open_op, r_open, apply);
-      if (apply != seg_at[fill] + 2 + at - 20) fail($sformatf("%s: change off its cycle", phase));
     end
+    if (apply != met_apply) fail($sformatf("%s: change off its planned cycle", phase));
+    met_update();
     quiesce();
+    if (!early) fill_lag = seg_at[fill] - take_at[fill];
+    if (place == PLACE_XFER || place == PLACE_LATE) begin
+      if (apply != seg_at[fill] + rel) begin
+        fail($sformatf("%s: change applied %0d cycles after the fill's event", phase,
+                       apply - seg_at[fill]));
+      end
+    end
+    if (place == PLACE_LATE && take_at[own] != seg_at[fill] - 1) begin
+      fail($sformatf("%s: D taken %0d cycles after the fill's event", phase,
+                     take_at[own] - seg_at[fill]));
+    end
+    $display("%s: D taken again %0d cycles after the fill's event, change applied %0d cycles after that, outcome %s",
+             phase, second_take(own, phase) - seg_at[fill], apply - second_take(own, phase),
+             met_now.name());
     if (early) begin
       logic [31:0] r_end;
       if (seg_at[fill] <= apply) fail($sformatf("%s: fill's event left before the change", phase));
       r_end = stopped_end(phase, a, open_op, base, len, 6);
       if (!open_op && rx_mirror[a].rcv_nxt != r_end) fail($sformatf("%s: D changed R", phase));
     end else begin
-      logic [31:0] r_expect = (met == MET_DONE) ? r_fill + 32'd50 : r_fill;
+      logic [31:0] r_expect = (met_now == MET_DONE) ? r_fill + 32'd50 : r_fill;
       if (m_next_byte[a] != r_expect) begin
         fail($sformatf("%s: delivered up to %h, expected %h", phase, m_next_byte[a], r_expect));
       end
@@ -1707,6 +1895,7 @@ module tb_tcp_rx;
         fail($sformatf("%s: rcv_nxt %h", phase, rx_mirror[a].rcv_nxt));
       end
     end
+    met_index = -1;
     for (int k = m_slots.size() - 1; k >= 0; k--) if (m_slots[k].session == a) m_slots.delete(k);
     m_fin[a] = 0;
     m_rcv[a] = rx_mirror[a].rcv_nxt;
@@ -1715,11 +1904,16 @@ module tb_tcp_rx;
   endtask
 
   task automatic test_aside_control();
+    int late[3] = '{1, 2, 6};
+    met_rounds = 0;
+    fill_lag   = 0;
     for (int op = 0; op < 2; op++) begin
       for (int k = 5; k <= 9; k++) aside_queued(op[0], k);
-      aside_met(op[0], 0);
-      aside_met(op[0], 4);
-      for (int at = 20; at <= 25; at++) aside_met(op[0], at);
+      aside_met(op[0], PLACE_H1, 0);
+      aside_met(op[0], PLACE_BUFFER, 0);
+      for (int rel = 2; rel <= 7; rel++) aside_met(op[0], PLACE_XFER, rel);
+      for (int rel = 1; rel >= -1; rel--) aside_met(op[0], PLACE_XFER, rel);
+      foreach (late[i]) aside_met(op[0], PLACE_LATE, late[i]);
     end
     settle("aside control");
   endtask
@@ -1986,6 +2180,10 @@ module tb_tcp_rx;
     hold_seg           = 0;
     tick               = 0;
     errors             = 0;
+    hdr_at             = -100;
+    hdr_index          = -1;
+    hdr_aside          = 1;
+    met_index          = -1;
     alloc_word         = 0;
     exp_count          = 0;
     exp_next           = 0;
