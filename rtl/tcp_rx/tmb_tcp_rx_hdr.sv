@@ -143,6 +143,7 @@ module tmb_tcp_rx_hdr
   logic                                aside_ready_q;
   logic                                via_ready;
   logic                                held_xfer;
+  logic                                put_ready;
   tmb_rx_desc_t                        aside_desc;
   logic           [         ORD_W-1:0] aside_ord;
   logic           [         ORD_W-1:0] ord_q;
@@ -175,7 +176,7 @@ module tmb_tcp_rx_hdr
       ord_q         <= '0;
       aside_ready_q <= 1'b0;
     end else begin
-      aside_ready_q <= held_xfer ? aside_ready_held : aside_ready;
+      aside_ready_q <= held_xfer ? (aside_ready_held || put_ready) : aside_ready;
       if (issue_desc && rxd.payload_len != '0) ord_q <= ord_q + 1'b1;
     end
   end
@@ -250,6 +251,11 @@ module tmb_tcp_rx_hdr
   assign aside1 = stage_q[0] && !reissue1_q &&
                   (aside_match || is_bound(s1_q, bound_valid, bound_session));
   assign h1_go  = stage_q[0] && !aside1;
+
+  // A descriptor set aside in the cycle its session's held event leaves is
+  // ready from the next cycle, unless a queued removal binds it too.
+  assign put_ready = aside1 && held_xfer &&
+                     !is_bound(s1_q, bound_valid & ~BOUND'(1), bound_session);
 
   tmb_tcp_rx_aside #(
       .QUEUED(REMOVE_DEPTH)
