@@ -4032,9 +4032,10 @@ the cycle after that. OPEN sets R of the session to ``rx_ctl.rcv_nxt``, clears
 apply cycle. A drain of stored segments still running in the apply cycle of
 a CLOSE or OPEN stops after the slot in progress, and its event is then
 sent. After a CLOSE, R is the end of the last slot drained. A removal of the
-session that has not started by the apply cycle does not run. Its event is
-then sent with R as after the segment's own bytes, once the removals queued
-before it have ended. A descriptor of the same
+session that has not started by the apply cycle does not run, and its event
+carries R as after the segment's own bytes. It is sent when it reaches the
+head of the removal queue, or at once when it was still in the event
+register in the apply cycle. A descriptor of the same
 session taken in the apply cycle is judged against the new state, and so is
 one that is set aside in the apply cycle (section 12.5.3). One taken in the
 four cycles before the apply cycle

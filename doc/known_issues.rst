@@ -5,9 +5,8 @@ Tombolo-TOE Known Issues
 1 Status
 ========
 
-Two tests of ``make test`` are known to fail on the current design,
-tcp_fast_retransmit_drain and the unit testbench of tmb_tcp_rx (listed
-below).
+One test of ``make test`` is known to fail on the current design,
+tcp_fast_retransmit_drain (listed below).
 A test that fails is named in ``dv/tests/known_failures.list``, alone or
 with its seed, and is listed below with its reason. The long soak of ``make
 perf`` (24 seeds from 101, 1,000,000 cycles each) passes 24 of 24 seeds on
@@ -164,20 +163,6 @@ weakness of the design is listed below, with its reason or effect.
        ``rxp`` ahead of the third duplicate ACK and measures a 512-byte range
        only. Behind a hole fill of another session the figure is missed
        (listed below).
-   * - Failing test
-     - A set-aside descriptor that is in H1 when its session's event leaves
-     - The unit testbench of tmb_tcp_rx (aside control, PLACE_LATE) has a
-       set-aside in-order payload descriptor taken from ``rxd`` in the cycle
-       before its session's event is transferred (cycle T), so it holds the
-       header stage in T and is set aside there. Interface section 12.5.3
-       takes it again in T + 1, and section 12.5.5 then kills it for a
-       change applied in T + 2 (event accepted with ACKREQ_DELAYED, no state
-       changed) and completes it for one applied in T + 6. tmb_tcp_rx takes
-       it again in T + 2, because the readiness flop sampled in T does not
-       yet see the entry, so it judges the first against the new state (not
-       accepted, ACKREQ_NONE after a CLOSE, ACKREQ_DUP after an OPEN) and
-       kills the second. In T + 1 ``rxd_ready`` is high, so a descriptor on
-       ``rxd`` can also be taken ahead of it, which no test drives yet
    * - Missed target
      - Fast retransmit behind a hole fill of another session
      - tmb_tcp_rx removes stored segments in a drain sequencer beside its
