@@ -122,15 +122,20 @@ TB_TEST(tcp_pin_wrap_pause) {
   uint64_t mark = env.cycle();
   for (int i = 0; i < 4; i++) submit(t, tag++, s);
   t.orders->drain(20000);
-  const RxEvent* third = nullptr;
+  // Copied, because t.received can reallocate while the test runs
+  RxEvent third;
+  bool    found = false;
   env.wait_until([&]() {
     for (const RxEvent& event : t.received)
-      if (event.session == s && event.cycle >= mark && event.due.due) third = &event;
-    return third != nullptr;
+      if (event.session == s && event.cycle >= mark && event.due.due) {
+        third = event;
+        found = true;
+      }
+    return found;
   }, 4000, "third duplicate ACK");
   env.check(lost, "the order frame at U was not lost");
-  env.check(third->due.seq == pin, text("fast retransmission due from 0x%08x, U = 0x%08x",
-                                        third->due.seq, pin));
+  env.check(third.due.seq == pin, text("fast retransmission due from 0x%08x, U = 0x%08x",
+                                       third.due.seq, pin));
   env.step(200);
 
   // Orders of class 5 past 2^32 while the retransmission waits
@@ -154,7 +159,7 @@ TB_TEST(tcp_pin_wrap_pause) {
   env.check(seq_gt(top, 0) && top < 0x10000u, text("SND_MAX 0x%08x did not pass 2^32", top));
   env.check(crossed > 0, "no order admitted above 2^32 while the pin held U");
   for (const EngineSegment& seen : t.segments)
-    if (seen.session == s && seen.cycle > third->cycle && !seen.segment.payload.empty() &&
+    if (seen.session == s && seen.cycle > third.cycle && !seen.segment.payload.empty() &&
         seen.segment.seq == pin)
       env.error(text("retransmission from U left in cycle %llu, during the pause",
                      (unsigned long long)seen.cycle));
