@@ -5,9 +5,9 @@ Tombolo-TOE Known Issues
 1 Status
 ========
 
-Two tests of ``make test`` are known to fail on the current design,
-tcp_fast_retransmit_drain and the unit testbench of tmb_tcp_rx (listed
-below).
+Three tests of ``make test`` are known to fail on the current design,
+tcp_fast_retransmit_drain, rx_effect_load_drains and the unit testbench of
+tmb_tcp_rx (listed below).
 A test that fails is named in ``dv/tests/known_failures.list``, alone or
 with its seed, and is listed below with its reason. The long soak of ``make
 perf`` (24 seeds from 101, 1,000,000 cycles each) passes 24 of 24 seeds on
@@ -175,6 +175,21 @@ weakness of the design is listed below, with its reason or effect.
        session state in H1, which is the apply cycle, and sends the event of
        state CLOSED (not accepted, ACKREQ_NONE). A descriptor taken from
        ``rxd`` one cycle before the apply cycle is read the same way
+   * - Failing test
+     - The receive load rule passes over a set-aside descriptor that is
+       taken first
+     - In rx_effect_load_drains (seed 1) a fill of session 20 removes eight
+       stored segments (F 57509, E_j 57525, X_j 57562), a segment of session
+       20 at the final R follows it (F 57520) and is set aside, and a
+       segment of session 31 follows in F 57542. The recurrence of interface
+       section 12.6 gives session 31 P'_j = 57558, and the term E_i + 7 of
+       the set-aside segment (57580) does not count, because X_q(i) + 4 =
+       57566 is not below P'_j. An order of session 31 offered in E_j + 1 =
+       57559 carries the old acknowledgment number. The removal ran faster
+       than its bound, its event left before the descriptor of session 31
+       was taken, and rxp shows the set-aside segment's bytes ahead of
+       session 31's, as section 12.5.3 says. The condition of the rule
+       compares the latest cycle of the transfer, not the earliest
    * - Missed target
      - Fast retransmit behind a hole fill of another session
      - tmb_tcp_rx removes stored segments in a drain sequencer beside its

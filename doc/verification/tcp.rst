@@ -272,12 +272,14 @@ ICMP tests are listed in ``dv/tests/cfg.list``.
        are full. A burst with gaps of 5 lanes (so /S/ falls in both lanes)
        then sends the segment that fills its hole (c = 8) and one segment
        with new data and a new TSval to each of eight more sessions. Every
-       session segment on XGMII RX is numbered, and E_j, G_j, D_j, X_j and
-       T_j of interface section 12.6 are computed from its F, d and the
-       stored segments c that the model removes (``RxLoadRule`` in
-       ``tcp_env.h``). 20 bursts: two for the credits, in which the eight
-       sessions start with zero windows that their segments open, and one
-       for each segment and each of the ACK and TSecr effects
+       session segment on XGMII RX is numbered, and P_j, E_j, W_j, G_j,
+       D_j, X_j and T_j of interface section 12.6 are computed from its F, d
+       and the stored segments c that the model removes (``RxLoadRule`` in
+       ``tcp_env.h``). A bound is final, and its probes are placed, once
+       every later segment that W_j or the X_q(j) + 11 term can count has
+       ended. 20 bursts: two for the credits, in which the eight sessions
+       start with zero windows that their segments open, and one for each
+       segment and each of the ACK and TSecr effects
      - A request in F + 24 + d refused with WINDOW and one in T_j + 15
        accepted; an order offered in D_j + 1 carries the final R as ACK, for
        the fill one offered in E_j + 1 carries R after its own bytes, and
@@ -288,14 +290,14 @@ ICMP tests are listed in ``dv/tests/cfg.list``.
    * - rx_effect_load_drains
      - As rx_effect_load with two kinds of burst, 22 rounds each. In the
        first, a segment with 4 new bytes at the final R of the filled
-       session follows its fill, so its descriptor arrives while the eight
-       stored segments are removed. In the second, two sessions hold six and
-       two stored segments and their fills follow each other, so the second
-       removal starts only after the first removal's event
+       session follows its fill, so its descriptor is set aside while the
+       eight stored segments are removed. In the second, two sessions hold
+       six and two stored segments and their fills follow each other, so the
+       second removal starts only after the first removal's event
      - As rx_effect_load, for every segment of both bursts. The run fails
-       unless X_q(j) + 4, E_(j-1) + 7 and X_p(j-1) + 7 each set some E_j
-       alone and X_p(j) + 1 some G_j. G_(j-1) + 5 never sets E_j alone,
-       because G_(j-1) + 5 is below E_(j-1) + 7 or X_p(j-1) + 7
+       unless P_(j-1) + 7, E_i + 7 of P_j and X_q(j) + 4 or X_q(j) + 11 each
+       set some E_j alone and M_j + 1 some G_j. Neither burst makes E_h + 7
+       of E_j or W_j set a bound
    * - rx_drain_interleave
      - Four sessions for eight rounds. In each round three or four of them
        hold 1 to 8 stored segments in all above holes of 2 to 300 bytes. A
@@ -1057,15 +1059,19 @@ removal when other removals were ahead of it. Their pure ACKs find no engine
 data outstanding, so they start no fast retransmission.
 
 rx_effect_load and rx_effect_load_drains check the recurrence of interface
-section 12.6 with the terms of the drain sequencer, and both pass with seed
-1 on the RTL of this tree. rx_effect_load places 16 credit, 9 ACK, 1
-own-bytes ACK and 9 TSecr probes on their latest cycles, and its largest
-E_j - (F_j + 15 + d_j) is 22 cycles, for the probe segment right behind the
-fill, where X_p(j-1) + 7 sets the bound. rx_effect_load_drains places 32,
-20, 3 and 20. In its runs X_q(j) + 4 set E_j alone 22 times, by up to 30
-cycles over every other term, X_p(j) + 1 set G_j 22 times, by up to 16
-cycles over E_j + 1, X_p(j-1) + 7 set E_j alone 44 times by up to 6 cycles
-and E_(j-1) + 7 220 times by up to 18 cycles.
+section 12.6 for descriptors that are set aside behind a removal, and were
+run with seed 1 on the RTL of this tree. rx_effect_load passes. It places
+16 credit, 9 ACK, 1 own-bytes ACK and 9 TSecr probes on their latest
+cycles, and no bound lies above F_j + 15 + d_j, because the burst's
+segments end 11 or 12 cycles apart and a removal no longer holds the
+descriptors of other sessions. rx_effect_load_drains places 32, 20, 3 and
+20 probes and fails one ACK probe (``doc/known_issues.rst``). In its run
+P_(j-1) + 7 set E_j alone 44 times by up to 7 cycles, E_i + 7 of P_j 22
+times by up to 11 cycles, X_q(j) + 11 22 times by up to 7 cycles over every
+other term (37 above F_j + 15 + d_j), and M_j + 1 set G_j 22 times by up to
+16 cycles over E_j + 1. X_q(j) + 4 never set E_j alone, because a probe
+descriptor had always been taken by then, and E_h + 7 of E_j and W_j never
+counted.
 
 The list runs in ``make test`` with 20,000 frames in rx_rate_64b. The
 200,000-frame run is ``make perf`` (``+frames=200000``), which took about

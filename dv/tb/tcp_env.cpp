@@ -51,86 +51,206 @@ static LinkSwitches quiet_link() { return LinkSwitches(); }
 // Receive load bound
 // =============================================================================
 
-void RxLoadBound::finish(int removed) {
-  c = removed;
-  if (c > 0) {
-    G = std::max(E + 1, hand_off);
-    D = G + 4 * uint64_t(c);
-    X = D + 4;
-    T = D + 2;
-  } else {
-    G = 0;
-    D = E;
-    X = 0;
-    T = E + 1;
-  }
-}
-
 const char* RxLoadRule::term_name(int term) {
-  static const char* const names[TERMS] = {"F_j + 15 + d_j", "E_(j-1) + 7",  "G_(j-1) + 5",
-                                           "X_q(j) + 4",     "X_p(j-1) + 7", "G_j: X_p(j) + 1"};
+  static const char* const names[TERMS] = {"F_j + 15 + d_j", "P_(j-1) + 7",    "E_i + 7 of P_j",
+                                           "X_q(j) + 4",     "X_q(j) + 11",    "E_h + 7 of E_j",
+                                           "G_j: M_j + 1",   "G_j: W_j"};
   return term >= 0 && term < TERMS ? names[term] : "?";
 }
 
-void RxLoadRule::note(int first, const uint64_t* values, int size, uint64_t base) {
-  for (int i = 0; i < size; i++) {
-    uint64_t others = 0;
-    for (int k = 0; k < size; k++)
-      if (k != i) others = std::max(others, values[k]);
-    Lead& lead = leads[first + i];
-    if (values[i] > others) {
-      lead.alone++;
-      lead.largest = std::max(lead.largest, values[i] - others);
-    }
-    if (values[i] > base) lead.excess = std::max(lead.excess, values[i] - base);
-  }
-}
-
-RxLoadBound RxLoadRule::open(uint64_t F, int d, int session) {
+size_t RxLoadRule::add(uint64_t F, int d, int session, int removed) {
   RxLoadBound bound;
   bound.F       = F;
   bound.d       = d;
   bound.session = session;
-
-  // Terms of E_j; G_(j-1) + 5 counts only behind a removal
-  uint64_t values[5] = {bound.own(), 0, 0, 0, 0};
-  if (started_) {
-    values[PREVIOUS] = previous_.E + 7;
-    if (previous_.c > 0) values[PREVIOUS_START] = previous_.G + 5;
-  }
-  auto same                = removal_session_.find(session);
-  values[SAME_SESSION]     = (same == removal_session_.end() ? 0 : same->second) + 4;
-  values[PREVIOUS_REMOVAL] = removal_prior_ + 7;
-  bound.E                  = *std::max_element(values, values + 5);
-  bound.hand_off           = removal_last_ + 1;
-  note(OWN, values, 5, bound.own());
-  return bound;
+  bound.c       = removed;
+  segments_.push_back(bound);
+  flags_.push_back(Flags());
+  return segments_.size() - 1;
 }
 
-void RxLoadRule::close(RxLoadBound& bound, int removed) {
-  bound.finish(removed);
-  if (bound.c > 0 && bound.hand_off > bound.E + 1) {
+// A final segment that changes takes the final state back to it, and the
+// next advance settles it and every later segment again
+void RxLoadRule::revise(size_t j, int removed) {
+  if (j >= segments_.size() || segments_[j].c == removed) return;
+  segments_[j].c = removed;
+  if (j >= first_open_) return;
+  first_open_ = j;
+  last_removal_.clear();
+  removal_max_ = 0;
+  aside_.clear();
+  for (size_t k = 0; k < j; k++) {
+    const RxLoadBound& bound = segments_[k];
+    if (bound.aside && bound.E + 7 > segments_[j].F + 15) aside_.push_back(k);
+    if (bound.c > 0) {
+      last_removal_[bound.session] = k;
+      removal_max_                 = std::max(removal_max_, bound.X);
+    }
+  }
+}
+
+void RxLoadRule::advance(uint64_t known) {
+  if (!any_known_ || known > known_) known_ = known;
+  any_known_  = true;
+  size_t size = segments_.size();
+
+  // Segments from the first open one, in the order of j
+  if (first_open_ < size) {
+    aside_.erase(std::lower_bound(aside_.begin(), aside_.end(), first_open_), aside_.end());
+    std::map<int, size_t> last           = last_removal_;
+    uint64_t              removal_max    = removal_max_;
+    bool                  removals_final = true;
+    bool                  prefix         = true;
+    for (size_t j = first_open_; j < size; j++) {
+      settle(j, last, removal_max, removals_final);
+      const RxLoadBound& bound = segments_[j];
+      bool               done  = flags_[j].x;
+      if (bound.aside) aside_.push_back(j);
+      if (bound.c > 0) {
+        last[bound.session] = j;
+        removal_max         = std::max(removal_max, bound.X);
+        removals_final      = removals_final && done;
+      }
+      prefix = prefix && done;
+      if (prefix) {
+        first_open_ = j + 1;
+        if (bound.c > 0) {
+          last_removal_[bound.session] = j;
+          removal_max_                 = removal_max;
+        }
+      }
+    }
+  }
+
+  // E_i + 7 no longer matters once it is below F + 15 of every open and
+  // later segment
+  uint64_t floor = known_ + 16;
+  if (first_open_ < size) floor = std::min(floor, segments_[first_open_].F + 15);
+  aside_.erase(std::remove_if(aside_.begin(), aside_.end(),
+                              [&](size_t i) { return i < first_open_ && segments_[i].E + 7 <= floor; }),
+               aside_.end());
+}
+
+// One segment from the state of the segments before it. A bound is final
+// when every value it reads is final and no later segment can change it:
+// segments not yet added end after known_.
+void RxLoadRule::settle(size_t j, const std::map<int, size_t>& last, uint64_t removal_max, bool removals_final) {
+  RxLoadBound& bound           = segments_[j];
+  Flags&       flags           = flags_[j];
+  uint64_t     values[TERMS]   = {};
+  bool         fixed           = bound.F <= known_;
+
+  // P_j
+  values[OWN] = bound.own();
+  if (j > 0) {
+    values[PREVIOUS] = segments_[j - 1].P + 7;
+    fixed            = fixed && flags_[j - 1].p;
+  }
+  uint64_t first_taken = std::max(values[OWN], values[PREVIOUS]);
+  for (size_t i : aside_) {
+    if (i >= j) break;
+    const RxLoadBound& earlier = segments_[i];
+    if (flags_[i].e && earlier.E + 7 <= first_taken) continue;
+    fixed = fixed && flags_[earlier.q].x;
+    if (segments_[earlier.q].X + 4 < first_taken) {
+      values[READY_ASIDE] = std::max(values[READY_ASIDE], earlier.E + 7);
+      fixed               = fixed && flags_[i].e;
+    }
+  }
+  bound.P = std::max(first_taken, values[READY_ASIDE]);
+  flags.p = fixed;
+
+  // E_j
+  auto found  = last.find(bound.session);
+  bound.aside = found != last.end();
+  bound.E     = bound.P;
+  if (bound.aside) {
+    bound.q                  = found->second;
+    const RxLoadBound& owner = segments_[bound.q];
+    fixed                    = fixed && flags_[bound.q].x;
+    values[SAME_SESSION]     = owner.X + 4;
+    bool busy                = false;
+    for (size_t k = j + 1; k < segments_.size() && segments_[k].F + 11 <= owner.X; k++)
+      if (segments_[k].F + 11 + uint64_t(segments_[k].d) <= owner.X) busy = true;
+    if (busy) values[HEADER_BUSY] = owner.X + 11;
+    else fixed = fixed && known_ + 11 >= owner.X;
+    uint64_t judged = std::max({bound.P, values[SAME_SESSION], values[HEADER_BUSY]});
+    for (size_t h : aside_) {
+      if (h >= j) break;
+      const RxLoadBound& earlier = segments_[h];
+      if (flags_[h].e && earlier.E + 7 <= judged) continue;
+      fixed = fixed && flags_[earlier.q].x;
+      if (segments_[earlier.q].X + 4 < judged) {
+        values[AHEAD_ASIDE] = std::max(values[AHEAD_ASIDE], earlier.E + 7);
+        fixed               = fixed && flags_[h].e;
+      }
+    }
+    bound.E = std::max(judged, values[AHEAD_ASIDE]);
+  }
+  flags.e = fixed;
+
+  // G_j, D_j, X_j and T_j
+  bound.W = 0;
+  if (bound.c > 0) {
+    values[HAND_OFF] = removal_max + 1;
+    fixed            = fixed && removals_final;
+    if (bound.aside) {
+      for (size_t r = j + 1; r < segments_.size() && segments_[r].F + 15 <= bound.E; r++)
+        if (segments_[r].c > 0 && segments_[r].own() <= bound.E) bound.W += 4 * uint64_t(segments_[r].c) + 5;
+      fixed = fixed && known_ + 15 >= bound.E;
+    }
+    values[LATER_REMOVALS] = bound.W;
+    bound.G                = std::max(bound.E + 1, values[HAND_OFF]) + bound.W;
+    bound.D                = bound.G + 4 * uint64_t(bound.c);
+    bound.X                = bound.D + 4;
+    bound.T                = bound.D + 2;
+  } else {
+    bound.G = 0;
+    bound.D = bound.E;
+    bound.X = 0;
+    bound.T = bound.E + 1;
+  }
+  flags.x = fixed;
+  if (fixed && !flags.noted) {
+    flags.noted = true;
+    note(bound, values);
+  }
+}
+
+void RxLoadRule::note(const RxLoadBound& bound, const uint64_t* values) {
+  for (int i = OWN; i <= AHEAD_ASIDE; i++) {
+    uint64_t others = 0;
+    for (int k = OWN; k <= AHEAD_ASIDE; k++)
+      if (k != i) others = std::max(others, values[k]);
+    Lead& lead = leads[i];
+    if (values[i] > others) {
+      lead.alone++;
+      lead.largest = std::max(lead.largest, values[i] - others);
+    }
+    if (values[i] > bound.own()) lead.excess = std::max(lead.excess, values[i] - bound.own());
+  }
+  if (bound.c > 0 && values[HAND_OFF] > bound.E + 1) {
     Lead& lead = leads[HAND_OFF];
     lead.alone++;
-    lead.largest = std::max(lead.largest, bound.hand_off - bound.E - 1);
+    lead.largest = std::max(lead.largest, values[HAND_OFF] - bound.E - 1);
     lead.excess  = lead.largest;
   }
-  removal_prior_ = removal_last_;
-  if (bound.c > 0) {
-    removal_last_                   = bound.X;
-    removal_session_[bound.session] = bound.X;
+  if (bound.c > 0 && bound.W > 0) {
+    Lead& lead = leads[LATER_REMOVALS];
+    lead.alone++;
+    lead.largest = std::max(lead.largest, bound.W);
+    lead.excess  = lead.largest;
   }
-  previous_ = bound;
-  started_  = true;
 }
 
 std::string RxLoadRule::report() const {
   std::string out;
   for (int term = PREVIOUS; term < TERMS; term++) {
     const Lead& lead = leads[term];
+    const char* base = term == HAND_OFF ? "E_j + 1" : term == LATER_REMOVALS ? "max(E_j, M_j) + 1" : "F_j + 15 + d_j";
     out += tmb_tb::text("%s%s alone %llu times (lead up to %llu, above %s by up to %llu)", out.empty() ? "" : "; ",
-                        term_name(term), (unsigned long long)lead.alone, (unsigned long long)lead.largest,
-                        term == HAND_OFF ? "E_j + 1" : "F_j + 15 + d_j", (unsigned long long)lead.excess);
+                        term_name(term), (unsigned long long)lead.alone, (unsigned long long)lead.largest, base,
+                        (unsigned long long)lead.excess);
   }
   return out;
 }
@@ -285,7 +405,7 @@ EngineSegment TcpEnv::finish_open(int s, const SessionSetup& setup, uint64_t lim
   parameters.timestamps   = syn.segment.options.ts_valid && config.offer_ts;
   parameters.engine_mss   = mss;
   model.open(s, parameters);
-  tsecr_steps_[s].assign(1, {0, 0, p.syn_ack_tsval, parameters.irs + 1, 0});
+  tsecr_steps_[s].assign(1, {0, 0, p.syn_ack_tsval, parameters.irs + 1, SIZE_MAX});
   tsecr_floor_[s] = 0;
 
   if (order_model) {
@@ -809,7 +929,8 @@ void TcpEnv::on_rx_sent(const tmb_tb::RxSent& sent) {
   if (peer.session(s).engine_port != f.dst_port) return;
 
   // Bound of interface section 12.6, counting every session segment
-  rx_bound_ = rx_rule_.open(sent.end_cycle, rx_tail_cycles(sent.bytes.size(), sent.start_lane), s);
+  rx_index_ = rx_rule_.size();
+  int extra = rx_tail_cycles(sent.bytes.size(), sent.start_lane);
 
   // Verdict on the ingress room still open
   RxPending pending;
@@ -819,6 +940,8 @@ void TcpEnv::on_rx_sent(const tmb_tb::RxSent& sent) {
     pending.modeled = model.is_open(s);
     pending.segment = f;
     pending.event   = received.size();
+    pending.extra   = extra;
+    pending.rule_index = rx_index_;
     if (pending.modeled) {
       ModelSession& live    = model.session(s);
       Bytes         stream  = std::move(live.delivered);
@@ -831,7 +954,7 @@ void TcpEnv::on_rx_sent(const tmb_tb::RxSent& sent) {
     rx_pending_.push_back(std::move(pending));
   }
   if (!model.is_open(s)) {
-    rx_rule_.close(rx_bound_, 0);
+    rx_rule_.add(sent.end_cycle, extra, s, 0);
     return;
   }
 
@@ -841,16 +964,11 @@ void TcpEnv::on_rx_sent(const tmb_tb::RxSent& sent) {
   auto newest = rx_tsval_end_.find(s);
   if (f.options.ts_valid && (newest == rx_tsval_end_.end() || seq_gt(f.options.tsval, newest->second)))
     rx_tsval_end_[s] = f.options.tsval;
-  int extra = rx_tail_cycles(sent.bytes.size(), sent.start_lane);
   if (sent.start_lane == 4 && rx_tail_cycles(sent.bytes.size(), 0) == 0) lane4_short_tails++;
-  if (track_ingress_drops && !rx_pending_.empty() && rx_pending_.back().cycle == sent.end_cycle) {
-    rx_pending_.back().extra = extra;
-    rx_pending_.back().bound = rx_bound_;
-  }
 
   rx_extra_     = extra;
   RxEvent event = apply_segment(s, f, sent.end_cycle);
-  rx_rule_.close(rx_bound_, rx_removed_);
+  rx_rule_.add(sent.end_cycle, extra, s, rx_removed_);
   received.push_back(event);
   sync_visible = sent.end_cycle + CREDIT_LATENCY + uint64_t(extra);
   sync_order_model(s);
@@ -901,9 +1019,7 @@ RxEvent TcpEnv::apply_segment(int s, const Segment& f, uint64_t end_cycle) {
   if (!steps.empty()) {
     uint32_t recent = steps.back().ts_recent;
     if (f.options.ts_valid && accepted && seq_ge(f.options.tsval, recent)) recent = f.options.tsval;
-    RxLoadBound bound = rx_bound_;
-    bound.finish(rx_removed_);
-    steps.push_back({end_cycle, rx_extra_, recent, model.session(s).rcv_nxt, bound.T + 7});
+    steps.push_back({end_cycle, rx_extra_, recent, model.session(s).rcv_nxt, rx_index_});
   }
   return event;
 }
@@ -912,6 +1028,12 @@ RxEvent TcpEnv::apply_segment(int s, const Segment& f, uint64_t end_cycle) {
 constexpr uint64_t TSECR_PICK_TO_START = 28;
 // Control segments that can have been picked before a cycle and start after it
 constexpr size_t   CONTROL_PICKED_AHEAD = 4;
+
+uint64_t TcpEnv::rx_rule_known() const {
+  uint64_t known = env.cycle() > 0 ? env.cycle() - 1 : 0;
+  if (!rx_pending_.empty()) known = std::min(known, rx_pending_.front().cycle - 1);
+  return known;
+}
 
 void TcpEnv::check_tsecr(int s, const Segment& f, uint64_t start) {
   auto found = tsecr_steps_.find(s);
@@ -930,10 +1052,14 @@ void TcpEnv::check_tsecr(int s, const Segment& f, uint64_t start) {
     if (ack_cut && seq_gt(steps[i].rcv_nxt, f.ack)) break;
     last = i;
   }
-  // Segments that entered before the frame's pick
+  // Segments that entered before the frame's pick. A segment whose bound
+  // is not final yet is not required.
+  rx_rule_.advance(rx_rule_known());
   size_t first = floor;
   for (size_t i = floor + 1; i < steps.size(); i++) {
-    auto   from  = std::upper_bound(control_starts_.begin(), control_starts_.end(), steps[i].latest_entry);
+    if (!rx_rule_.final(steps[i].segment)) break;
+    uint64_t latest_entry = rx_rule_.bound(steps[i].segment).T + 7;
+    auto   from  = std::upper_bound(control_starts_.begin(), control_starts_.end(), latest_entry);
     auto   until = std::lower_bound(control_starts_.begin(), control_starts_.end(), start);
     if (size_t(until - from) < CONTROL_PICKED_AHEAD) break;
     first = i;
@@ -1052,6 +1178,8 @@ void TcpEnv::ingress_read_done(uint64_t start, uint64_t end, uint64_t value) {
 void TcpEnv::take_out_segment(size_t index) {
   RxPending& dropped = rx_pending_[index];
   int        s       = dropped.session;
+  // It stays numbered, removing nothing
+  rx_rule_.revise(dropped.rule_index, 0);
   if (trace_)
     env.note("session %d: segment seq %u len %zu ending in cycle %llu dropped at ingress", s, dropped.segment.seq,
              dropped.segment.payload.size(), (unsigned long long)dropped.cycle);
@@ -1100,8 +1228,9 @@ void TcpEnv::take_out_segment(size_t index) {
     later.send_events    = live.send_events;
     if (order_model) later.ts_recent = order_model->sessions[size_t(s)].ts_recent;
     rx_extra_     = later.extra;
-    rx_bound_     = later.bound;
+    rx_index_     = later.rule_index;
     RxEvent again = apply_segment(s, later.segment, later.cycle);
+    rx_rule_.revise(later.rule_index, rx_removed_);
     if (later.event < received.size()) received[later.event] = again;
     header_now(later.cycle, later.extra);
   }

@@ -102,37 +102,58 @@ static_assert(RX_LOAD_LAG_CYCLES == RX_LOAD_SEG + 15 - 25, "TSecr and credit lag
 // Receive load bound
 // =============================================================================
 
-// Bounds of interface section 12.6 for one session segment j. E is known
-// when the segment ends on XGMII RX, the rest once c_j is.
+// Bounds of interface section 12.6 for one session segment j
 struct RxLoadBound {
-  uint64_t F        = 0;
-  int      d        = 0;
-  int      session  = -1;
-  uint64_t E        = 0;
-  uint64_t hand_off = 0;  // X_p(j) + 1
-  int      c        = 0;
-  uint64_t G        = 0;
-  uint64_t D        = 0;
-  uint64_t X        = 0;
-  uint64_t T        = 0;
+  uint64_t F       = 0;
+  int      d       = 0;
+  int      session = -1;
+  int      c       = 0;
+  bool     aside   = false;  // q(j) exists, so j can be set aside
+  size_t   q       = 0;      // q(j) when aside
+  uint64_t P       = 0;
+  uint64_t E       = 0;
+  uint64_t W       = 0;
+  uint64_t G       = 0;
+  uint64_t D       = 0;
+  uint64_t X       = 0;
+  uint64_t T       = 0;
 
   uint64_t own() const { return F + 15 + uint64_t(d); }
-  void     finish(int removed);
 };
 
 // The recurrence of interface section 12.6 over the session segments in
-// the order of their last FCS bytes, with the lead of each term
+// the order of their last FCS bytes, with the lead of each term. W_j and
+// the X_q(j) + 11 term look at later segments, so a bound is final only
+// once every segment that can change it has ended on XGMII RX.
 class RxLoadRule {
  public:
-  enum Term { OWN, PREVIOUS, PREVIOUS_START, SAME_SESSION, PREVIOUS_REMOVAL, HAND_OFF, TERMS };
+  enum Term {
+    OWN,             // F_j + 15 + d_j
+    PREVIOUS,        // P_(j-1) + 7
+    READY_ASIDE,     // E_i + 7 of P_j
+    SAME_SESSION,    // X_q(j) + 4
+    HEADER_BUSY,     // X_q(j) + 11
+    AHEAD_ASIDE,     // E_h + 7 of E_j
+    HAND_OFF,        // M_j + 1 of G_j
+    LATER_REMOVALS,  // W_j
+    TERMS
+  };
   static const char* term_name(int term);
 
-  RxLoadBound open(uint64_t F, int d, int session);
-  void        close(RxLoadBound& bound, int removed);
+  // Segment j with its c_j, numbered from 0; F must not fall
+  size_t add(uint64_t F, int d, int session, int removed);
+  // New c_j after the model took an earlier segment out
+  void   revise(size_t j, int removed);
+  // Every segment with F up to `known` has been added with its final c
+  void   advance(uint64_t known);
 
-  // Segments whose bound the term set alone, the largest lead over every
-  // other term and the largest excess over the own term (F_j + 15 + d_j,
-  // or E_j + 1 for the hand-off term of G_j)
+  size_t             size() const { return segments_.size(); }
+  bool               final(size_t j) const { return j < flags_.size() && flags_[j].x; }
+  const RxLoadBound& bound(size_t j) const { return segments_[j]; }
+
+  // Final bounds that the term set alone, the largest lead over every other
+  // term and the largest excess over the own term (F_j + 15 + d_j, or
+  // E_j + 1 for the terms of G_j)
   struct Lead {
     uint64_t alone   = 0;
     uint64_t largest = 0;
@@ -142,12 +163,25 @@ class RxLoadRule {
   std::string report() const;
 
  private:
-  bool                    started_       = false;
-  RxLoadBound             previous_;
-  uint64_t                removal_last_  = 0;  // X_p(j) for the next segment
-  uint64_t                removal_prior_ = 0;  // X_p(j - 1) for the next segment
-  std::map<int, uint64_t> removal_session_;  // X_q(j) by session
-  void                    note(int first, const uint64_t* values, int size, uint64_t base);
+  struct Flags {
+    bool p     = false;  // P_j final
+    bool e     = false;  // E_j final
+    bool x     = false;  // every bound of j final
+    bool noted = false;
+  };
+  std::vector<RxLoadBound> segments_;
+  std::vector<Flags>       flags_;
+  uint64_t                 known_      = 0;
+  bool                     any_known_  = false;
+  size_t                   first_open_ = 0;  // first segment whose bound is not final
+  // State after the final segments below first_open_: the last removal of
+  // each session, the largest X and the segments that can be set aside
+  // whose E_i + 7 can still matter
+  std::map<int, size_t> last_removal_;
+  uint64_t              removal_max_ = 0;
+  std::vector<size_t>   aside_;
+  void settle(size_t j, const std::map<int, size_t>& last, uint64_t removal_max, bool removals_final);
+  void note(const RxLoadBound& bound, const uint64_t* values);
 };
 
 // =============================================================================
@@ -380,7 +414,7 @@ class TcpEnv {
     uint64_t     send_events    = 0;
     size_t       event          = 0;
     int          extra          = 0;  // d of interface section 12.6
-    RxLoadBound  bound;                // E_j and X_p(j) + 1
+    size_t       rule_index     = 0;  // j in rx_rule_
   };
   std::deque<RxPending> rx_pending_;
   int                   rx_extra_ = 0;  // d of the segment being applied
@@ -404,14 +438,16 @@ class TcpEnv {
     int      extra;
     uint32_t ts_recent;
     uint32_t rcv_nxt;
-    uint64_t latest_entry;
+    size_t   segment;  // j in rx_rule_, whose T_j + 7 is the latest entry
   };
-  // Recurrence of interface section 12.6 over every session segment, the
-  // bound of the segment being applied, from which apply_segment gives its
-  // step the latest entry T_j + 7, and c_j of that segment
-  RxLoadRule  rx_rule_;
-  RxLoadBound rx_bound_;
-  int         rx_removed_ = 0;
+  // Recurrence of interface section 12.6 over every session segment, j of
+  // the segment being applied and its c_j
+  RxLoadRule rx_rule_;
+  size_t     rx_index_   = 0;
+  int        rx_removed_ = 0;
+  // Cycle up to which every session segment has its final c_j: a segment
+  // still waiting for its ingress verdict can be taken out again
+  uint64_t   rx_rule_known() const;
   std::vector<uint64_t> control_starts_;  // /S/ of every engine control segment
   std::map<int, std::vector<TsecrStep>> tsecr_steps_;
   std::map<int, size_t>                 tsecr_floor_;  // step of the previous control segment

@@ -372,7 +372,9 @@ struct LoadSegment {
   uint32_t    tsval       = 0;
   uint32_t    own_rcv_nxt = 0;  // R after its own bytes
   uint32_t    rcv_nxt     = 0;  // final R after the segment
-  RxLoadBound bound;
+  size_t      index       = 0;  // j in the rule
+  bool        final       = false;
+  RxLoadBound bound;             // once final
   int         burst       = -1;  // index in the burst, -1 for other segments
 };
 
@@ -414,6 +416,7 @@ class LoadBench {
  private:
   void    track(const tmb_tb::RxSent& sent);
   void    settle();
+  void    finish(LoadSegment& segment);
   Bytes   burst_frame(int s, const Bytes& payload);
   void    plan(LoadSegment& segment);
   void    judge();
@@ -421,6 +424,7 @@ class LoadBench {
   std::vector<int>        burst_for(LoadShape shape) const;
   int     hook_    = 0;
   size_t  settled_ = 0;
+  size_t  open_    = 0;  // first segment whose bound is not final
   int     rounds_  = 0;
   std::vector<int>    burst_;        // session of each burst segment
   int                 first_probe_ = 0;
@@ -498,7 +502,9 @@ void LoadBench::track(const tmb_tb::RxSent& sent) {
   segments.push_back(segment);
 }
 
-// In the cycle of the last FCS byte, after the model took the segment
+// In the cycle of the last FCS byte, after the model took the segment. A
+// bound can need segments that end later, so the requests of a segment are
+// placed once its bound is final.
 void LoadBench::settle() {
   for (size_t j = settled_; j < segments.size(); j++) {
     LoadSegment& segment = segments[j];
@@ -507,27 +513,36 @@ void LoadBench::settle() {
     size_t after = t.model.is_open(s) ? t.model.session(s).held.size() : 0;
     int    c     = segment.held_before > after ? int(segment.held_before - after) : 0;
     segment.rcv_nxt = t.model.is_open(s) ? t.model.session(s).rcv_nxt : 0;
-    segment.bound   = rule.open(segment.F, segment.d, s);
-    rule.close(segment.bound, c);
-    const RxLoadBound& bound = segment.bound;
-    if (bound.E > bound.own()) from_queue++;
-    deepest = std::max(deepest, bound.E - bound.own());
+    segment.index   = rule.add(segment.F, segment.d, s, c);
     for (size_t b = 0; b < burst_index_.size(); b++)
       if (burst_index_[b] == size_t(~0ull) && s == burst_[b]) {
         burst_index_[b] = j;
         segment.burst   = int(b);
         if (segment.lane == 4 && rx_tail_cycles(segment.bytes, 0) == 0) lane4_short++;
-        if (kind_ == LoadProbe::CREDIT && target_ == 0)
-          env.note("burst segment %d: session %d, F %llu, /S/ lane %d, N %zu, d %d, c %d, E %llu (F + 15 + d + %llu), "
-                   "G %llu, D %llu, X %llu, T %llu",
-                   int(b), s, (unsigned long long)segment.F, segment.lane, segment.bytes, segment.d, bound.c,
-                   (unsigned long long)bound.E, (unsigned long long)(bound.E - bound.own()),
-                   (unsigned long long)bound.G, (unsigned long long)bound.D, (unsigned long long)bound.X,
-                   (unsigned long long)bound.T);
-        plan(segment);
         break;
       }
   }
+  rule.advance(env.cycle());
+  for (size_t j = open_; j < segments.size(); j++)
+    if (!segments[j].final && rule.final(segments[j].index)) finish(segments[j]);
+  while (open_ < segments.size() && segments[open_].final) open_++;
+}
+
+void LoadBench::finish(LoadSegment& segment) {
+  segment.final            = true;
+  segment.bound            = rule.bound(segment.index);
+  const RxLoadBound& bound = segment.bound;
+  if (bound.E > bound.own()) from_queue++;
+  deepest = std::max(deepest, bound.E - bound.own());
+  if (segment.burst < 0) return;
+  if (kind_ == LoadProbe::CREDIT && target_ == 0)
+    env.note("burst segment %d: session %d, F %llu, /S/ lane %d, N %zu, d %d, c %d, E %llu (F + 15 + d + %llu), "
+             "G %llu, D %llu, X %llu, T %llu, final in %llu",
+             segment.burst, segment.session, (unsigned long long)segment.F, segment.lane, segment.bytes, segment.d,
+             bound.c, (unsigned long long)bound.E, (unsigned long long)(bound.E - bound.own()),
+             (unsigned long long)bound.G, (unsigned long long)bound.D, (unsigned long long)bound.X,
+             (unsigned long long)bound.T, (unsigned long long)env.cycle());
+  plan(segment);
 }
 
 Bytes LoadBench::burst_frame(int s, const Bytes& payload) {
@@ -545,6 +560,13 @@ void LoadBench::plan(LoadSegment& segment) {
   const RxLoadBound& bound = segment.bound;
   auto request = [&](LoadProbe what, uint64_t cycle, bool expect_new, uint32_t value) {
     int s = segment.session;
+    // A request sampled in this cycle is driven from the next
+    if (cycle <= env.cycle()) {
+      env.error(text("burst segment %d (session %d, F %llu): bound final in %llu, after its request cycle %llu", b, s,
+                     (unsigned long long)segment.F, (unsigned long long)env.cycle(), (unsigned long long)cycle));
+      failed++;
+      return;
+    }
     // Two requests can't share a cycle. A request that must see the old
     // value moves earlier and one that must see the new value later.
     while (requests_.count(cycle)) {
@@ -643,6 +665,8 @@ void LoadBench::round(LoadShape shape, LoadProbe kind, int target) {
   holes_sent += unsigned(fillers.size());
   env.wait_until([&] { return std::none_of(burst_index_.begin(), burst_index_.end(), [](size_t i) { return i == size_t(~0ull); }); },
                  4000, "burst on XGMII RX");
+  env.wait_until([&] { return std::all_of(burst_index_.begin(), burst_index_.end(), [&](size_t i) { return segments[i].final; }); },
+                 4000, "bounds of the burst final");
   t.orders->drain(20000);
   judge();
   t.run_until_quiet(100000, "burst acknowledged");
@@ -652,6 +676,7 @@ void LoadBench::round(LoadShape shape, LoadProbe kind, int target) {
 
 void LoadBench::judge() {
   static const char* const names[int(LoadProbe::KINDS)] = {"credit", "ACK", "TSecr", "own-bytes ACK"};
+  unsigned failed_before = failed;
   for (const LoadCheck& check : checks) {
     const tmb_tb::OrderRecord& record  = t.orders->record(check.record);
     const LoadSegment&         segment = segments[burst_index_[size_t(check.burst)]];
@@ -691,6 +716,18 @@ void LoadBench::judge() {
       env.error(where + text("order offered in %llu carries %s %u, the segment's is %u",
                              (unsigned long long)(record.request_cycle + 1),
                              check.kind == LoadProbe::TSECR ? "TSecr" : "ACK", seen, check.value));
+  }
+
+  // The bounds of the whole burst, for the case
+  if (failed == failed_before) return;
+  for (size_t b = 0; b < burst_index_.size(); b++) {
+    const LoadSegment& segment = segments[burst_index_[b]];
+    const RxLoadBound& bound   = segment.bound;
+    env.note("  burst segment %zu: session %d, F %llu, d %d, c %d, P %llu, E %llu, W %llu, G %llu, D %llu, X %llu, "
+             "T %llu", b, segment.session, (unsigned long long)segment.F, segment.d, bound.c,
+             (unsigned long long)bound.P, (unsigned long long)bound.E, (unsigned long long)bound.W,
+             (unsigned long long)bound.G, (unsigned long long)bound.D, (unsigned long long)bound.X,
+             (unsigned long long)bound.T);
   }
 }
 
@@ -751,23 +788,25 @@ TB_TEST(rx_effect_load) {
 
 // As rx_effect_load with two bursts of other shapes, so that the terms of
 // the drain sequencer set the bounds. In the first, a segment with new bytes
-// at the final R of the filled session follows its fill, so it arrives while
-// the eight stored segments are removed (X_q(j) + 4). In the second, two
-// sessions hold six and two stored segments and their fills follow each
-// other, so the second removal waits for the first (X_p(j) + 1 in G_j), and
-// the probe segments behind it wait for that removal's transfer
-// (X_p(j-1) + 7). The log gives how often each term set a bound alone and
-// by how much.
+// at the final R of the filled session follows its fill, so it is set aside
+// while the eight stored segments are removed and taken again after the
+// removal's event (X_q(j) + 4, or X_q(j) + 11 behind a probe descriptor),
+// and the probe segments behind it that are taken later wait for it
+// (E_i + 7 of P_j). In the second, two sessions hold six and two stored
+// segments and their fills follow each other, so the second removal waits
+// for the first (M_j + 1 in G_j). The log gives how often each term set a
+// bound alone and by how much.
 TB_TEST(rx_effect_load_drains) {
   LoadBench bench(env);
   bench.start(2);
   run_load(bench, LoadShape::SAME_SESSION);
   run_load(bench, LoadShape::SECOND_FILL);
   const RxLoadRule::Lead* leads = bench.rule.leads;
-  env.check(leads[RxLoadRule::SAME_SESSION].alone > 0, "no bound set by X_q(j) + 4");
-  env.check(leads[RxLoadRule::HAND_OFF].alone > 0, "no G_j set by X_p(j) + 1");
-  env.check(leads[RxLoadRule::PREVIOUS_REMOVAL].alone > 0, "no bound set by X_p(j-1) + 7");
-  env.check(leads[RxLoadRule::PREVIOUS].alone > 0, "no bound set by E_(j-1) + 7");
+  env.check(leads[RxLoadRule::SAME_SESSION].alone + leads[RxLoadRule::HEADER_BUSY].alone > 0,
+            "no bound set by X_q(j) + 4 or X_q(j) + 11");
+  env.check(leads[RxLoadRule::READY_ASIDE].alone > 0, "no bound set by E_i + 7 of P_j");
+  env.check(leads[RxLoadRule::HAND_OFF].alone > 0, "no G_j set by M_j + 1");
+  env.check(leads[RxLoadRule::PREVIOUS].alone > 0, "no bound set by P_(j-1) + 7");
   finish_load(env, bench, 2,
               unsigned(bench.burst_size(LoadShape::SAME_SESSION) + bench.burst_size(LoadShape::SECOND_FILL)), 3);
 }
