@@ -4190,24 +4190,52 @@ c_j > 0.
      - T_j + 15
 
 A segment that is given a descriptor is checked against the queue in cycle
-F + 10 + d. It then finds at most seven descriptors in the queue and set
-aside together and one in the header stage of tmb_tcp_rx, while removals
-wait in the held register and the removal queue and at most eight stored
-segments are valid. The rule above is the bound under any load. No total
-independent of the arrival pattern is given, because a set-aside segment
-that removes stored segments can wait for the removals of later segments
-(W_j), and the rule then exceeds F + 130 + d for the ``rx_mirror`` write of
-the segment's own bytes, F + 133 + d for the write of its final R, F + 135
-+ d for its transfer on ``seg`` and F + 142 + d for its entry into the TCB
-pipeline.
+C = F + 10 + d. It then finds at most seven descriptors in the queue and set
+aside together and one in the header stage of tmb_tcp_rx, and only these
+are taken before it, each at most once more after being set aside. A
+descriptor costs the header stage 2 cycles when it is set aside and at most
+8 when it goes on (6, one cycle that tmb_tcp_state holds its transfer and
+one cycle of a held event that goes ahead of it, which needs a removal of
+another session). The removals that wait at any time end within 37 cycles,
+counted as 4 c + 5 for each, because a run of removals starts from at most
+eight stored segments and each further removal or stored segment needs a
+descriptor of at least 6 cycles. Under any load the effects therefore come
+no later than the cycles listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Effect
+     - Latest cycle under any load
+   * - ``rx_mirror`` write of rcv_nxt and ``fin_rcvd`` for its own bytes
+     - F + 121 + d
+   * - ``rx_mirror`` write of the final R
+     - F + 150 + d
+   * - Transfer on ``seg``, when tmb_tcp_state takes every event at once
+     - F + 152 + d
+   * - Entry into the TCB pipeline
+     - F + 159 + d
+
+The worst case for all four is a segment that is set aside behind a removal
+of its session which the first descriptor after C starts. That removal is
+transferred by C + 47 after 37 cycles of removals, the segment is taken
+again behind up to seven older set-aside descriptors, of which only those
+that meet another session's removal cost 8 cycles, and it writes its own
+bytes by C + 111. Its final R then follows after its own removal and the
+removals ahead of it, at most 29 cycles later, because the segments that it
+connects must have been stored by the set-aside descriptors ahead of it or
+have shortened the removal it waited for. The transfer follows 2 cycles
+later and the entry into the TCB pipeline 7 cycles after that. The totals
+hold while fewer than eight removals wait (see the rule above).
 
 These bounds and totals are derived from the design. ``make test``
 measures the figures of the first table (tcp_rx_latency), checks the order
 frames offered in E_j + 1, D_j + 1 and T_j + 14 and the request in T_j + 15
 against the rule (rx_effect_load, rx_effect_load_drains), and measures the
 fast retransmission behind segments that remove stored segments of other
-sessions (tcp_fast_retransmit_rx_load, tcp_fast_retransmit_drain). The
-totals under any load are not measured.
+sessions (tcp_fast_retransmit_rx_load, tcp_fast_retransmit_drain,
+tcp_fast_retransmit_behind_drain_ack, tcp_fast_retransmit_behind_two_drains).
+The totals under any load are not measured.
 
 12.7 Reset
 ----------
