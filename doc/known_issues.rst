@@ -201,15 +201,27 @@ weakness of the design is listed below, with its reason or effect.
        The bound is derived from the design and not measured, and no test
        puts segments of the commit's own session or earlier commits ahead of
        a waiting commit (its terms a and m).
+   * - Missed target
+     - Receive totals under any load above those of the design before
+     - Interface section 12.6 gives F + 121 + d for the write of a segment's
+       own bytes, F + 150 + d for its final R, F + 152 + d for its transfer
+       on ``seg`` and F + 159 + d for its entry into the TCB pipeline, by
+       counting the work that can be ahead of the segment at its check. The
+       design before set-aside descriptors had F + 130, 133, 135 and 142.
+       The worst case is a segment set aside behind its session's removal
+       and then behind older set-aside descriptors, whose own removal waits
+       for removals of later segments. Two attempts at a joint count of
+       slots, locks and arrival spacing did not bring the last three under
+       the old figures, and searches of a cycle model of the header stage
+       (not of the RTL) reached F + 45 to F + 54 + d. Not measured.
    * - Weakness
      - The receive load rule is looser than the design
-     - The term X_p(j-1) + 7 of interface section 12.6 applies to every
-       descriptor after a removal, not only to one whose event meets the
-       held event, so the recurrence alone grows without limit under a
-       repeating load of stores and removals. The totals under any load are
-       therefore derived from the 8-deep descriptor queue and its drop rule,
-       not from the recurrence, and are not measured. The term
-       G_(j-1) + 5 never sets E_j alone.
+     - The per-segment rule of interface section 12.6 charges 7 cycles for a
+       descriptor that was set aside in 2, X_q(j) + 11 whenever a later
+       segment could have been taken before the transfer, and every later
+       removal that could be ahead of a set-aside segment's removal
+       (W_j), so its bounds grow with the history of the load and can pass
+       the totals, which come from the queue limit instead.
    * - Weakness of the tests
      - The soak does not compare its timeout count with RETX_TIMEOUT
      - The soak's model places every retransmission either as a fast,
