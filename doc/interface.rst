@@ -2711,11 +2711,11 @@ The wait is bounded under any load that section 12.6 allows. The last FCS
 bytes of two session segments are at least 9 cycles apart on XGMII RX,
 because each segment is at least 64 bytes long and follows an 8-byte preamble
 and the /T/ of the frame before (section 5.3.1). A segment enters the
-pipeline no earlier than F + 17 + d and no later than F + 142 + d, 7 cycles
+pipeline no earlier than F + 17 + d and no later than F + 159 + d, 7 cycles
 after its latest transfer on ``seg`` (section 12.6). Every segment counted
-in a or b therefore has its F between D - 135 and t - 18, where t is the
+in a or b therefore has its F between D - 152 and t - 18, where t is the
 cycle of the commit's entry, and m is at most 9. The largest t that meets
-these limits is D + 784, and D + 504 when no earlier commit waits in cycle
+these limits is D + 847, and D + 560 when no earlier commit waits in cycle
 D + 8. These bounds are derived from the design and are not measured.
 
 Until the commit enters, an acknowledgment of its bytes is above snd_max. A

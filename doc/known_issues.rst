@@ -194,7 +194,7 @@ weakness of the design is listed below, with its reason or effect.
    * - Weakness
      - An acknowledgment that arrives before its commit enters is ignored
      - Interface section 10.4.5 lets a commit wait for the segments of its
-       session and earlier commits, up to D + 784 under the load rule of
+       session and earlier commits, up to D + 847 under the load rule of
        section 12.6. Until it enters, an acknowledgment of its bytes is
        above snd_max and only requests an ACK, so a peer whose last ACK of
        those bytes meets the wait leaves them to the retransmission timer.
