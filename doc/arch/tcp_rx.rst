@@ -557,14 +557,15 @@ pattern, checks the order and size of every ingress free, and compares the
 statistics. It keeps its own copy of rcv_nxt and fin_rcvd from the
 write-back lanes, as a consumer does, and checks every segment event against
 that copy. On every cycle it reads a random session through the read port and
-compares the result with the copy of the cycle before. Segment events are expected per session, and an event may pass
-only events whose segment removes stored segments. It was run with
-``scripts/run_unit_tests.sh build/unit tcp_rx``, which also runs the seeds
-listed in ``dv/unit/tcp_rx/seeds`` (2 and 3). It fails on all three seeds
-with one error in the first round of the drain beside case, where an event
-of another session passes the event of a descriptor that was set aside
-behind the hole fill. Interface section 12.5.2 allows this, and the bench's
-rule does not. Every other case passes. The cases are listed below.
+compares the result with the copy of the cycle before. Segment events are
+expected per session, and an event may pass only events whose segment
+removes stored segments and events of descriptors that were set aside
+behind them. The bench works out from its ports when a set-aside
+descriptor is taken again and judges a CLOSE or OPEN near that cycle by
+interface section 12.5.5. It was run with ``scripts/run_unit_tests.sh
+build/unit tcp_rx``, which also runs the seeds listed in
+``dv/unit/tcp_rx/seeds`` (2 and 3), and passes on all three. The cases are
+listed below.
 
 .. list-table::
    :header-rows: 1
