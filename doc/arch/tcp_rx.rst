@@ -645,3 +645,28 @@ listed below.
        in the first cycle after release. ``rxd_ready`` must be low in reset
        and in that cycle, and the descriptor must be taken in the second
        cycle and delivered from the reset value of rcv_nxt
+   * - aside pass
+     - A hole fill removing seven stored segments, a descriptor of its
+       session and six of other sessions. The other sessions' events must
+       pass the fill's event at the 6-cycle rate, and the set-aside
+       descriptor must be taken again as section 12.5.3 gives
+   * - remove queue
+     - Two, three, five and eight hole fills of different sessions back to
+       back, then a third session. Each removal's final R is written after
+       the previous fill's event leaves, and each event sees its final R
+   * - aside payload
+     - Set-aside payload descriptors mixed with payload descriptors of other
+       sessions. Ingress frees in descriptor order with distinct word counts,
+       ``rxp`` bytes in sequence order per session
+   * - aside control
+     - CLOSE and OPEN against a queued removal, a running removal with one
+       queued, a descriptor in H1, one in the buffer, and from one cycle
+       before to seven cycles after the take again, also with the
+       descriptor taken from ``rxd`` in the cycle before the transfer
+   * - aside full
+     - ``seg`` stalled with eight fills (seven queued) and eight set-aside
+       descriptors. ``rxd_ready`` low with the buffer full, order and
+       progress after the release
+   * - reset aside
+     - Reset with a running removal, a queued one, set-aside payload and a
+       parked free, then OPEN and a descriptor in the first cycle after
