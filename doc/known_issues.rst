@@ -41,9 +41,14 @@ weakness of the design is listed below, with its reason or effect.
        checked, the entry into the TCB pipeline (T_j + 7) serves only as a
        bound of the soak's TSecr check of control segments, and no test
        reads SND_UNA against the ``mirror_wr`` bound (T_j + 13). The lag
-       windows of the other receive tests come from the totals of section
-       12.6 under any load (the final R by F + 133 + d and the transfer on
-       ``seg`` by F + 135 + d), not from the recurrence
+       windows of the other receive tests come from the figures that section
+       12.6 names beside its rule (the final R by F + 133 + d and the
+       transfer on ``seg`` by F + 135 + d), not from the recurrence. The
+       section gives no total under any load, because a set-aside segment
+       that waits for the removals of later segments (W_j) exceeds these
+       figures. The fixed points of P"_j and E_j never rise past their first
+       value in the runs of rx_effect_load and rx_effect_load_drains, and no
+       run makes E_h + 7 of E_j or W_j count
    * - Missed target
      - tmb_spec_tx misses setup by 838.6 ps
      - Whole unit on the RTL of 7ec5430 (``make synth-unit
@@ -201,15 +206,6 @@ weakness of the design is listed below, with its reason or effect.
        The bound is derived from the design and not measured, and no test
        puts segments of the commit's own session or earlier commits ahead of
        a waiting commit (its terms a and m).
-   * - Weakness
-     - The receive load rule is looser than the design
-     - The term X_p(j-1) + 7 of interface section 12.6 applies to every
-       descriptor after a removal, not only to one whose event meets the
-       held event, so the recurrence alone grows without limit under a
-       repeating load of stores and removals. The totals under any load are
-       therefore derived from the 8-deep descriptor queue and its drop rule,
-       not from the recurrence, and are not measured. The term
-       G_(j-1) + 5 never sets E_j alone.
    * - Weakness of the tests
      - The soak does not compare its timeout count with RETX_TIMEOUT
      - The soak's model places every retransmission either as a fast,

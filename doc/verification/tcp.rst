@@ -272,10 +272,12 @@ ICMP tests are listed in ``dv/tests/cfg.list``.
        are full. A burst with gaps of 5 lanes (so /S/ falls in both lanes)
        then sends the segment that fills its hole (c = 8) and one segment
        with new data and a new TSval to each of eight more sessions. Every
-       session segment on XGMII RX is numbered, and P_j, E_j, W_j, G_j,
-       D_j, X_j and T_j of interface section 12.6 are computed from its F, d
-       and the stored segments c that the model removes (``RxLoadRule`` in
-       ``tcp_env.h``). A bound is final, and its probes are placed, once
+       session segment on XGMII RX is numbered, and L_j, P_j, E_j, W_j,
+       G_j, D_j, X_j and T_j of interface section 12.6 are computed from its
+       F, d and the stored segments c that the model removes (``RxLoadRule``
+       in ``tcp_env.h``), P"_j and E_j by raising each value from P'_j and
+       E'_j until no further term E_i + 7 counts. A bound is final, and its
+       probes are placed, once
        every later segment that W_j or the X_q(j) + 11 term can count has
        ended. 20 bursts: two for the credits, in which the eight sessions
        start with zero windows that their segments open, and one for each
@@ -295,9 +297,9 @@ ICMP tests are listed in ``dv/tests/cfg.list``.
        six and two stored segments and their fills follow each other, so the
        second removal starts only after the first removal's event
      - As rx_effect_load, for every segment of both bursts. The run fails
-       unless P_(j-1) + 7, E_i + 7 of P_j and X_q(j) + 4 or X_q(j) + 11 each
-       set some E_j alone and M_j + 1 some G_j. Neither burst makes E_h + 7
-       of E_j or W_j set a bound
+       unless P_(j-1) + 7, E_i + 7 of P"_j, the lock term (M_j + 7) and
+       X_q(j) + 4 or X_q(j) + 11 each set some E_j alone and M_j + 1 some
+       G_j. Neither burst makes E_h + 7 of E_j or W_j set a bound
    * - rx_drain_interleave
      - Four sessions for eight rounds. In each round three or four of them
        hold 1 to 8 stored segments in all above holes of 2 to 300 bytes. A
@@ -1059,19 +1061,25 @@ removal when other removals were ahead of it. Their pure ACKs find no engine
 data outstanding, so they start no fast retransmission.
 
 rx_effect_load and rx_effect_load_drains check the recurrence of interface
-section 12.6 for descriptors that are set aside behind a removal, and were
-run with seed 1 on the RTL of this tree. rx_effect_load passes. It places
-16 credit, 9 ACK, 1 own-bytes ACK and 9 TSecr probes on their latest
-cycles, and no bound lies above F_j + 15 + d_j, because the burst's
-segments end 11 or 12 cycles apart and a removal no longer holds the
-descriptors of other sessions. rx_effect_load_drains places 32, 20, 3 and
-20 probes and fails one ACK probe (``doc/known_issues.rst``). In its run
-P_(j-1) + 7 set E_j alone 44 times by up to 7 cycles, E_i + 7 of P_j 22
-times by up to 11 cycles, X_q(j) + 11 22 times by up to 7 cycles over every
-other term (37 above F_j + 15 + d_j), and M_j + 1 set G_j 22 times by up to
-16 cycles over E_j + 1. X_q(j) + 4 never set E_j alone, because a probe
-descriptor had always been taken by then, and E_h + 7 of E_j and W_j never
-counted.
+section 12.6, with L_i and the fixed points of P"_j and E_j, and pass with
+seeds 1 to 3 on the RTL of this tree. The three seeds give the same bounds,
+because the seed changes the bytes of the bursts and not their timing.
+rx_effect_load places 16 credit, 9 ACK, 1 own-bytes ACK and 9 TSecr probes
+on their latest cycles. 60 of its 382 bounds lie 1 cycle above F_j + 15 +
+d_j, each set by the lock term (M_j + 7) of a segment that follows the
+fill's removal, and no other term sets a bound. rx_effect_load_drains
+places 32, 20, 3 and 20 probes. In its run P_(j-1) + 7 set E_j alone 110
+times by up to 18 cycles, E_i + 7 of P"_j 22 times by up to 22 cycles and
+X_q(j) + 11 22 times by up to 7 cycles over every other term (37 above F_j
++ 15 + d_j). The lock term raised 132 bounds and set E_j in 110 of them,
+and M_j + 1 set G_j 22 times by up to 15 cycles over E_j + 1. The term E_i
++ 7 of the set-aside segment counts for the probe segment two places behind
+it in every burst of the first kind, where L_i is below P'_j and X_q(i) + 4
+is not, and an order offered in E_j + 1 of that segment carries its R. No
+term of either fixed point counted only through an earlier one, so the
+iteration past its first value is not exercised. X_q(j) + 4 never set E_j
+alone, because a probe descriptor had always been taken by then, and E_h +
+7 of E_j and W_j never counted.
 
 The list runs in ``make test`` with 20,000 frames in rx_rate_64b. The
 200,000-frame run is ``make perf`` (``+frames=200000``), which took about

@@ -52,9 +52,9 @@ static LinkSwitches quiet_link() { return LinkSwitches(); }
 // =============================================================================
 
 const char* RxLoadRule::term_name(int term) {
-  static const char* const names[TERMS] = {"F_j + 15 + d_j", "P_(j-1) + 7",    "E_i + 7 of P_j",
-                                           "X_q(j) + 4",     "X_q(j) + 11",    "E_h + 7 of E_j",
-                                           "G_j: M_j + 1",   "G_j: W_j"};
+  static const char* const names[TERMS] = {"F_j + 15 + d_j", "P_(j-1) + 7",    "E_i + 7 of P\"_j",
+                                           "P_j: M_j + 7",   "X_q(j) + 4",     "X_q(j) + 11",
+                                           "E_h + 7 of E_j", "G_j: M_j + 1",   "G_j: W_j"};
   return term >= 0 && term < TERMS ? names[term] : "?";
 }
 
@@ -138,54 +138,73 @@ void RxLoadRule::settle(size_t j, const std::map<int, size_t>& last, uint64_t re
   RxLoadBound& bound           = segments_[j];
   Flags&       flags           = flags_[j];
   uint64_t     values[TERMS]   = {};
+  bool         chain[2]        = {false, false};
   bool         fixed           = bound.F <= known_;
 
-  // P_j
+  // P'_j
   values[OWN] = bound.own();
   if (j > 0) {
     values[PREVIOUS] = segments_[j - 1].P + 7;
     fixed            = fixed && flags_[j - 1].p;
   }
   uint64_t first_taken = std::max(values[OWN], values[PREVIOUS]);
-  for (size_t i : aside_) {
-    if (i >= j) break;
-    const RxLoadBound& earlier = segments_[i];
-    if (flags_[i].e && earlier.E + 7 <= first_taken) continue;
-    fixed = fixed && flags_[earlier.q].x;
-    if (segments_[earlier.q].X + 4 < first_taken) {
-      values[READY_ASIDE] = std::max(values[READY_ASIDE], earlier.E + 7);
-      fixed               = fixed && flags_[i].e;
+
+  // Smallest value that meets a line of the terms E_i + 7: start from the
+  // floor and count every term whose L_i lies below the value reached, until
+  // none is added. A term that is final and not above the floor can't move
+  // the value and is passed over.
+  auto fixed_point = [&](uint64_t floor, uint64_t& term, bool& bridged) {
+    uint64_t value = floor;
+    for (;;) {
+      uint64_t next = floor;
+      for (size_t i : aside_) {
+        if (i >= j) break;
+        const RxLoadBound& earlier = segments_[i];
+        if (flags_[i].e && earlier.E + 7 <= floor) continue;
+        if (earlier.L < value) next = std::max(next, earlier.E + 7);
+      }
+      if (next == value) break;
+      value = next;
     }
-  }
-  bound.P = std::max(first_taken, values[READY_ASIDE]);
+    term = 0;
+    for (size_t i : aside_) {
+      if (i >= j) break;
+      const RxLoadBound& earlier = segments_[i];
+      if (flags_[i].e && earlier.E + 7 <= floor) continue;
+      if (earlier.L >= value) continue;
+      term  = std::max(term, earlier.E + 7);
+      fixed = fixed && flags_[i].e;
+      if (earlier.L >= floor && earlier.E + 7 > floor) bridged = true;
+    }
+    return value;
+  };
+
+  // P"_j and P_j
+  uint64_t judged_first = fixed_point(first_taken, values[READY_ASIDE], chain[0]);
+  bound.lock            = removal_max + 7 > judged_first;
+  fixed                 = fixed && removals_final;
+  if (bound.lock) values[LOCK] = judged_first + 1;
+  bound.P = judged_first + (bound.lock ? 1 : 0);
   flags.p = fixed;
 
   // E_j
   auto found  = last.find(bound.session);
   bound.aside = found != last.end();
   bound.E     = bound.P;
+  bound.L     = 0;
   if (bound.aside) {
     bound.q                  = found->second;
     const RxLoadBound& owner = segments_[bound.q];
     fixed                    = fixed && flags_[bound.q].x;
-    values[SAME_SESSION]     = owner.X + 4;
-    bool busy                = false;
+    bound.L = std::max(owner.F + 17 + uint64_t(owner.d) + 3 * uint64_t(owner.c), bound.F + 13 + uint64_t(bound.d)) + 4;
+    values[SAME_SESSION] = owner.X + 4;
+    bool busy            = false;
     for (size_t k = j + 1; k < segments_.size() && segments_[k].F + 11 <= owner.X; k++)
       if (segments_[k].F + 11 + uint64_t(segments_[k].d) <= owner.X) busy = true;
     if (busy) values[HEADER_BUSY] = owner.X + 11;
     else fixed = fixed && known_ + 11 >= owner.X;
     uint64_t judged = std::max({bound.P, values[SAME_SESSION], values[HEADER_BUSY]});
-    for (size_t h : aside_) {
-      if (h >= j) break;
-      const RxLoadBound& earlier = segments_[h];
-      if (flags_[h].e && earlier.E + 7 <= judged) continue;
-      fixed = fixed && flags_[earlier.q].x;
-      if (segments_[earlier.q].X + 4 < judged) {
-        values[AHEAD_ASIDE] = std::max(values[AHEAD_ASIDE], earlier.E + 7);
-        fixed               = fixed && flags_[h].e;
-      }
-    }
-    bound.E = std::max(judged, values[AHEAD_ASIDE]);
+    bound.E         = fixed_point(judged, values[AHEAD_ASIDE], chain[1]);
   }
   flags.e = fixed;
 
@@ -213,22 +232,42 @@ void RxLoadRule::settle(size_t j, const std::map<int, size_t>& last, uint64_t re
   flags.x = fixed;
   if (fixed && !flags.noted) {
     flags.noted = true;
-    note(bound, values);
+    note(bound, values, chain);
   }
 }
 
-void RxLoadRule::note(const RxLoadBound& bound, const uint64_t* values) {
+// The lock adds one cycle to whichever term set P"_j, so the terms of
+// P"_j are compared with those of E_j with that cycle added
+void RxLoadRule::note(const RxLoadBound& bound, const uint64_t* values, const bool* chain) {
+  uint64_t raised[TERMS] = {};
+  for (int i = OWN; i <= AHEAD_ASIDE; i++) raised[i] = values[i];
+  raised[LOCK] = 0;
+  if (bound.lock)
+    for (int i = OWN; i <= READY_ASIDE; i++)
+      if (raised[i] > 0) raised[i]++;
   for (int i = OWN; i <= AHEAD_ASIDE; i++) {
+    if (i == LOCK) continue;
     uint64_t others = 0;
     for (int k = OWN; k <= AHEAD_ASIDE; k++)
-      if (k != i) others = std::max(others, values[k]);
+      if (k != i) others = std::max(others, raised[k]);
     Lead& lead = leads[i];
-    if (values[i] > others) {
+    if (raised[i] > others) {
       lead.alone++;
-      lead.largest = std::max(lead.largest, values[i] - others);
+      lead.largest = std::max(lead.largest, raised[i] - others);
     }
-    if (values[i] > bound.own()) lead.excess = std::max(lead.excess, values[i] - bound.own());
+    if (raised[i] > bound.own()) lead.excess = std::max(lead.excess, raised[i] - bound.own());
   }
+  if (bound.lock) {
+    locked++;
+    if (bound.E == bound.P) {
+      Lead& lead = leads[LOCK];
+      lead.alone++;
+      lead.largest = 1;
+      lead.excess  = std::max(lead.excess, bound.E - bound.own());
+    }
+  }
+  for (int k = 0; k < 2; k++)
+    if (chain[k]) chained[k]++;
   if (bound.c > 0 && values[HAND_OFF] > bound.E + 1) {
     Lead& lead = leads[HAND_OFF];
     lead.alone++;
@@ -248,10 +287,17 @@ std::string RxLoadRule::report() const {
   for (int term = PREVIOUS; term < TERMS; term++) {
     const Lead& lead = leads[term];
     const char* base = term == HAND_OFF ? "E_j + 1" : term == LATER_REMOVALS ? "max(E_j, M_j) + 1" : "F_j + 15 + d_j";
+    if (term == LOCK) {
+      out += tmb_tb::text("; %s applied %u times and set E_j %llu times (E_j above F_j + 15 + d_j by up to %llu)",
+                          term_name(term), locked, (unsigned long long)lead.alone, (unsigned long long)lead.excess);
+      continue;
+    }
     out += tmb_tb::text("%s%s alone %llu times (lead up to %llu, above %s by up to %llu)", out.empty() ? "" : "; ",
                         term_name(term), (unsigned long long)lead.alone, (unsigned long long)lead.largest, base,
                         (unsigned long long)lead.excess);
   }
+  out += tmb_tb::text("; E_i + 7 of P\"_j counted only through the fixed point in %u bounds, E_h + 7 of E_j in %u",
+                      chained[0], chained[1]);
   return out;
 }
 

@@ -85,9 +85,11 @@ inline int rx_tail_cycles(size_t bytes, int start_lane) {
 }
 
 // Largest lag behind the idle-path cycles of interface section 12.6 that the
-// models take for a peer segment's effects on a loaded receive path. Under
-// any load the section bounds the rx_mirror write of the final R by
-// F + 133 + d and the transfer on seg by F + 135 + d. An order frame with
+// models take for a peer segment's effects on a loaded receive path. The
+// section names F + 133 + d for the rx_mirror write of the final R and
+// F + 135 + d for the transfer on seg, which its rule exceeds only when a
+// set-aside segment waits for the removals of later segments (W_j), and no
+// test other than the rx_effect_load pair builds that case. An order frame with
 // that R as ACK follows 1 cycle after the write, one with the new TSecr 14
 // cycles after the transfer and the first request that sees the new credits
 // 15, so the lags behind F + 16 + d, F + 24 + d and F + 25 + d are 118, 125
@@ -110,6 +112,8 @@ struct RxLoadBound {
   int      c       = 0;
   bool     aside   = false;  // q(j) exists, so j can be set aside
   size_t   q       = 0;      // q(j) when aside
+  uint64_t L       = 0;      // L_j when aside
+  bool     lock    = false;  // P_j = P"_j + 1
   uint64_t P       = 0;
   uint64_t E       = 0;
   uint64_t W       = 0;
@@ -130,7 +134,8 @@ class RxLoadRule {
   enum Term {
     OWN,             // F_j + 15 + d_j
     PREVIOUS,        // P_(j-1) + 7
-    READY_ASIDE,     // E_i + 7 of P_j
+    READY_ASIDE,     // E_i + 7 of P"_j
+    LOCK,            // P"_j + 1 when M_j + 7 > P"_j
     SAME_SESSION,    // X_q(j) + 4
     HEADER_BUSY,     // X_q(j) + 11
     AHEAD_ASIDE,     // E_h + 7 of E_j
@@ -160,6 +165,11 @@ class RxLoadRule {
     uint64_t excess  = 0;
   };
   Lead        leads[TERMS];
+  // Final bounds in which a term E_i + 7 of P"_j (0) or E_h + 7 of E_j (1)
+  // counts only because an earlier term of the fixed point raised the value
+  // above L_i
+  unsigned    chained[2] = {0, 0};
+  unsigned    locked     = 0;  // final bounds with P_j = P"_j + 1
   std::string report() const;
 
  private:
@@ -181,7 +191,7 @@ class RxLoadRule {
   uint64_t              removal_max_ = 0;
   std::vector<size_t>   aside_;
   void settle(size_t j, const std::map<int, size_t>& last, uint64_t removal_max, bool removals_final);
-  void note(const RxLoadBound& bound, const uint64_t* values);
+  void note(const RxLoadBound& bound, const uint64_t* values, const bool* chain);
 };
 
 // =============================================================================

@@ -723,9 +723,10 @@ void LoadBench::judge() {
   for (size_t b = 0; b < burst_index_.size(); b++) {
     const LoadSegment& segment = segments[burst_index_[b]];
     const RxLoadBound& bound   = segment.bound;
-    env.note("  burst segment %zu: session %d, F %llu, d %d, c %d, P %llu, E %llu, W %llu, G %llu, D %llu, X %llu, "
-             "T %llu", b, segment.session, (unsigned long long)segment.F, segment.d, bound.c,
-             (unsigned long long)bound.P, (unsigned long long)bound.E, (unsigned long long)bound.W,
+    env.note("  burst segment %zu: session %d, F %llu, d %d, c %d, L %llu, P %llu%s, E %llu, W %llu, G %llu, D %llu, "
+             "X %llu, T %llu", b, segment.session, (unsigned long long)segment.F, segment.d, bound.c,
+             (unsigned long long)bound.L, (unsigned long long)bound.P, bound.lock ? " (lock)" : "",
+             (unsigned long long)bound.E, (unsigned long long)bound.W,
              (unsigned long long)bound.G, (unsigned long long)bound.D, (unsigned long long)bound.X,
              (unsigned long long)bound.T);
   }
@@ -792,9 +793,10 @@ TB_TEST(rx_effect_load) {
 // while the eight stored segments are removed and taken again after the
 // removal's event (X_q(j) + 4, or X_q(j) + 11 behind a probe descriptor),
 // and the probe segments behind it that are taken later wait for it
-// (E_i + 7 of P_j). In the second, two sessions hold six and two stored
+// (E_i + 7 of P"_j). In the second, two sessions hold six and two stored
 // segments and their fills follow each other, so the second removal waits
-// for the first (M_j + 1 in G_j). The log gives how often each term set a
+// for the first (M_j + 1 in G_j). Segments behind a removal's transfer
+// carry the lock term (M_j + 7). The log gives how often each term set a
 // bound alone and by how much.
 TB_TEST(rx_effect_load_drains) {
   LoadBench bench(env);
@@ -804,9 +806,10 @@ TB_TEST(rx_effect_load_drains) {
   const RxLoadRule::Lead* leads = bench.rule.leads;
   env.check(leads[RxLoadRule::SAME_SESSION].alone + leads[RxLoadRule::HEADER_BUSY].alone > 0,
             "no bound set by X_q(j) + 4 or X_q(j) + 11");
-  env.check(leads[RxLoadRule::READY_ASIDE].alone > 0, "no bound set by E_i + 7 of P_j");
+  env.check(leads[RxLoadRule::READY_ASIDE].alone > 0, "no bound set by E_i + 7 of P\"_j");
   env.check(leads[RxLoadRule::HAND_OFF].alone > 0, "no G_j set by M_j + 1");
   env.check(leads[RxLoadRule::PREVIOUS].alone > 0, "no bound set by P_(j-1) + 7");
+  env.check(leads[RxLoadRule::LOCK].alone > 0, "no bound set by the lock term M_j + 7");
   finish_load(env, bench, 2,
               unsigned(bench.burst_size(LoadShape::SAME_SESSION) + bench.burst_size(LoadShape::SECOND_FILL)), 3);
 }
