@@ -41,9 +41,11 @@ weakness of the design is listed below, with its reason or effect.
        checked, the entry into the TCB pipeline (T_j + 7) serves only as a
        bound of the soak's TSecr check of control segments, and no test
        reads SND_UNA against the ``mirror_wr`` bound (T_j + 13). The lag
-       windows of the other receive tests come from the totals of section
-       12.6 under any load (the final R by F + 133 + d and the transfer on
-       ``seg`` by F + 135 + d), not from the recurrence
+       windows of the other receive tests come from the totals of section 12.6
+       under any load (the final R by F + 150 + d and the transfer on
+       ``seg`` by F + 152 + d), not from the recurrence. The fixed points of P"_j and E_j never rise past their first
+       value in the runs of rx_effect_load and rx_effect_load_drains, and no
+       run makes E_h + 7 of E_j or W_j count
    * - Missed target
      - tmb_spec_tx misses setup by 838.6 ps
      - Whole unit on the RTL of 7ec5430 (``make synth-unit

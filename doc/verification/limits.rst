@@ -19,13 +19,13 @@ any outcome inside a window. The windows are listed below.
      - Reason
    * - Admission code, ACK and TSecr of an order frame against the model's
        credit and receive state
-     - 118 cycles for the ACK, 125 for the TSecr and the credit
+     - 135 cycles for the ACK, 142 for the TSecr and the credit
        (``RX_LOAD_ACK_LAG_CYCLES``, ``RX_LOAD_LAG_CYCLES``)
      - Interface section 12.6 gives the first cycle of each effect of a peer
        segment (F + 16 + d, F + 24 + d and F + 25 + d), and the model takes
        none earlier. Under load the section bounds the order frame with the
-       final R as ACK by F + 134 + d, the frame with the new TSecr by
-       F + 149 + d and the request that sees the new credits by F + 150 + d,
+       final R as ACK by F + 151 + d, the frame with the new TSecr by
+       F + 166 + d and the request that sees the new credits by F + 167 + d,
        and the windows are these lags (``RX_LOAD_FINAL_R`` and
        ``RX_LOAD_SEG``). The recursive bound
        E_j of the section, which is tighter when fewer segments are queued,

@@ -222,9 +222,9 @@ No effect comes earlier, and the model places every segment's values from
 those cycles. With frames queued ahead in the receive path the effects come
 later, up to the bounds that section 12.6 states under load, which the soak
 does not compute per segment. An acknowledgment number seen by an offer up
-to 118 cycles earlier, and a TSecr or credit seen up to 125 cycles earlier,
+to 135 cycles earlier, and a TSecr or credit seen up to 142 cycles earlier,
 is also taken. These windows are the section's totals (the ACK by
-F + 134 + d, the TSecr by F + 149 + d and the credit by F + 150 + d) less the
+F + 151 + d, the TSecr by F + 166 + d and the credit by F + 167 + d) less the
 idle-path cycles (``RX_LOAD_ACK_LAG_CYCLES`` and ``RX_LOAD_LAG_CYCLES`` in
 ``dv/tb/tcp_env.h``, and ``doc/verification/limits.rst``). The summary
 prints the largest lag behind those cycles that the ACK and the TSecr of an
@@ -255,7 +255,7 @@ every use is counted in the test's summary.
      - A grant from cycle N+2 to N+16 of a request in cycle 0 (interface
        section 3.6)
    * - ACK and TSecr of an order frame
-     - Any value that an offer from 118 (ACK) or 125 (TSecr) cycles before
+     - Any value that an offer from 135 (ACK) or 142 (TSecr) cycles before
        the cycle after the request up to the cycle before the grant S sees,
        a segment's acknowledgment number being seen from F + 16 + d and its
        TSval from F + 24 + d. The header takes the session's values in the offer cycle
@@ -265,7 +265,7 @@ every use is counted in the test's summary.
        /E/ of an aborted frame
    * - ACK of an order frame once a segment found every reorder slot of
        the model taken
-     - Any value from the model's value 118 cycles before the ACK beat up
+     - Any value from the model's value 135 cycles before the ACK beat up
        to the end of the highest peer data that has reached XGMII RX,
        because the engine frees a slot only when its bytes are delivered
    * - Compensation mode checksum word

@@ -85,15 +85,14 @@ inline int rx_tail_cycles(size_t bytes, int start_lane) {
 }
 
 // Largest lag behind the idle-path cycles of interface section 12.6 that the
-// models take for a peer segment's effects on a loaded receive path. Under
-// any load the section bounds the rx_mirror write of the final R by
-// F + 133 + d and the transfer on seg by F + 135 + d. An order frame with
-// that R as ACK follows 1 cycle after the write, one with the new TSecr 14
-// cycles after the transfer and the first request that sees the new credits
-// 15, so the lags behind F + 16 + d, F + 24 + d and F + 25 + d are 118, 125
-// and 125 cycles.
-constexpr uint64_t RX_LOAD_FINAL_R        = 133;
-constexpr uint64_t RX_LOAD_SEG            = 135;
+// models take for a peer segment's effects on a loaded receive path: the
+// totals under any load, F + 150 + d for the rx_mirror write of the final R
+// and F + 152 + d for the transfer on seg. An order frame with that R as ACK
+// follows 1 cycle after the write, one with the new TSecr 14 cycles after the
+// transfer and the first request that sees the new credits 15, so the lags
+// behind F + 16 + d, F + 24 + d and F + 25 + d are 135, 142 and 142 cycles.
+constexpr uint64_t RX_LOAD_FINAL_R        = 150;
+constexpr uint64_t RX_LOAD_SEG            = 152;
 constexpr uint64_t RX_LOAD_ACK_LAG_CYCLES = RX_LOAD_FINAL_R + 1 - 16;
 constexpr uint64_t RX_LOAD_LAG_CYCLES     = RX_LOAD_SEG + 14 - 24;
 static_assert(RX_LOAD_LAG_CYCLES == RX_LOAD_SEG + 15 - 25, "TSecr and credit lags differ");
@@ -110,6 +109,8 @@ struct RxLoadBound {
   int      c       = 0;
   bool     aside   = false;  // q(j) exists, so j can be set aside
   size_t   q       = 0;      // q(j) when aside
+  uint64_t L       = 0;      // L_j when aside
+  bool     lock    = false;  // P_j = P"_j + 1
   uint64_t P       = 0;
   uint64_t E       = 0;
   uint64_t W       = 0;
@@ -130,7 +131,8 @@ class RxLoadRule {
   enum Term {
     OWN,             // F_j + 15 + d_j
     PREVIOUS,        // P_(j-1) + 7
-    READY_ASIDE,     // E_i + 7 of P_j
+    READY_ASIDE,     // E_i + 7 of P"_j
+    LOCK,            // P"_j + 1 when M_j + 7 > P"_j
     SAME_SESSION,    // X_q(j) + 4
     HEADER_BUSY,     // X_q(j) + 11
     AHEAD_ASIDE,     // E_h + 7 of E_j
@@ -160,6 +162,11 @@ class RxLoadRule {
     uint64_t excess  = 0;
   };
   Lead        leads[TERMS];
+  // Final bounds in which a term E_i + 7 of P"_j (0) or E_h + 7 of E_j (1)
+  // counts only because an earlier term of the fixed point raised the value
+  // above L_i
+  unsigned    chained[2] = {0, 0};
+  unsigned    locked     = 0;  // final bounds with P_j = P"_j + 1
   std::string report() const;
 
  private:
@@ -181,7 +188,7 @@ class RxLoadRule {
   uint64_t              removal_max_ = 0;
   std::vector<size_t>   aside_;
   void settle(size_t j, const std::map<int, size_t>& last, uint64_t removal_max, bool removals_final);
-  void note(const RxLoadBound& bound, const uint64_t* values);
+  void note(const RxLoadBound& bound, const uint64_t* values, const bool* chain);
 };
 
 // =============================================================================

@@ -24,7 +24,7 @@ constexpr int      PACKED_GAP            = 5;    // lanes from /T/ to /S/
 constexpr uint64_t FAST_RETRANSMIT_LIMIT = 32;   // cycles, requirements
 constexpr size_t   REORDER_SLOTS         = 8;
 // A register read in cycle c shows the final R of a segment whose last FCS
-// byte came in F <= c - 150: its transfer on seg by F + 135 + d (interface
+// byte came in F <= c - 167: its transfer on seg by F + 152 + d (interface
 // section 12.6) and the mirror_wr of the same event 13 cycles after it
 constexpr uint64_t RCV_NXT_SEEN_AFTER    = RX_LOAD_SEG + 13 + 1 + 1;
 
