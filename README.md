@@ -43,7 +43,8 @@ yet met in every unit (`doc/known_issues.rst`).
 - MAC with one-cycle 64-bit CRC-32, deficit idle count, and 802.3x and
   802.1Qbb pause in both directions.
 - Receive parsing of up to two VLAN tags, IPv4 and TCP, a 64-entry 4-tuple
-  CAM, an 8-slot shared reorder buffer and in-order payload delivery.
+  CAM, an 8-slot shared reorder buffer whose removals run beside the
+  segments of other sessions, and in-order payload delivery.
 - TCP with active open (MSS, window scale, timestamps), both closes, RST,
   congestion control with fast retransmit and recovery, RTO with the lost
   flight resent in slow start, delayed and duplicate ACKs, persist probes,
