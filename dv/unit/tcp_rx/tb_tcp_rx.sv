@@ -304,6 +304,19 @@ module tb_tcp_rx;
     return $signed(b - a) >= 0;
   endfunction
 
+  // Event of descriptor d with its header fields and no outcome yet
+  function automatic tmb_seg_t seg_of(tmb_rx_desc_t d);
+    tmb_seg_t e = '0;
+    e.session     = d.session;
+    e.seq         = d.seq;
+    e.ack         = d.ack;
+    e.flags       = d.flags;
+    e.window      = d.window;
+    e.opts        = d.opts;
+    e.payload_len = d.payload_len;
+    return e;
+  endfunction
+
   function automatic void model(tmb_rx_desc_t d);
     int                    s = int'(d.session);
     tmb_tcp_state_e        st = sess_state[s];
@@ -319,15 +332,8 @@ module tb_tcp_rx;
     bit                    connects = 0;
     tmb_seg_t              e;
 
-    e             = '0;
-    e.session     = d.session;
-    e.seq         = d.seq;
-    e.ack         = d.ack;
-    e.flags       = d.flags;
-    e.window      = d.window;
-    e.opts        = d.opts;
-    e.payload_len = d.payload_len;
-    e.ack_req     = ACKREQ_NONE;
+    e         = seg_of(d);
+    e.ack_req = ACKREQ_NONE;
     exp_stat[ST_RX_SEGMENTS]++;
 
     if (seglen == 0) acceptable = (w == 0) ? (off == 0) : (off < w);
@@ -472,6 +478,13 @@ module tb_tcp_rx;
     for (int i = 0; i < len; i++) p.push_back(stream_byte(s, seq + 32'(i)));
     if (len != 0) d.payload_ptr = ingress_put(p);
     return d;
+  endfunction
+
+  // Queue d and drive it on rxd from this negedge rather than the next
+  function automatic void offer_now(tmb_rx_desc_t d);
+    drv_q.push_back(d);
+    rxd_valid = 1'b1;
+    rxd       = d;
   endfunction
 
   task automatic send(int s, logic [31:0] seq, int len, logic [7:0] flags = 8'h10);
@@ -663,10 +676,21 @@ module tb_tcp_rx;
   // Helpers
   // ===========================================================================
 
+  // Drive a control change of session s on rx_ctl from this negedge
+  function automatic void drive_ctl(int s, bit open_op, logic [31:0] r);
+    rx_ctl_valid = 1'b1;
+    rx_ctl       = '{session: SESSION_W'(s), op: open_op ? RXCTL_OPEN : RXCTL_CLOSE, rcv_nxt: r};
+  endfunction
+
+  // Drop the stored slots and the FIN of session s from the model
+  function automatic void forget_session(int s);
+    for (int k = m_slots.size() - 1; k >= 0; k--) if (m_slots[k].session == s) m_slots.delete(k);
+    m_fin[s] = 0;
+  endfunction
+
   task automatic open(int s, logic [31:0] rcv);
     @(negedge clk);
-    rx_ctl_valid = 1'b1;
-    rx_ctl       = '{session: SESSION_W'(s), op: RXCTL_OPEN, rcv_nxt: rcv};
+    drive_ctl(s, 1, rcv);
     @(negedge clk);
     rx_ctl_valid   = 1'b0;
     m_rcv[s]       = rcv;
@@ -677,13 +701,38 @@ module tb_tcp_rx;
 
   task automatic close(int s);
     @(negedge clk);
-    rx_ctl_valid = 1'b1;
-    rx_ctl       = '{session: SESSION_W'(s), op: RXCTL_CLOSE, rcv_nxt: '0};
+    drive_ctl(s, 0, '0);
     @(negedge clk);
     rx_ctl_valid = 1'b0;
-    for (int k = m_slots.size() - 1; k >= 0; k--) if (m_slots[k].session == s) m_slots.delete(k);
-    m_fin[s] = 0;
+    forget_session(s);
     sess_state[s] = TCP_CLOSED;
+  endtask
+
+  // Close every session that holds a slot
+  task automatic free_slots();
+    while (m_slots.size() != 0) close(m_slots[0].session);
+  endtask
+
+  // Wait until rxd has taken every queued descriptor
+  task automatic wait_queued();
+    while (drv_q.size() != 0) @(negedge clk);
+  endtask
+
+  // Longest interval between descriptors taken from rxd
+  function automatic int max_interval();
+    int worst = 0;
+    for (int i = 1; i < accept_cycles.size(); i++) begin
+      if (accept_cycles[i] - accept_cycles[i-1] > worst)
+        worst = accept_cycles[i] - accept_cycles[i-1];
+    end
+    return worst;
+  endfunction
+
+  // Keep rxp stalled for cycles more, then let everything drain
+  task automatic release_rxp(int cycles);
+    repeat (cycles) @(negedge clk);
+    hold_rxp = 0;
+    quiesce();
   endtask
 
   task automatic quiesce();
@@ -989,14 +1038,7 @@ module tb_tcp_rx;
     killed = (k >= 0) && (k <= 3);
     delivered = (kind != RACE_CLOSE_STORED) && !killed && !(judged_after && kind == RACE_OPEN);
 
-    e = '0;
-    e.session = d.session;
-    e.seq = d.seq;
-    e.ack = d.ack;
-    e.flags = d.flags;
-    e.window = d.window;
-    e.opts = d.opts;
-    e.payload_len = d.payload_len;
+    e = seg_of(d);
     e.accepted = 1'b1;
     if (kind == RACE_CLOSE_STORED) begin
       e.ack_req = ACKREQ_DUP;
@@ -1031,9 +1073,7 @@ module tb_tcp_rx;
       repeat (-k - 1) @(negedge clk);
     end
     if (!rxd_ready) fail($sformatf("race s%0d: descriptor not ready in the planned cycle", s));
-    drv_q.push_back(d);
-    rxd_valid = 1'b1;
-    rxd       = d;
+    offer_now(d);
     if (k >= 0) begin
       repeat (k) @(negedge clk);
       rx_ctl_valid = 1'b1;
@@ -1133,13 +1173,10 @@ module tb_tcp_rx;
       model(d);
       drv_q.push_back(d);
     end
-    while (drv_q.size() != 0) @(negedge clk);
+    wait_queued();
     repeat (20) @(negedge clk);
     if (exp_count != 0) fail("rate: segment events held back by the stalled host");
-    for (int i = 1; i < accept_cycles.size(); i++) begin
-      if (accept_cycles[i] - accept_cycles[i-1] > worst)
-        worst = accept_cycles[i] - accept_cycles[i-1];
-    end
+    worst = max_interval();
     $display("header rate: %0d descriptors, worst interval %0d cycles", accept_cycles.size(),
              worst);
     if (worst > 6) fail($sformatf("rate: %0d cycles between descriptors", worst));
@@ -1158,7 +1195,7 @@ module tb_tcp_rx;
     int sessions[8] = '{12, 13, 14, 15, 21, 22, 23, 25};
     open(s_ack, 32'h1600_0000);
     // Slots that earlier tests left stored are freed first
-    while (m_slots.size() != 0) close(m_slots[0].session);
+    free_slots();
     for (int k = 0; k <= 7; k++) begin
       int                  s = sessions[k];
       int                  interval;
@@ -1183,7 +1220,7 @@ module tb_tcp_rx;
       d = make_desc(s_ack, m_rcv[s_ack], 0, 8'h10);
       model(d);
       drv_q.push_back(d);
-      while (drv_q.size() != 0) @(negedge clk);
+      wait_queued();
       quiesce();
       interval = accept_cycles[1] - accept_cycles[0];
       $display("connect rate: %0d connected, interval %0d cycles", k, interval);
@@ -1214,11 +1251,34 @@ module tb_tcp_rx;
     end
   endtask
 
+  // Free every slot, then open the sessions in others from rcv up, 2^24 apart
+  task automatic open_others(int others[$], logic [31:0] rcv);
+    free_slots();
+    foreach (others[i]) open(others[i], rcv + 32'(i) * 32'h0100_0000);
+  endtask
+
+  // Open session s at rcv with k segments stored above the hole, stall rxp
+  // or not, and queue the hole fill of len bytes. Intervals between takes
+  // are counted from the fill on.
+  task automatic start_fill(int s, logic [31:0] rcv, int k, int len, bit hold, output int fill);
+    open(s, rcv);
+    store_above(s, k, len);
+    hold_rxp      = hold;
+    accept_cycles = {};
+    fill          = push_event(s, m_rcv[s], len);
+  endtask
+
   function automatic void push_desc(int s, logic [31:0] seq, int len, logic [7:0] flags = 8'h18);
     tmb_rx_desc_t d;
     d = make_desc(s, seq, len, flags);
     model(d);
     drv_q.push_back(d);
+  endfunction
+
+  // push_desc, returning the index of the expected event
+  function automatic int push_event(int s, logic [31:0] seq, int len, logic [7:0] flags = 8'h18);
+    push_desc(s, seq, len, flags);
+    return exp_next - 1;
   endfunction
 
   // A hole fill of session s is followed at once by descriptors of three
@@ -1230,41 +1290,30 @@ module tb_tcp_rx;
   // alternate a stalled rxp.
   task automatic test_drain_beside();
     int s = 26;
-    int others[3] = '{27, 28, 29};
+    int others[$] = '{27, 28, 29};
     int len = 120;
-    while (m_slots.size() != 0) close(m_slots[0].session);
-    foreach (others[i]) open(others[i], 32'h2700_0000 + 32'(i) * 32'h0100_0000);
+    open_others(others, 32'h2700_0000);
     for (int round = 0; round < 4; round++) begin
       int k = 7 - 2 * round;
       int worst = 0;
-      int over;
       int fill;
       int own;
-      open(s, 32'h2600_0000 + 32'(round) * 32'h0100_0000);
-      store_above(s, k, len);
-      hold_rxp = (round % 2 == 0);
-      accept_cycles = {};
-      push_desc(s, m_rcv[s], len);
-      fill = exp_next - 1;
+      start_fill(s, 32'h2600_0000 + 32'(round) * 32'h0100_0000, k, len, round % 2 == 0, fill);
       for (int i = 0; i < 6; i++) begin
         int o = others[i%3];
         if (i == 3) begin
-          push_desc(s, m_rcv[s], 50);
-          own = exp_next - 1;
+          own = push_event(s, m_rcv[s], 50);
         end else begin
           push_desc(o, m_rcv[o], (i % 2 == 0) ? 0 : 200, (i % 2 == 0) ? 8'h10 : 8'h18);
         end
       end
       push_desc(others[0], m_rcv[others[0]], 64);
-      while (drv_q.size() != 0) @(negedge clk);
+      wait_queued();
       wait_seg(own, "drain beside");
-      worst = worst_gap(second_take(own, "drain beside", 0), over);
+      worst = worst_gap(own, "drain beside", 0);
       $display("drain beside: %0d removed, worst interval %0d cycles, own session waited %0d", k,
                worst, seg_at[own] - seg_at[fill]);
-      if (over != 0) fail($sformatf("drain beside: %0d cycles between descriptors", worst));
-      repeat (40) @(negedge clk);
-      hold_rxp = 0;
-      quiesce();
+      release_rxp(40);
     end
     settle("drain beside");
   endtask
@@ -1276,7 +1325,7 @@ module tb_tcp_rx;
     int b = 27;
     int c = 28;
     int len = 90;
-    while (m_slots.size() != 0) close(m_slots[0].session);
+    free_slots();
     for (int round = 0; round < 2; round++) begin
       open(a, 32'h3A00_0000 + 32'(round) * 32'h0100_0000);
       open(b, 32'h3B00_0000 + 32'(round) * 32'h0100_0000);
@@ -1291,10 +1340,8 @@ module tb_tcp_rx;
       push_desc(c, m_rcv[c], 100);
       push_desc(b, m_rcv[b], 30);
       push_desc(c, m_rcv[c], 0, 8'h10);
-      while (drv_q.size() != 0) @(negedge clk);
-      repeat (30) @(negedge clk);
-      hold_rxp = 0;
-      quiesce();
+      wait_queued();
+      release_rxp(30);
     end
     settle("drain back to back");
   endtask
@@ -1314,9 +1361,8 @@ module tb_tcp_rx;
         logic         [31:0] base;
         logic         [31:0] r_open;
         logic         [31:0] r_end;
-        bit                  ok;
         tmb_rx_desc_t        d;
-        while (m_slots.size() != 0) close(m_slots[0].session);
+        free_slots();
         open(s, 32'h3100_0000 + 32'(op * 32 + k) * 32'h0010_0000);
         base   = m_rcv[s];
         r_open = base + 32'h0008_0000;
@@ -1327,32 +1373,14 @@ module tb_tcp_rx;
         d = make_desc(s, base, len, 8'h18);
         model(d);
         exp_q[s][exp_q[s].size()-1].rcv_any = 1;
-        drv_q.push_back(d);
-        rxd_valid = 1'b1;
-        rxd       = d;
+        offer_now(d);
         repeat (k) @(negedge clk);
-        rx_ctl_valid = 1'b1;
-        rx_ctl = '{
-            session: SESSION_W'(s),
-            op: (op == 0) ? RXCTL_CLOSE : RXCTL_OPEN,
-            rcv_nxt: r_open
-        };
+        drive_ctl(s, op == 1, r_open);
         @(negedge clk);
         rx_ctl_valid = 1'b0;
         quiesce();
-        r_end = (op == 0) ? rx_mirror[s].rcv_nxt : m_next_byte[s];
-        ok = 0;
-        for (int j = 0; j <= 5; j++) if (r_end == base + 32'(j * len)) ok = 1;
-        if (!ok) fail($sformatf("drain control: op %0d k %0d stopped at %h", op, k, r_end));
-        if (m_next_byte[s] != r_end) begin
-          fail($sformatf(
-               "drain control: op %0d k %0d delivered up to %h, rcv_nxt %h",
-               op,
-               k,
-               m_next_byte[s],
-               r_end
-               ));
-        end
+        r_end = stopped_end($sformatf("drain control: op %0d k %0d", op, k), s, op == 1, base, len,
+                            4, 0);
         if (op == 0 && rcv_seen != int'(r_end)) begin
           fail($sformatf("drain control: k %0d event saw %h, final %h", k, rcv_seen, r_end));
         end
@@ -1361,9 +1389,7 @@ module tb_tcp_rx;
         end
         if (op == 1 && rx_mirror[s].rcv_nxt != r_open) fail("drain control: OPEN value lost");
         $display("drain control: op %0d k %0d stopped after %0d bytes", op, k, r_end - base);
-        for (int j = m_slots.size() - 1; j >= 0; j--)
-        if (m_slots[j].session == s) m_slots.delete(j);
-        m_fin[s] = 0;
+        forget_session(s);
         if (op == 0) begin
           m_rcv[s]      = r_end;
           sess_state[s] = TCP_CLOSED;
@@ -1385,7 +1411,7 @@ module tb_tcp_rx;
     int s = 19;
     for (int round = 0; round < 3; round++) begin
       logic [31:0] r;
-      while (m_slots.size() != 0) close(m_slots[0].session);
+      free_slots();
       open(s, 32'h1300_0000 + 32'(round) * 32'h0100_0000);
       r = m_rcv[s];
       if (round == 1) begin
@@ -1442,9 +1468,8 @@ module tb_tcp_rx;
   // the next cycle, whose number is returned. sess_state follows from the
   // apply cycle, as tmb_tcp_state writes it there.
   task automatic pulse_ctl(int s, bit open_op, logic [31:0] r, output int apply);
-    apply        = tick + 1;
-    rx_ctl_valid = 1'b1;
-    rx_ctl       = '{session: SESSION_W'(s), op: open_op ? RXCTL_OPEN : RXCTL_CLOSE, rcv_nxt: r};
+    apply = tick + 1;
+    drive_ctl(s, open_op, r);
     @(negedge clk);
     rx_ctl_valid = 1'b0;
     if (!open_op) sess_state[s] = TCP_CLOSED;
@@ -1453,24 +1478,16 @@ module tb_tcp_rx;
   // Model a control change of session s at the end of the descriptors
   // already modeled
   function automatic void model_ctl(int s, bit open_op, logic [31:0] r);
-    for (int k = m_slots.size() - 1; k >= 0; k--) if (m_slots[k].session == s) m_slots.delete(k);
-    m_fin[s] = 0;
+    forget_session(s);
     if (open_op) m_rcv[s] = r;
   endfunction
 
   // Expected event of in-order descriptor d, with R = r before the change.
   // r_open is the R that an OPEN sets, far above d.
   function automatic tmb_seg_t met_event(tmb_rx_desc_t d, bit open_op, met_e met);
-    tmb_seg_t e = '0;
-    e.session     = d.session;
-    e.seq         = d.seq;
-    e.ack         = d.ack;
-    e.flags       = d.flags;
-    e.window      = d.window;
-    e.opts        = d.opts;
-    e.payload_len = d.payload_len;
-    e.accepted    = 1'b1;
-    e.ack_req     = ACKREQ_DELAYED;
+    tmb_seg_t e = seg_of(d);
+    e.accepted = 1'b1;
+    e.ack_req  = ACKREQ_DELAYED;
     if (met == MET_BEFORE) begin
       e.accepted = 1'b0;
       e.ack_req  = open_op ? ACKREQ_DUP : ACKREQ_NONE;
@@ -1530,12 +1547,13 @@ module tb_tcp_rx;
 
   // A removal stopped by a control change ends on a whole slot: R at the
   // end of the fill's own bytes plus j slots of len bytes, and rxp delivered
-  // exactly up to there. Returns that end.
+  // exactly up to there. Returns that end. lowest = 0 also allows R before
+  // the fill, for a change that kills the fill itself.
   function automatic logic [31:0] stopped_end(string phase, int s, bit open_op, logic [31:0] base,
-                                              int len, int slots);
+                                              int len, int slots, int lowest = 1);
     logic [31:0] r_end = open_op ? m_next_byte[s] : rx_mirror[s].rcv_nxt;
     bit          ok = 0;
-    for (int j = 1; j <= slots + 1; j++) if (r_end == base + 32'(j * len)) ok = 1;
+    for (int j = lowest; j <= slots + 1; j++) if (r_end == base + 32'(j * len)) ok = 1;
     if (!ok) fail($sformatf("%s: s%0d removal stopped at %h", phase, s, r_end));
     if (m_next_byte[s] != r_end) begin
       fail($sformatf("%s: s%0d delivered up to %h, stopped at %h", phase, s, m_next_byte[s], r_end));
@@ -1543,13 +1561,15 @@ module tb_tcp_rx;
     return r_end;
   endfunction
 
-  // Longest gap between descriptors taken from rxd. A set-aside descriptor
-  // taken again uses the header stage for one descriptor time, so the gap
-  // that holds its second take (cycle ready) may reach two descriptor times.
-  function automatic int worst_gap(int ready, output int gap_over);
+  // Longest gap between descriptors taken from rxd, which must be at most 6
+  // cycles. Set-aside descriptor own, taken again, uses the header stage for
+  // one descriptor time, so the gap that holds its second take may reach two
+  // descriptor times. With must clear, own need not have been set aside.
+  function automatic int worst_gap(int own, string phase, bit must = 1);
+    int ready = second_take(own, phase, must);
     int worst = 0;
+    int over = 0;
     bit spent = 0;
-    gap_over = 0;
     for (int i = 1; i < accept_cycles.size(); i++) begin
       int gap = accept_cycles[i] - accept_cycles[i-1];
       int limit = 6;
@@ -1558,8 +1578,9 @@ module tb_tcp_rx;
         spent = 1;
       end
       if (gap > worst) worst = gap;
-      if (gap > limit) gap_over++;
+      if (gap > limit) over++;
     end
+    if (over != 0) fail($sformatf("%s: %0d cycles between descriptors", phase, worst));
     return worst;
   endfunction
 
@@ -1571,46 +1592,36 @@ module tb_tcp_rx;
   // produce their events.
   task automatic test_aside_pass();
     int s = 26;
-    int others[3] = '{27, 28, 29};
+    int others[$] = '{27, 28, 29};
     int len = 100;
-    while (m_slots.size() != 0) close(m_slots[0].session);
-    foreach (others[i]) open(others[i], 32'h4700_0000 + 32'(i) * 32'h0100_0000);
+    open_others(others, 32'h4700_0000);
     for (int round = 0; round < 2; round++) begin
       int fill;
       int own;
       int idx[$];
       int passed = 0;
       int worst = 0;
-      int over;
       int latency = 0;
-      open(s, 32'h4600_0000 + 32'(round) * 32'h0100_0000);
-      store_above(s, 7, len);
-      hold_rxp = (round == 1);
-      accept_cycles = {};
-      push_desc(s, m_rcv[s], len);
-      fill = exp_next - 1;
-      push_desc(s, m_rcv[s], (round == 0) ? 0 : 40, (round == 0) ? 8'h10 : 8'h18);
-      own = exp_next - 1;
+      start_fill(s, 32'h4600_0000 + 32'(round) * 32'h0100_0000, 7, len, round == 1, fill);
+      own = push_event(s, m_rcv[s], (round == 0) ? 0 : 40, (round == 0) ? 8'h10 : 8'h18);
       for (int i = 0; i < 6; i++) begin
         int o = others[i%3];
-        push_desc(o, m_rcv[o], (i % 2 == 1) ? 150 : 0, (i % 2 == 1) ? 8'h18 : 8'h10);
-        idx.push_back(exp_next - 1);
+        int plen = (i % 2 == 1) ? 150 : 0;
+        idx.push_back(push_event(o, m_rcv[o], plen, (plen != 0) ? 8'h18 : 8'h10));
       end
-      while (drv_q.size() != 0) @(negedge clk);
+      wait_queued();
       foreach (idx[i]) wait_seg(idx[i], "aside pass");
       wait_seg(own, "aside pass");
-      worst = worst_gap(second_take(own, "aside pass"), over);
+      worst = worst_gap(own, "aside pass");
       foreach (idx[i]) begin
         if (seg_at[idx[i]] < seg_at[fill]) passed++;
         if (seg_at[idx[i]] - take_at[idx[i]] > latency) latency = seg_at[idx[i]] - take_at[idx[i]];
       end
       $display("aside pass: round %0d, %0d passed the fill, worst interval %0d, worst event %0d cycles after its take, own session waited %0d",
                round, passed, worst, latency, seg_at[own] - seg_at[fill]);
-      if (over != 0) fail($sformatf("aside pass: %0d cycles between descriptors", worst));
       if (passed < 3) fail($sformatf("aside pass: %0d events passed the fill's event", passed));
       if (seg_at[own] <= seg_at[fill]) fail("aside pass: own descriptor before the fill's event");
-      hold_rxp = 0;
-      quiesce();
+      release_rxp(0);
       close(s);
     end
     settle("aside pass");
@@ -1627,7 +1638,7 @@ module tb_tcp_rx;
     int sizes[4] = '{2, 3, 5, 8};
     int c = 16;
     int len = 70;
-    while (m_slots.size() != 0) close(m_slots[0].session);
+    free_slots();
     open(c, 32'h1600_0000);
     foreach (sizes[r]) begin
       int n = sizes[r];
@@ -1643,22 +1654,15 @@ module tb_tcp_rx;
       hold_rxp = (r % 2 == 1);
       accept_cycles = {};
       for (int i = 0; i < n; i++) begin
-        push_desc(sessions[i], m_rcv[sessions[i]], len);
-        fills.push_back(exp_next - 1);
+        fills.push_back(push_event(sessions[i], m_rcv[sessions[i]], len));
       end
       for (int i = 0; i < 3; i++) begin
-        push_desc(c, m_rcv[c], (i == 1) ? 120 : 0, (i == 1) ? 8'h18 : 8'h10);
-        idx.push_back(exp_next - 1);
+        idx.push_back(push_event(c, m_rcv[c], (i == 1) ? 120 : 0, (i == 1) ? 8'h18 : 8'h10));
       end
-      while (drv_q.size() != 0) @(negedge clk);
+      wait_queued();
       foreach (fills[i]) wait_seg(fills[i], "remove queue");
-      repeat (30) @(negedge clk);
-      hold_rxp = 0;
-      quiesce();
-      for (int i = 1; i < accept_cycles.size(); i++) begin
-        if (accept_cycles[i] - accept_cycles[i-1] > worst)
-          worst = accept_cycles[i] - accept_cycles[i-1];
-      end
+      release_rxp(30);
+      worst = max_interval();
       foreach (idx[i]) if (seg_at[idx[i]] < seg_at[fills[n-1]]) passed++;
       $display("remove queue: %0d fills of %0d stored segments, worst interval %0d, %0d passed the last fill",
                n, per, worst, passed);
@@ -1683,11 +1687,10 @@ module tb_tcp_rx;
   // descriptor order, and rxp must carry each session's bytes in order.
   task automatic test_aside_payload();
     int s = 30;
-    int others[2] = '{31, 32};
+    int others[$] = '{31, 32};
     int own_len[3] = '{33, 480, 70};
     int other_len[4] = '{300, 10, 900, 160};
-    while (m_slots.size() != 0) close(m_slots[0].session);
-    foreach (others[i]) open(others[i], 32'h5800_0000 + 32'(i) * 32'h0100_0000);
+    open_others(others, 32'h5800_0000);
     for (int round = 0; round < 3; round++) begin
       open(s, 32'h5700_0000 + 32'(round) * 32'h0100_0000);
       store_above(s, 5, 100);
@@ -1699,10 +1702,8 @@ module tb_tcp_rx;
         push_desc(o, m_rcv[o], other_len[(i+round)%4]);
         if (i < 3) push_desc(s, m_rcv[s], own_len[(i+round)%3]);
       end
-      while (drv_q.size() != 0) @(negedge clk);
-      repeat (40) @(negedge clk);
-      hold_rxp = 0;
-      quiesce();
+      wait_queued();
+      release_rxp(40);
       rand_rxp = 0;
       if (outstanding != 0) fail("aside payload: ingress words left unfreed");
       close(s);
@@ -1729,7 +1730,7 @@ module tb_tcp_rx;
     logic [31:0] base_b;
     logic [31:0] r_open;
     string       phase = $sformatf("aside queued op %0d k %0d", open_op, k);
-    while (m_slots.size() != 0) close(m_slots[0].session);
+    free_slots();
     open(a, 32'h6000_0000 + 32'(k) * 32'h0100_0000);
     open(b, 32'h6800_0000 + 32'(k) * 32'h0100_0000);
     base_a = m_rcv[a];
@@ -1737,10 +1738,8 @@ module tb_tcp_rx;
     r_open = m_rcv[target] + 32'h0008_0000;
     store_above(a, 6, len);
     store_above(b, 2, len);
-    push_desc(a, base_a, len);
-    fill_a = exp_next - 1;
-    push_desc(b, base_b, len);
-    fill_b = exp_next - 1;
+    fill_a = push_event(a, base_a, len);
+    fill_b = push_event(b, base_b, len);
     if (target == a) exp_q[a][exp_q[a].size()-1].rcv_any = 1;
     else exp_q[b][exp_q[b].size()-1].rcv = open_op ? r_open : base_b + 32'(len);
     wait_take(fill_b, phase);
@@ -1811,14 +1810,13 @@ module tb_tcp_rx;
     bit           early = (place == PLACE_H1 || place == PLACE_BUFFER || rel < 0);
     bit           planned = (place == PLACE_LATE) || (place == PLACE_XFER && rel <= 1);
     phase = $sformatf("aside met op %0d %s %0d", open_op, place.name(), rel);
-    while (m_slots.size() != 0) close(m_slots[0].session);
+    free_slots();
     open(a, 32'h7000_0000 + 32'(met_rounds) * 32'h0100_0000);
     met_rounds++;
     base   = m_rcv[a];
     r_open = base + 32'h0008_0000;
     store_above(a, 6, len);
-    push_desc(a, base, len);
-    fill   = exp_next - 1;
+    fill   = push_event(a, base, len);
     r_fill = m_rcv[a];
     if (early) exp_q[a][exp_q[a].size()-1].rcv_any = 1;
     d = make_desc(a, r_fill, 50, 8'h18);
@@ -1850,9 +1848,7 @@ module tb_tcp_rx;
       if (place == PLACE_LATE) begin
         while (tick < xfer - 1) @(negedge clk);
         if (!rxd_ready) fail($sformatf("%s: rxd_ready low in the planned cycle", phase));
-        drv_q.push_back(d);
-        rxd_valid = 1'b1;
-        rxd       = d;
+        offer_now(d);
         @(negedge clk);
       end
       while (tick < xfer + rel - 1) @(negedge clk);
@@ -1896,8 +1892,7 @@ module tb_tcp_rx;
       end
     end
     met_index = -1;
-    for (int k = m_slots.size() - 1; k >= 0; k--) if (m_slots[k].session == a) m_slots.delete(k);
-    m_fin[a] = 0;
+    forget_session(a);
     m_rcv[a] = rx_mirror[a].rcv_nxt;
     if (open_op) m_next_byte[a] = r_open;
     close(a);
@@ -1930,7 +1925,7 @@ module tb_tcp_rx;
     int later[8];
     int worst = 0;
     int taken;
-    while (m_slots.size() != 0) close(m_slots[0].session);
+    free_slots();
     open(c, 32'h1700_0000);
     for (int i = 0; i < 8; i++) begin
       open(sessions[i], 32'h7800_0000 + 32'(i) * 32'h0100_0000);
@@ -1939,22 +1934,17 @@ module tb_tcp_rx;
     hold_seg = 1;
     accept_cycles = {};
     for (int i = 0; i < 8; i++) begin
-      push_desc(sessions[i], m_rcv[sessions[i]], 60);
-      fills[i] = exp_next - 1;
+      fills[i] = push_event(sessions[i], m_rcv[sessions[i]], 60);
     end
     for (int i = 0; i < 8; i++) begin
-      push_desc(sessions[i], m_rcv[sessions[i]], (i % 2 == 0) ? 0 : 40,
-                (i % 2 == 0) ? 8'h10 : 8'h18);
-      later[i] = exp_next - 1;
+      later[i] = push_event(sessions[i], m_rcv[sessions[i]], (i % 2 == 0) ? 0 : 40,
+                            (i % 2 == 0) ? 8'h10 : 8'h18);
     end
     push_desc(c, m_rcv[c], 0, 8'h10);
     push_desc(c, m_rcv[c], 100);
     repeat (150) @(negedge clk);
     taken = accept_cycles.size();
-    for (int i = 1; i < accept_cycles.size(); i++) begin
-      if (accept_cycles[i] - accept_cycles[i-1] > worst)
-        worst = accept_cycles[i] - accept_cycles[i-1];
-    end
+    worst = max_interval();
     $display("aside full: %0d taken with seg stalled, worst interval %0d", taken, worst);
     if (taken != 16) fail($sformatf("aside full: %0d descriptors taken with seg stalled", taken));
     if (worst > 6) fail($sformatf("aside full: %0d cycles between descriptors", worst));
@@ -1985,7 +1975,7 @@ module tb_tcp_rx;
       int           fill_b;
       int           guard = 0;
       tmb_rx_desc_t d;
-      while (m_slots.size() != 0) close(m_slots[0].session);
+      free_slots();
       open(a, 32'h3600_0000);
       open(b, 32'h3700_0000);
       open(o, 32'h3800_0000);
@@ -1993,8 +1983,7 @@ module tb_tcp_rx;
       store_above(b, 2, 100);
       hold_rxp = (round == 2);
       push_desc(a, m_rcv[a], 100);
-      push_desc(b, m_rcv[b], 100);
-      fill_b = exp_next - 1;
+      fill_b = push_event(b, m_rcv[b], 100);
       push_desc(a, m_rcv[a], 40);
       push_desc(o, m_rcv[o], 200);
       push_desc(b, m_rcv[b], 30);
@@ -2005,15 +1994,12 @@ module tb_tcp_rx;
       hold_rxp = 0;
       if (rxd_ready || seg_valid || rxp_tvalid) fail("reset aside: output valid in reset");
       rst_n = 1'b1;
-      rx_ctl_valid = 1'b1;
-      rx_ctl = '{session: SESSION_W'(a), op: RXCTL_OPEN, rcv_nxt: 32'h0A00_0000};
+      drive_ctl(a, 1, 32'h0A00_0000);
       d = make_desc(a, 32'h0A00_0000, 150, 8'h18);
       m_rcv[a] = 32'h0A00_0000;
       m_next_byte[a] = 32'h0A00_0000;
       model(d);
-      drv_q.push_back(d);
-      rxd_valid = 1'b1;
-      rxd = d;
+      offer_now(d);
       if (rxd_ready || seg_valid || rxp_tvalid) fail("reset aside: output valid in the first cycle");
       @(negedge clk);
       rx_ctl_valid = 1'b0;
@@ -2048,7 +2034,7 @@ module tb_tcp_rx;
   // slots must all be free again.
   task automatic test_reset_drain();
     int s = 20;
-    while (m_slots.size() != 0) close(m_slots[0].session);
+    free_slots();
     for (int k = 4; k <= 12; k += 4) begin
       open(s, 32'h1400_0000);
       store_above(s, 4, 100);
@@ -2077,20 +2063,29 @@ module tb_tcp_rx;
     expect_clear();
     alloc_q.delete();
     m_slots.delete();
-    ing_used = 0;
+    clear_counts();
+    repeat (3) @(negedge clk);
+    rxd_valid = 1'b0;
+    clear_sessions();
+  endtask
+
+  // Ingress use and statistics back to zero
+  function automatic void clear_counts();
+    ing_used    = 0;
     outstanding = 0;
     for (int i = 0; i < STAT_N; i++) begin
       exp_stat[i] = 0;
       got_stat[i] = 0;
     end
-    repeat (3) @(negedge clk);
-    rxd_valid = 1'b0;
+  endfunction
+
+  function automatic void clear_sessions();
     for (int i = 0; i < SESSIONS; i++) begin
       m_rcv[i] = 0;
       m_fin[i] = 0;
       m_next_byte[i] = 0;
     end
-  endtask
+  endfunction
 
   // A segment with payload offered in the first cycle after a reset that cut
   // traffic. rxd_ready is low in reset and in that cycle, and the descriptor
@@ -2114,10 +2109,8 @@ module tb_tcp_rx;
     rst_n = 1'b1;
     d = make_desc(s, 32'h0000_0000, 150, 8'h18);
     model(d);
-    drv_q.push_back(d);
-    rxd_valid = 1'b1;
-    rxd       = d;
-    taken     = accept_cycles.size();
+    offer_now(d);
+    taken = accept_cycles.size();
     if (rxd_ready) fail("first cycle: rxd_ready high in the first cycle after reset");
     @(negedge clk);
     if (accept_cycles.size() != taken)
@@ -2147,10 +2140,9 @@ module tb_tcp_rx;
     join
     repeat (25) @(negedge clk);
     assert_reset();
-    rst_n          = 1'b1;
+    rst_n = 1'b1;
     // OPEN in the first cycle after reset, then data right behind it
-    rx_ctl_valid   = 1'b1;
-    rx_ctl         = '{session: SESSION_W'(s), op: RXCTL_OPEN, rcv_nxt: 32'h5555_0000};
+    drive_ctl(s, 1, 32'h5555_0000);
     m_rcv[s]       = 32'h5555_0000;
     m_next_byte[s] = 32'h5555_0000;
     @(negedge clk);
@@ -2187,17 +2179,8 @@ module tb_tcp_rx;
     alloc_word         = 0;
     exp_count          = 0;
     exp_next           = 0;
-    ing_used           = 0;
-    outstanding        = 0;
-    for (int i = 0; i < STAT_N; i++) begin
-      exp_stat[i] = 0;
-      got_stat[i] = 0;
-    end
-    for (int i = 0; i < SESSIONS; i++) begin
-      m_rcv[i] = 0;
-      m_fin[i] = 0;
-      m_next_byte[i] = 0;
-    end
+    clear_counts();
+    clear_sessions();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     fork
