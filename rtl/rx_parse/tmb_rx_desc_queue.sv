@@ -9,15 +9,15 @@ module tmb_rx_desc_queue #(
     localparam int PTR_W = (BODY > 1) ? $clog2(BODY) : 1,
     localparam int COUNT_W = $clog2(DEPTH + 1)
 ) (
-    input  logic clk,
-    input  logic rst_n,
-    input  logic push,
-    input  T     din,
-    output logic full,
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               push,
+    input  T                   din,
+    output logic               full,
     output logic [COUNT_W-1:0] count,
-    input  logic ready,
-    output logic valid,
-    output T     dout
+    input  logic               ready,
+    output logic               valid,
+    output T                   dout
 );
 
   // The head entry is a register of its own and the body a packed ring

@@ -241,17 +241,17 @@ module tmb_rx_parse
   // Verdict
   // ===========================================================================
 
-  logic             verdict_empty;
-  logic             verdict_full;
-  tmb_rx_decision_t verdict;
-  logic             rxd_full;
-  logic [      3:0] rxd_count;
-  logic             rxd_room;
-  logic             rxd_push;
-  desc_t            rxd_in;
-  logic             has_payload;
-  logic             late_drop;
-  tmb_stat_t        stat_d;
+  logic                   verdict_empty;
+  logic                   verdict_full;
+  tmb_rx_decision_t       verdict;
+  logic                   rxd_full;
+  logic             [3:0] rxd_count;
+  logic                   rxd_room;
+  logic                   rxd_push;
+  desc_t                  rxd_in;
+  logic                   has_payload;
+  logic                   late_drop;
+  tmb_stat_t              stat_d;
 
   // Fill counts are not needed.
   // verilator lint_off PINCONNECTEMPTY

@@ -8,25 +8,25 @@ module tmb_tcp_rx_aside
 #(
     parameter int QUEUED = 1
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic                                 put,
-    input  tmb_rx_desc_t                         put_desc,
-    input  logic         [            ORD_W-1:0] put_ord,
-    input  logic                                 take,
-    input  logic                                 take_held,
-    input  logic                                 held_valid,
-    input  logic         [        SESSION_W-1:0] held_session,
-    input  logic         [           QUEUED-1:0] queued_valid,
-    input  logic         [QUEUED-1:0][SESSION_W-1:0] queued_session,
-    input  logic         [        SESSION_W-1:0] query_session,
-    output logic                                 query_match,
-    output logic                                 full,
-    output logic         [                  3:0] count,
-    output logic                                 ready,
-    output logic                                 ready_held,
-    output tmb_rx_desc_t                         take_desc,
-    output logic         [            ORD_W-1:0] take_ord
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic                                        put,
+    input  tmb_rx_desc_t                                put_desc,
+    input  logic         [    ORD_W-1:0]                put_ord,
+    input  logic                                        take,
+    input  logic                                        take_held,
+    input  logic                                        held_valid,
+    input  logic         [SESSION_W-1:0]                held_session,
+    input  logic         [   QUEUED-1:0]                queued_valid,
+    input  logic         [   QUEUED-1:0][SESSION_W-1:0] queued_session,
+    input  logic         [SESSION_W-1:0]                query_session,
+    output logic                                        query_match,
+    output logic                                        full,
+    output logic         [          3:0]                count,
+    output logic                                        ready,
+    output logic                                        ready_held,
+    output tmb_rx_desc_t                                take_desc,
+    output logic         [    ORD_W-1:0]                take_ord
 );
 
   localparam int IDX_W = $clog2(ASIDE_DEPTH);
@@ -35,8 +35,8 @@ module tmb_tcp_rx_aside
   // closes its gap, so the lowest ready entry is the oldest of its session.
   logic         [ASIDE_DEPTH-1:0] valid_q;
   logic         [            3:0] count_q;
-  tmb_rx_desc_t                   desc_q   [ASIDE_DEPTH];
-  logic         [      ORD_W-1:0] ord_q    [ASIDE_DEPTH];
+  tmb_rx_desc_t                   desc_q        [ASIDE_DEPTH];
+  logic         [      ORD_W-1:0] ord_q         [ASIDE_DEPTH];
 
   // ===========================================================================
   // Ready entries
@@ -44,14 +44,14 @@ module tmb_tcp_rx_aside
 
   // ready_held names the entries that are ready once the held event has
   // left, so one can be taken in the cycle of that transfer.
-  logic [ASIDE_DEPTH-1:0] by_queue;
-  logic [ASIDE_DEPTH-1:0] by_held;
-  logic [ASIDE_DEPTH-1:0] eligible;
-  logic [ASIDE_DEPTH-1:0] eligible_held;
-  logic [      IDX_W-1:0] pick;
-  logic [      IDX_W-1:0] pick_held;
-  logic [      IDX_W-1:0] pick_sel;
-  logic [      IDX_W-1:0] fill;
+  logic         [ASIDE_DEPTH-1:0] by_queue;
+  logic         [ASIDE_DEPTH-1:0] by_held;
+  logic         [ASIDE_DEPTH-1:0] eligible;
+  logic         [ASIDE_DEPTH-1:0] eligible_held;
+  logic         [      IDX_W-1:0] pick;
+  logic         [      IDX_W-1:0] pick_held;
+  logic         [      IDX_W-1:0] pick_sel;
+  logic         [      IDX_W-1:0] fill;
 
   always_comb begin
     for (int k = 0; k < ASIDE_DEPTH; k++) begin
@@ -160,7 +160,9 @@ module tmb_tcp_rx_aside
   else $error("tmb_tcp_rx_aside: put, take and removal in one cycle");
 
   a_count :
-  assert property (@(posedge clk) disable iff (!rst_n) count_q == 4'(unsigned'($countones(valid_q))))
+  assert property (@(posedge clk) disable iff (!rst_n) count_q == 4'(unsigned'($countones(
+      valid_q
+  ))))
   else $error("tmb_tcp_rx_aside: count differs from the entries");
 
   a_packed :

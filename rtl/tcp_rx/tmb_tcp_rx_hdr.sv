@@ -122,38 +122,38 @@ module tmb_tcp_rx_hdr
 
   localparam int BOUND = 1 + REMOVE_DEPTH;
 
-  logic                                busy_q;
-  logic           [               3:0] stage_q;
-  logic                                main_full_q;
-  logic                                issue_desc;
-  logic                                reissue;
-  logic                                reissue1_q;
-  logic                                aside1;
-  logic                                h1_go;
-  logic                                held_full_q;
-  tmb_seg_t                            held_q;
-  logic           [     REMOVE_DEPTH-1:0] rem_valid_q;
-  tmb_seg_t                            rem_q        [REMOVE_DEPTH];
-  logic           [         BOUND-1:0] bound_valid;
-  logic           [BOUND-1:0][SESSION_W-1:0] bound_session;
-  logic                                aside_match;
-  logic                                aside_full;
-  logic                                aside_ready;
-  logic                                aside_ready_held;
-  logic                                aside_ready_q;
-  logic                                via_ready;
-  logic                                held_xfer;
-  logic                                put_ready;
-  tmb_rx_desc_t                        aside_desc;
-  logic           [         ORD_W-1:0] aside_ord;
-  logic           [         ORD_W-1:0] ord_q;
+  logic                                           busy_q;
+  logic         [             3:0]                stage_q;
+  logic                                           main_full_q;
+  logic                                           issue_desc;
+  logic                                           reissue;
+  logic                                           reissue1_q;
+  logic                                           aside1;
+  logic                                           h1_go;
+  logic                                           held_full_q;
+  tmb_seg_t                                       held_q;
+  logic         [REMOVE_DEPTH-1:0]                rem_valid_q;
+  tmb_seg_t                                       rem_q            [REMOVE_DEPTH];
+  logic         [       BOUND-1:0]                bound_valid;
+  logic         [       BOUND-1:0][SESSION_W-1:0] bound_session;
+  logic                                           aside_match;
+  logic                                           aside_full;
+  logic                                           aside_ready;
+  logic                                           aside_ready_held;
+  logic                                           aside_ready_q;
+  logic                                           via_ready;
+  logic                                           held_xfer;
+  logic                                           put_ready;
+  tmb_rx_desc_t                                   aside_desc;
+  logic         [       ORD_W-1:0]                aside_ord;
+  logic         [       ORD_W-1:0]                ord_q;
 
   // rxd_ready comes from flops only. A descriptor is taken after the segment
   // event before it has left, which costs one cycle when the event leaves at
   // once, and keeps every input of the unit away from its outputs. run_q is
   // low in reset and rises on the first edge after it, so no descriptor is
   // taken in reset and rst_n reaches only the asynchronous flop inputs.
-  logic                                run_q;
+  logic                                           run_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) run_q <= 1'b0;
@@ -164,8 +164,8 @@ module tmb_tcp_rx_hdr
   // stays a function of flops, so it sees that from aside_ready_q, which
   // counts the held event's transfer ahead. In the cycle of that transfer a
   // set-aside descriptor of its session is taken when rxd gives none.
-  assign via_ready  = aside_ready_q && aside_ready;
-  assign rxd_ready  = run_q && !busy_q && !main_full_q && !aside_ready_q && !aside_full;
+  assign via_ready = aside_ready_q && aside_ready;
+  assign rxd_ready = run_q && !busy_q && !main_full_q && !aside_ready_q && !aside_full;
   assign issue_desc = rxd_ready && rxd_valid;
   assign reissue    = run_q && !busy_q && !main_full_q && !issue_desc &&
                       (via_ready || (held_xfer && aside_ready_held));
@@ -200,8 +200,7 @@ module tmb_tcp_rx_hdr
     end
   end
 
-  function automatic logic is_bound(logic [SESSION_W-1:0] session,
-                                    logic [BOUND-1:0] valid,
+  function automatic logic is_bound(logic [SESSION_W-1:0] session, logic [BOUND-1:0] valid,
                                     logic [BOUND-1:0][SESSION_W-1:0] sessions);
     logic hit;
     hit = 1'b0;
@@ -215,12 +214,12 @@ module tmb_tcp_rx_hdr
   // H1: table reads
   // ===========================================================================
 
-  tmb_rx_desc_t                 d1_q;
-  logic         [SESSION_W-1:0] s1_q;
-  logic         [    ORD_W-1:0] ord1_q;
-  tmb_tcp_state_e               state1_q;
-  logic                         kill_q;
-  tmb_rx_desc_t                 take_desc;
+  tmb_rx_desc_t                   d1_q;
+  logic           [SESSION_W-1:0] s1_q;
+  logic           [    ORD_W-1:0] ord1_q;
+  tmb_tcp_state_e                 state1_q;
+  logic                           kill_q;
+  tmb_rx_desc_t                   take_desc;
 
   // The H1 registers load in every idle cycle, so rxd_valid stays out of
   // their enables. They matter only in H1, and an idle cycle before H1 is
@@ -248,14 +247,16 @@ module tmb_tcp_rx_hdr
 
   // A descriptor of a bound session leaves H1 for the set-aside buffer. One
   // taken from that buffer is the oldest of its session and goes on.
-  assign aside1 = stage_q[0] && !reissue1_q &&
-                  (aside_match || is_bound(s1_q, bound_valid, bound_session));
-  assign h1_go  = stage_q[0] && !aside1;
+  assign aside1 = stage_q[0] && !reissue1_q && (aside_match || is_bound(
+      s1_q, bound_valid, bound_session
+  ));
+  assign h1_go = stage_q[0] && !aside1;
 
   // A descriptor set aside in the cycle its session's held event leaves is
   // ready from the next cycle, unless a queued removal binds it too.
-  assign put_ready = aside1 && held_xfer &&
-                     !is_bound(s1_q, bound_valid & ~BOUND'(1), bound_session);
+  assign put_ready = aside1 && held_xfer && !is_bound(
+      s1_q, bound_valid & ~BOUND'(1), bound_session
+  );
 
   tmb_tcp_rx_aside #(
       .QUEUED(REMOVE_DEPTH)
@@ -438,45 +439,45 @@ module tmb_tcp_rx_hdr
   // Drain sequencer
   // ===========================================================================
 
-  logic                        main_wait_q;
-  logic        [    SEQ_W-1:0] main_rcv_q;
-  tmb_seg_t                    main_q;
-  logic                        hand_off;
-  logic                        main_ctl;
-  logic                        rem_push;
-  logic                        rem_pop;
-  logic                        rem_start;
-  logic                        rem_ctl;
-  logic        [    SEQ_W-1:0] rem_rcv_q  [REMOVE_DEPTH];
+  logic                           main_wait_q;
+  logic        [       SEQ_W-1:0] main_rcv_q;
+  tmb_seg_t                       main_q;
+  logic                           hand_off;
+  logic                           main_ctl;
+  logic                           rem_push;
+  logic                           rem_pop;
+  logic                           rem_start;
+  logic                           rem_ctl;
+  logic        [       SEQ_W-1:0] rem_rcv_q     [REMOVE_DEPTH];
   logic        [REMOVE_DEPTH-1:0] rem_stop_q;
-  logic        [REMOVE_W-1:0]  rem_head_q;
-  logic        [REMOVE_W-1:0]  rem_tail_q;
-  logic                        rem_empty;
-  logic                        rem_full;
-  logic                        drain_start;
-  logic        [SESSION_W-1:0] start_session;
-  logic        [    SEQ_W-1:0] start_rcv_nxt;
-  logic                        main_valid;
-  logic                        held_valid;
-  logic                        sel_main;
-  logic                        lock_q;
-  logic                        drain_run;
-  logic        [SESSION_W-1:0] drain_session;
-  logic                        step_valid;
-  logic                        step_drain;
-  logic        [   SLOT_W-1:0] step_slot;
-  logic        [    SEQ_W-1:0] step_rcv_nxt;
-  tmb_mv_cmd_t                 step_cmd;
+  logic        [    REMOVE_W-1:0] rem_head_q;
+  logic        [    REMOVE_W-1:0] rem_tail_q;
+  logic                           rem_empty;
+  logic                           rem_full;
+  logic                           drain_start;
+  logic        [   SESSION_W-1:0] start_session;
+  logic        [       SEQ_W-1:0] start_rcv_nxt;
+  logic                           main_valid;
+  logic                           held_valid;
+  logic                           sel_main;
+  logic                           lock_q;
+  logic                           drain_run;
+  logic        [   SESSION_W-1:0] drain_session;
+  logic                           step_valid;
+  logic                           step_drain;
+  logic        [      SLOT_W-1:0] step_slot;
+  logic        [       SEQ_W-1:0] step_rcv_nxt;
+  tmb_mv_cmd_t                    step_cmd;
 
   // The event of a hole fill moves on in the cycle after H4: to the held
   // register when that and the removal queue are empty, else to the queue,
   // so the next descriptor is taken as after any other event. A control
   // change of its session in that cycle cancels the removal instead.
-  assign rem_empty = !(|rem_valid_q);
-  assign rem_full  = &rem_valid_q;
-  assign main_ctl  = ctl_valid_q && ctl_q.session == main_q.session;
-  assign hand_off  = main_full_q && main_wait_q && !main_ctl && !held_full_q && rem_empty;
-  assign rem_push  = main_full_q && main_wait_q && !main_ctl && !hand_off && !rem_full;
+  assign rem_empty   = !(|rem_valid_q);
+  assign rem_full    = &rem_valid_q;
+  assign main_ctl    = ctl_valid_q && ctl_q.session == main_q.session;
+  assign hand_off    = main_full_q && main_wait_q && !main_ctl && !held_full_q && rem_empty;
+  assign rem_push    = main_full_q && main_wait_q && !main_ctl && !hand_off && !rem_full;
 
   // The queue head takes the held register once its event has left. A head
   // whose session met a control change starts no drain and is sent as is.
@@ -809,13 +810,15 @@ module tmb_tcp_rx_hdr
   else $error("tmb_tcp_rx_hdr: drain step in the cycle of a write-back");
 
   a_bound_apart :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      stage_q[1] |-> !is_bound(s2_q, bound_valid, bound_session))
+  assert property (@(posedge clk) disable iff (!rst_n) stage_q[1] |-> !is_bound(
+      s2_q, bound_valid, bound_session
+  ))
   else $error("tmb_tcp_rx_hdr: descriptor of a bound session passed H1");
 
   a_reissue_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      stage_q[0] && reissue1_q |-> !is_bound(s1_q, bound_valid, bound_session))
+  assert property (@(posedge clk) disable iff (!rst_n) stage_q[0] && reissue1_q |-> !is_bound(
+      s1_q, bound_valid, bound_session
+  ))
   else $error("tmb_tcp_rx_hdr: set-aside descriptor taken while its session is bound");
 
   a_one_take :

@@ -289,7 +289,7 @@ module tmb_tcp_rx_mover
   logic              fin_next;
   logic [ ORD_W-1:0] free_head_q;
   logic [  ORDS-1:0] parked_q;
-  logic [FREE_W-1:0] parked_words_q [ORDS];
+  logic [FREE_W-1:0] parked_words_q[ORDS];
 
   assign fin_words = cq_pop ? cq_head.free_words : cur_q.free_words;
   assign fin_ord   = cq_pop ? cq_head.ord : cur_q.ord;
