@@ -959,20 +959,27 @@ void TcpEnv::log_rx_frame(const tmb_tb::RxSent& sent) const {
            f.seq == before ? "in order" : seq_gt(f.seq, before) ? "above" : "below");
 }
 
+int TcpEnv::rx_session(const tmb_tb::RxSent& sent, tmb_tb::ParsedSegment& parsed) const {
+  // The MAC cuts frames past 1,526 bytes and drops runts
+  if (sent.bad || sent.bytes.size() < 64 || sent.bytes.size() > 1526) return -1;
+  Bytes body(sent.bytes.begin(), sent.bytes.end() - 4);
+  parsed = tmb_tb::parse_segment(body);
+  if (!parsed.ok || !parsed.ip_checksum_ok || !parsed.tcp_checksum_ok) return -1;
+  const Segment& f = parsed.segment;
+  if (f.dst_ip != LOCAL_IP) return -1;
+  int s = peer.find_session(f.src_ip, f.src_port);
+  if (s < 0 || peer.session(s).engine_port != f.dst_port) return -1;
+  return s;
+}
+
 void TcpEnv::on_rx_sent(const tmb_tb::RxSent& sent) {
   if (on_rx_frame) on_rx_frame(sent);
   rx_done_id_ = std::max(rx_done_id_, sent.id);
   if (rx_log_) log_rx_frame(sent);
-  // The MAC cuts frames past 1,526 bytes and drops runts
-  if (sent.bad || sent.bytes.size() < 64 || sent.bytes.size() > 1526) return;
-  Bytes                 body(sent.bytes.begin(), sent.bytes.end() - 4);
-  tmb_tb::ParsedSegment parsed = tmb_tb::parse_segment(body);
-  if (!parsed.ok || !parsed.ip_checksum_ok || !parsed.tcp_checksum_ok) return;
-  const Segment& f = parsed.segment;
-  if (f.dst_ip != LOCAL_IP) return;
-  int s = peer.find_session(f.src_ip, f.src_port);
+  tmb_tb::ParsedSegment parsed;
+  int                   s = rx_session(sent, parsed);
   if (s < 0) return;
-  if (peer.session(s).engine_port != f.dst_port) return;
+  const Segment& f = parsed.segment;
 
   // Bound of interface section 12.6, counting every session segment
   rx_index_ = rx_rule_.size();

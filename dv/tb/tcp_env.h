@@ -353,6 +353,9 @@ class TcpEnv {
 
   // Model update for a frame that ended on XGMII RX
   void on_rx_sent(const tmb_tb::RxSent& sent);
+  // Session of an intact frame on XGMII RX from a peer connection, with
+  // good checksums, and its segment in `parsed`; -1 for any other frame
+  int  rx_session(const tmb_tb::RxSent& sent, tmb_tb::ParsedSegment& parsed) const;
 
   // Ingress drops (interface section 12.3.3). RX_INGRESS_DROP is read
   // while session segments wait for their verdict, and a drop placed on

@@ -5,12 +5,12 @@
 #include <algorithm>
 #include <array>
 #include <functional>
-#include <map>
 #include <set>
 #include <string>
 #include <utility>
 #include <vector>
 
+#include "rx_runs.h"
 #include "tcp_env.h"
 
 using tmb_tb::TbEnv;
@@ -28,12 +28,6 @@ constexpr size_t   REORDER_SLOTS         = 8;
 // section 12.6) and the mirror_wr of the same event 13 cycles after it
 constexpr uint64_t RCV_NXT_SEEN_AFTER    = RX_LOAD_SEG + 13 + 1 + 1;
 
-Bytes random_bytes(TbEnv& env, size_t length) {
-  Bytes data(length);
-  for (uint8_t& byte : data) byte = uint8_t(env.random(0, 255));
-  return data;
-}
-
 tmb_tb::RxOptions packed(int gap = PACKED_GAP) {
   tmb_tb::RxOptions options;
   options.min_gap = gap;
@@ -46,64 +40,6 @@ SessionSetup drain_setup(TbEnv& env, int s) {
   setup.peer.rto     = 400000;
   return setup;
 }
-
-// =============================================================================
-// Run boundaries on rxp
-// =============================================================================
-
-// Stream offset at every tlast, per session, and the beats that break the
-// run rules of interface section 12.5.4
-class RunWatch {
- public:
-  explicit RunWatch(TcpEnv& t) : t_(t) {
-    auto chained  = t.rxp.on_beat;
-    t.rxp.on_beat = [this, chained](const tmb_tb::AxisBeat& beat) {
-      if (chained) chained(beat);
-      seen(beat);
-    };
-  }
-
-  std::map<int, std::vector<size_t>> ends;
-  unsigned mixed       = 0;  // tuser differs from the run's first beat
-  unsigned short_beats = 0;  // tkeep not all ones without tlast
-
-  // tlast positions of session s against the model's runs
-  void check(int s) {
-    const std::vector<size_t>& want = t_.model.session(s).run_ends;
-    check(s, want);
-  }
-
-  void check(int s, const std::vector<size_t>& want) {
-    const std::vector<size_t>& got = ends[s];
-    if (got == want) return;
-    size_t i = 0;
-    while (i < got.size() && i < want.size() && got[i] == want[i]) i++;
-    t_.env.error(text("session %d: rxp run %zu ends at stream byte %s, expected %s (%zu runs seen, %zu expected)",
-                      s, i, i < got.size() ? std::to_string(got[i]).c_str() : "none",
-                      i < want.size() ? std::to_string(want[i]).c_str() : "none", got.size(), want.size()));
-  }
-
-  void check_beats() {
-    t_.env.check(mixed == 0, text("rxp: %u beats with a tuser other than their run's", mixed));
-    t_.env.check(short_beats == 0, text("rxp: %u beats without tlast and with tkeep not all ones", short_beats));
-  }
-
- private:
-  void seen(const tmb_tb::AxisBeat& beat) {
-    int s = int(beat.user);
-    if (run_ >= 0 && s != run_) mixed++;
-    if (beat.last) {
-      ends[s].push_back(t_.delivered(s).size());
-      run_ = -1;
-      return;
-    }
-    if (beat.keep != 0xFF) short_beats++;
-    if (run_ < 0) run_ = s;
-  }
-
-  TcpEnv& t_;
-  int     run_ = -1;
-};
 
 // =============================================================================
 // RCV_NXT and ACK numbers
@@ -149,24 +85,6 @@ class ReceivePoll {
   bool             running_ = false;
 };
 
-// R of session s set by its open
-uint32_t receive_start(TcpEnv& t, int s) {
-  const ModelSession& m = t.model.session(s);
-  return m.rcv_nxt - uint32_t(m.delivered.size()) - (m.fin_rcvd ? 1 : 0);
-}
-
-// Values R of session s may take: R at the open and the end of every run the
-// model delivered, which covers the rx_mirror writes between the slots of a
-// drain
-std::set<uint32_t> receive_points(TcpEnv& t, int s) {
-  const ModelSession& m     = t.model.session(s);
-  uint32_t            start = receive_start(t, s);
-  std::set<uint32_t>  points{start};
-  for (size_t end : m.run_ends) points.insert(start + uint32_t(end));
-  if (m.fin_rcvd) points.insert(m.rcv_nxt);
-  return points;
-}
-
 // Model R of session s after every segment with its last FCS byte up to
 // `cycle`
 uint32_t model_r_at(const TcpEnv& t, int s, uint64_t cycle, uint32_t start) {
@@ -205,27 +123,6 @@ unsigned judge_reads(TcpEnv& t, const ReceivePoll& poll, int s) {
   return checked;
 }
 
-// ACK number of every engine frame of session s is a value R takes, and
-// never goes back
-void judge_acks(TcpEnv& t, int s) {
-  std::set<uint32_t> points = receive_points(t, s);
-  bool               any    = false;
-  uint32_t           last   = 0;
-  unsigned           wrong  = 0;
-  for (const EngineSegment& seen : t.segments) {
-    if (seen.session != s || !(seen.segment.flags & FLAG_ACK) || (seen.segment.flags & FLAG_SYN)) continue;
-    uint32_t ack = seen.segment.ack;
-    std::string fault;
-    if (!points.count(ack)) fault = "a value R never takes";
-    else if (any && seq_lt(ack, last)) fault = text("behind the earlier 0x%08x", last);
-    if (!fault.empty() && wrong++ < 4)
-      t.env.error(text("session %d: frame with /S/ in %llu carries ACK 0x%08x, %s", s,
-                       (unsigned long long)seen.cycle, ack, fault.c_str()));
-    any  = true;
-    last = ack;
-  }
-}
-
 // Waits until rxp has carried every in-order byte of the model
 void wait_delivered(TcpEnv& t, const std::vector<int>& sessions, const std::string& what) {
   t.env.wait_until(
@@ -236,19 +133,6 @@ void wait_delivered(TcpEnv& t, const std::vector<int>& sessions, const std::stri
       },
       20000, what);
 }
-
-// Stored segments above a hole: the bytes of the hole and of each piece
-struct HoleLayout {
-  uint32_t           base = 0;  // R before the hole
-  Bytes              hole;
-  std::vector<Bytes> pieces;
-  Bytes stream() const {
-    Bytes all = hole;
-    for (const Bytes& piece : pieces) all.insert(all.end(), piece.begin(), piece.end());
-    return all;
-  }
-  uint32_t end() const { return base + uint32_t(stream().size()); }
-};
 
 // Pieces above the hole sent in a random order, not yet booked with the
 // peer, so that their duplicate ACKs start no resend
@@ -262,11 +146,7 @@ HoleLayout store_pieces(TcpEnv& t, int s, size_t hole, int count, size_t low, si
   std::vector<int> order(size_t(count), 0);
   for (int i = 0; i < count; i++) order[size_t(i)] = i;
   std::shuffle(order.begin(), order.end(), env.rng());
-  for (int i : order) {
-    uint32_t at = layout.base + uint32_t(layout.hole.size());
-    for (int j = 0; j < i; j++) at += uint32_t(layout.pieces[size_t(j)].size());
-    t.inject(t.peer.frame(s, at, FLAG_ACK | FLAG_PSH, layout.pieces[size_t(i)]));
-  }
+  for (int i : order) t.inject(t.peer.frame(s, layout.at(size_t(i)), FLAG_ACK | FLAG_PSH, layout.pieces[size_t(i)]));
   return layout;
 }
 
@@ -489,7 +369,7 @@ void fast_retransmit_behind(TbEnv& env, BehindFill second, const std::string& na
   t.wscale = 7;
   t.enable_orders();
   t.start();
-  RunWatch runs(t);
+  RunEnds runs(t);
   auto     chained = t.on_any_frame;
   t.on_any_frame   = [&tx_frames, chained](const tmb_tb::TxFrame& frame) {
     if (chained) chained(frame);
@@ -698,7 +578,7 @@ struct SessionRound {
 TB_TEST(rx_drain_interleave) {
   TcpEnv t(env);
   t.start();
-  RunWatch         runs(t);
+  RunEnds         runs(t);
   std::vector<int> sessions;
   for (int i = 0; i < INTERLEAVE_SESSIONS; i++) sessions.push_back(INTERLEAVE_BASE + i);
   for (int s : sessions) t.open(s, drain_setup(env, s));
@@ -781,16 +661,7 @@ TB_TEST(rx_drain_interleave) {
         lists[i].insert(lists[i].begin() + long(where), t.peer.frame(r.s, at, FLAG_ACK, {}));
       }
     }
-    std::vector<Bytes> burst;
-    std::vector<size_t> next(plan.size(), 0);
-    for (;;) {
-      std::vector<size_t> open;
-      for (size_t i = 0; i < plan.size(); i++)
-        if (next[i] < lists[i].size()) open.push_back(i);
-      if (open.empty()) break;
-      size_t i = open[size_t(env.random(0, open.size() - 1))];
-      burst.push_back(lists[i][next[i]++]);
-    }
+    std::vector<Bytes> burst = merge(env, lists);
 
     // The burst with rxp stalled outright, then at random
     uint64_t stall      = env.random(0, 400);
@@ -878,7 +749,7 @@ const char* probe_name(DrainProbe kind) {
 TB_TEST(rx_drain_same_session) {
   TcpEnv t(env);
   t.start();
-  RunWatch  runs(t);
+  RunEnds  runs(t);
   const int b = 33, d = 34;
   t.open(b, drain_setup(env, b));
   t.open(d, drain_setup(env, d));
@@ -909,11 +780,9 @@ TB_TEST(rx_drain_same_session) {
       if (kind == DrainProbe::AT_FINAL_R) {
         probe = fresh;
       } else if (kind == DrainProbe::DUPLICATE) {
-        size_t   slot = size_t(env.random(0, REORDER_SLOTS - 1));
-        uint32_t at   = layout.base + uint32_t(layout.hole.size());
-        for (size_t j = 0; j < slot; j++) at += uint32_t(layout.pieces[j].size());
-        probe     = layout.pieces[slot];
-        probe_seq = at;
+        size_t slot = size_t(env.random(0, REORDER_SLOTS - 1));
+        probe       = layout.pieces[slot];
+        probe_seq   = layout.at(slot);
       } else {
         const Bytes& last = layout.pieces.back();
         size_t       keep = size_t(env.random(1, last.size()));
@@ -1036,7 +905,7 @@ constexpr int OTHER_STORED   = 2;
 TB_TEST(rx_drain_reset) {
   TcpEnv t(env);
   t.start();
-  RunWatch  runs(t);
+  RunEnds  runs(t);
   const int c = 20, d = 21;
   t.open(c, drain_setup(env, c));
   t.open(d, drain_setup(env, d));
@@ -1078,14 +947,8 @@ TB_TEST(rx_drain_reset) {
     PeerSession& pd = t.peer.session(d);
     Bytes    fill     = t.peer.frame(b, lb.base, FLAG_ACK | FLAG_PSH, lb.hole);
     uint64_t fill_end = 0;
-    auto     chained  = t.on_rx_frame;
+    auto     chained  = watch_frame_end(t, fill, fill_end);
     size_t   seen_at  = t.received.size();
-    t.on_rx_frame     = [&](const tmb_tb::RxSent& sent) {
-      if (chained) chained(sent);
-      if (!fill_end && sent.bytes.size() == fill.size() + 4 &&
-          std::equal(fill.begin(), fill.end(), sent.bytes.begin()))
-        fill_end = sent.end_cycle;
-    };
     t.rxp.set_stall_chance(1.0);
     t.inject(fill, packed());
     t.inject(t.peer.frame(c, lc.base, FLAG_ACK | FLAG_PSH, lc.hole), packed());
@@ -1102,35 +965,12 @@ TB_TEST(rx_drain_reset) {
     wait_delivered(t, {c, d}, "C and D delivered on rxp");
     env.step(2000);
 
-    const Bytes& got  = t.delivered(b);
-    Bytes        want = lb.stream();
-    bool         prefix = got.size() <= want.size() && std::equal(got.begin(), got.end(), want.begin());
-    int          slots  = -2;  // -1: nothing of the fill
-    if (got.empty()) slots = -1;
-    for (size_t k = 0; k < ends.size(); k++)
-      if (got.size() == ends[k]) slots = int(k);
     std::string where = text("%s %+d cycles from the fill's last FCS byte (B = %d)", reset ? "RESET" : "CLOSE",
                              offset, b);
-    if (!prefix || slots == -2)
-      env.error(where + text(": rxp carried %zu bytes of B, not its stream up to a run end", got.size()));
-    std::vector<size_t> run_want;
-    for (size_t k = 0; k < ends.size() && int(k) <= slots; k++) run_want.push_back(ends[k]);
-    runs.check(b, run_want);
+    int slots = runs.check_prefix(b, lb.stream(), ends, where, "B");  // -1: nothing of the fill
 
     if (reset) {
-      const EngineSegment* rst = nullptr;
-      for (const EngineSegment& frame : t.segments)
-        if (frame.session == b && frame.cycle > rst_mark && (frame.segment.flags & FLAG_RST)) {
-          rst = &frame;
-          break;
-        }
-      if (!rst) {
-        env.error(where + ": no RST");
-      } else {
-        for (const EngineSegment& frame : t.segments)
-          if (frame.session == b && frame.cycle > rst->cycle)
-            env.error(where + text(": frame with flags 0x%02x after the RST", frame.segment.flags));
-      }
+      check_rst_last(t, b, rst_mark, where);
       env.check(t.state(b) == TMB_TCP_CLOSED, where + ": B not CLOSED");
       if (slots > 0 && slots < RESET_STORED) inside++;
       if (slots >= -1 && slots < last_slots)

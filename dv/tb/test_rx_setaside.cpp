@@ -5,10 +5,10 @@
 #include <algorithm>
 #include <functional>
 #include <map>
-#include <set>
 #include <string>
 #include <vector>
 
+#include "rx_runs.h"
 #include "tcp_env.h"
 
 using tmb_tb::TbEnv;
@@ -42,12 +42,6 @@ struct IngressBudget {
     words += ingress_words(length);
   }
 };
-
-Bytes random_bytes(TbEnv& env, size_t length) {
-  Bytes data(length);
-  for (uint8_t& byte : data) byte = uint8_t(env.random(0, 255));
-  return data;
-}
 
 tmb_tb::RxOptions packed() {
   tmb_tb::RxOptions options;
@@ -104,14 +98,10 @@ class RxTally {
  private:
   void seen(const tmb_tb::RxSent& sent) {
     finish();
-    if (sent.bad || sent.bytes.size() < 64 || sent.bytes.size() > 1526) return;
-    Bytes                 body(sent.bytes.begin(), sent.bytes.end() - 4);
-    tmb_tb::ParsedSegment parsed = tmb_tb::parse_segment(body);
-    if (!parsed.ok || !parsed.ip_checksum_ok || !parsed.tcp_checksum_ok) return;
+    tmb_tb::ParsedSegment parsed;
+    int                   s = t_.rx_session(sent, parsed);
+    if (s < 0) return;
     const Segment& f = parsed.segment;
-    if (f.dst_ip != LOCAL_IP) return;
-    int s = t_.peer.find_session(f.src_ip, f.src_port);
-    if (s < 0 || t_.peer.session(s).engine_port != f.dst_port) return;
     segments++;
     by_session[s]++;
     uint32_t length = uint32_t(f.payload.size());
@@ -162,92 +152,8 @@ class RxTally {
 };
 
 // =============================================================================
-// Runs on rxp
-// =============================================================================
-
-// Stream offset of every tlast per session, and beats that break the run
-// rules of interface section 12.5.4
-class RunEnds {
- public:
-  explicit RunEnds(TcpEnv& t) : t_(t) {
-    auto chained  = t.rxp.on_beat;
-    t.rxp.on_beat = [this, chained](const tmb_tb::AxisBeat& beat) {
-      if (chained) chained(beat);
-      seen(beat);
-    };
-  }
-
-  std::map<int, std::vector<size_t>> ends;
-
-  void check(int s) { check(s, t_.model.session(s).run_ends); }
-
-  void check(int s, const std::vector<size_t>& want) {
-    const std::vector<size_t>& got = ends[s];
-    if (got == want) return;
-    size_t i = 0;
-    while (i < got.size() && i < want.size() && got[i] == want[i]) i++;
-    t_.env.error(text("session %d: rxp run %zu ends at stream byte %s, expected %s (%zu runs seen, %zu expected)",
-                      s, i, i < got.size() ? std::to_string(got[i]).c_str() : "none",
-                      i < want.size() ? std::to_string(want[i]).c_str() : "none", got.size(), want.size()));
-  }
-
-  void check_beats() {
-    t_.env.check(mixed_ == 0, text("rxp: %u beats with a tuser other than their run's", mixed_));
-    t_.env.check(short_ == 0, text("rxp: %u beats without tlast and with tkeep not all ones", short_));
-  }
-
- private:
-  void seen(const tmb_tb::AxisBeat& beat) {
-    int s = int(beat.user);
-    if (run_ >= 0 && s != run_) mixed_++;
-    if (beat.last) {
-      ends[s].push_back(t_.delivered(s).size());
-      run_ = -1;
-      return;
-    }
-    if (beat.keep != 0xFF) short_++;
-    if (run_ < 0) run_ = s;
-  }
-
-  TcpEnv&  t_;
-  int      run_   = -1;
-  unsigned mixed_ = 0;
-  unsigned short_ = 0;
-};
-
-// =============================================================================
 // Checks against the model
 // =============================================================================
-
-// Values R of session s takes: its start and the end of every run
-std::set<uint32_t> receive_points(TcpEnv& t, int s) {
-  const ModelSession& m     = t.model.session(s);
-  uint32_t            start = m.rcv_nxt - uint32_t(m.delivered.size()) - (m.fin_rcvd ? 1 : 0);
-  std::set<uint32_t>  points{start};
-  for (size_t end : m.run_ends) points.insert(start + uint32_t(end));
-  return points;
-}
-
-// ACK number of every engine frame of session s is a value R takes and
-// never goes back
-void judge_acks(TcpEnv& t, int s) {
-  std::set<uint32_t> points = receive_points(t, s);
-  bool               any    = false;
-  uint32_t           last   = 0;
-  unsigned           wrong  = 0;
-  for (const EngineSegment& seen : t.segments) {
-    if (seen.session != s || !(seen.segment.flags & FLAG_ACK) || (seen.segment.flags & FLAG_SYN)) continue;
-    uint32_t    ack = seen.segment.ack;
-    std::string fault;
-    if (!points.count(ack)) fault = "a value R never takes";
-    else if (any && seq_lt(ack, last)) fault = text("behind the earlier 0x%08x", last);
-    if (!fault.empty() && wrong++ < 4)
-      t.env.error(text("session %d: frame with /S/ in %llu carries ACK 0x%08x, %s", s,
-                       (unsigned long long)seen.cycle, ack, fault.c_str()));
-    any  = true;
-    last = ack;
-  }
-}
 
 // rxp carries exactly the model's in-order bytes and RCV_NXT is the model's R
 void check_receive(TcpEnv& t, const std::vector<int>& sessions, const std::string& where) {
@@ -329,25 +235,6 @@ void check_statistics(TcpEnv& t, const std::vector<uint64_t>& before, RxTally& t
 // Stored segments and their fills
 // =============================================================================
 
-// Stored segments above a hole: the bytes of the hole and of each piece
-struct HoleLayout {
-  uint32_t           base = 0;  // R before the hole
-  Bytes              hole;
-  std::vector<Bytes> pieces;
-  Bytes stream() const {
-    Bytes all = hole;
-    for (const Bytes& piece : pieces) all.insert(all.end(), piece.begin(), piece.end());
-    return all;
-  }
-  uint32_t end() const { return base + uint32_t(stream().size()); }
-  // Sequence number of piece i
-  uint32_t at(size_t i) const {
-    uint32_t seq = base + uint32_t(hole.size());
-    for (size_t j = 0; j < i; j++) seq += uint32_t(pieces[j].size());
-    return seq;
-  }
-};
-
 // Pieces above the hole in a random order, not yet booked with the peer,
 // so that their duplicate ACKs start no resend
 HoleLayout store_pieces(TcpEnv& t, int s, size_t hole, int count, size_t low, size_t high) {
@@ -371,21 +258,6 @@ uint32_t book(TcpEnv& t, int s, const Bytes& data) {
   uint32_t seq = p.snd_max;
   t.peer.record_sent(s, data, t.env.cycle());
   return seq;
-}
-
-// Frames of a list merged in a random order that keeps each list's order
-std::vector<Bytes> merge(TbEnv& env, std::vector<std::vector<Bytes>> lists) {
-  std::vector<Bytes>  out;
-  std::vector<size_t> next(lists.size(), 0);
-  for (;;) {
-    std::vector<size_t> open;
-    for (size_t i = 0; i < lists.size(); i++)
-      if (next[i] < lists[i].size()) open.push_back(i);
-    if (open.empty()) break;
-    size_t i = open[size_t(env.random(0, open.size() - 1))];
-    out.push_back(lists[i][next[i]++]);
-  }
-  return out;
 }
 
 // rxp stalled outright from the start of a burst, then at random
@@ -412,12 +284,6 @@ void send_burst(TcpEnv& t, const std::vector<Bytes>& burst, const StallPlan& sta
   t.rxp.set_stall_chance(0.0);
 }
 
-std::vector<int> open_sessions(TcpEnv& t, const std::vector<int>& sessions) {
-  for (int s : sessions) t.open(s, quiet_setup(t.env, s));
-  t.run_until_quiet(40000, "opens settled");
-  return sessions;
-}
-
 // Stored counts of at least `least` per session, `total` in all
 std::vector<int> spread(TbEnv& env, std::vector<int> counts, int total) {
   int used = 0;
@@ -425,6 +291,61 @@ std::vector<int> spread(TbEnv& env, std::vector<int> counts, int total) {
   for (; used < total; used++) counts[size_t(env.random(0, counts.size() - 1))]++;
   return counts;
 }
+
+// =============================================================================
+// Bench
+// =============================================================================
+
+// Sessions 0 to count - 1, fewer on a build with fewer sessions
+std::vector<int> first_sessions(int count) {
+  std::vector<int> list;
+  for (int s = 0; s < std::min(tmb_tb::kSessions, count); s++) list.push_back(s);
+  return list;
+}
+
+// Engine with the sessions of a test open and the link held, with the rxp
+// runs, the segments on XGMII RX and the statistics at the start
+struct Bench {
+  Bench(TbEnv& env, const std::vector<int>& list)
+      : t(env), runs(started(t)), sessions(open_held(t, list)), tally(t), before(t.stats()) {}
+
+  TcpEnv                t;
+  RunEnds               runs;
+  std::vector<int>      sessions;
+  RxTally               tally;
+  std::vector<uint64_t> before;
+
+  // Runs, ACK numbers and ACK rules of the sessions
+  void check_sessions() {
+    for (int s : sessions) {
+      runs.check(s);
+      judge_acks(t, s);
+    }
+    runs.check_beats();
+    t.check_ack_rules();
+  }
+
+  void finish(bool drained) {
+    tally.allow_captures();
+    t.to_engine.clear();
+    t.hold_link = false;
+    t.final_checks(drained);
+  }
+
+ private:
+  static TcpEnv& started(TcpEnv& t) {
+    t.model.free_on_delivery = true;
+    t.start();
+    return t;
+  }
+
+  static std::vector<int> open_held(TcpEnv& t, const std::vector<int>& list) {
+    for (int s : list) t.open(s, quiet_setup(t.env, s));
+    t.run_until_quiet(40000, "opens settled");
+    t.hold_link = true;
+    return list;
+  }
+};
 
 }  // namespace
 
@@ -442,18 +363,12 @@ std::vector<int> spread(TbEnv& env, std::vector<int> counts, int total) {
 // By interface section 12.5.2 the copy is judged against the final R, so it
 // is not acceptable, and B's data is delivered after its drained slots.
 TB_TEST(rx_setaside_payload) {
-  TcpEnv t(env);
-  t.model.free_on_delivery = true;
-  t.start();
-  RunEnds                runs(t);
-  const int              b        = 10;
-  const std::vector<int> data     = {11, 12};
-  const int              acks     = 13;
-  std::vector<int>       sessions = open_sessions(t, {b, 11, 12, 13});
-  t.hold_link                     = true;
-  RxTally               tally(t);
-  std::vector<uint64_t> before = t.stats();
-  int                   rounds = int(env.plusarg_int("rounds", 8));
+  const int              b    = 10;
+  const std::vector<int> data = {11, 12};
+  const int              acks = 13;
+  Bench                  bench(env, {b, 11, 12, 13});
+  TcpEnv&                t      = bench.t;
+  int                    rounds = int(env.plusarg_int("rounds", 8));
   unsigned              copies = 0;
   unsigned              stored = 0;
   unsigned              frames = 0;
@@ -538,27 +453,19 @@ TB_TEST(rx_setaside_payload) {
 
     send_burst(t, burst, random_stall(env, 1500));
     wait_delivered(t, where);
-    wait_acknowledged(t, sessions, where);
-    check_receive(t, sessions, where);
+    wait_acknowledged(t, bench.sessions, where);
+    check_receive(t, bench.sessions, where);
   }
 
-  check_statistics(t, before, tally, false);
-  env.check(tally.unacceptable >= copies,
+  check_statistics(t, bench.before, bench.tally, false);
+  env.check(bench.tally.unacceptable >= copies,
             text("%llu segments not acceptable for %u copies of stored segments",
-                 (unsigned long long)tally.unacceptable, copies));
-  for (int s : sessions) {
-    runs.check(s);
-    judge_acks(t, s);
-  }
-  runs.check_beats();
-  t.check_ack_rules();
+                 (unsigned long long)bench.tally.unacceptable, copies));
+  bench.check_sessions();
   env.note("%d rounds, %u frames in bursts, %u stored segments of B, %u copies; up to %d payload descriptors and "
            "%u ingress words in one burst",
            rounds, frames, stored, copies, most_payloads, most_words);
-  tally.allow_captures();
-  t.to_engine.clear();
-  t.hold_link = false;
-  t.final_checks(true);
+  bench.finish(true);
 }
 
 // =============================================================================
@@ -696,18 +603,11 @@ FillRound plan_fills(TcpEnv& t, std::vector<int> fillers, const std::vector<int>
 // sections 12.3.3 and 12.5.2. The test uses sessions below 10, and below
 // the build's count, so it runs on the reduced build too.
 TB_TEST(rx_setaside_many_fills) {
-  TcpEnv t(env);
-  t.model.free_on_delivery = true;
-  t.start();
-  RunEnds          runs(t);
-  int              pool = std::min(tmb_tb::kSessions, 10);
-  std::vector<int> all;
-  for (int s = 0; s < pool; s++) all.push_back(s);
-  open_sessions(t, all);
-  t.hold_link = true;
-  RxTally               tally(t);
-  std::vector<uint64_t> before = t.stats();
-  int                   rounds = int(env.plusarg_int("rounds", 8));
+  Bench                   bench(env, first_sessions(10));
+  TcpEnv&                 t      = bench.t;
+  const std::vector<int>& all    = bench.sessions;
+  int                     pool   = int(all.size());
+  int                     rounds = int(env.plusarg_int("rounds", 8));
   unsigned              fills  = 0;
   unsigned              frames = 0;
   unsigned              packed_rounds = 0;
@@ -731,19 +631,11 @@ TB_TEST(rx_setaside_many_fills) {
     check_receive(t, all, where);
   }
 
-  check_statistics(t, before, tally, false);
-  for (int s : all) {
-    runs.check(s);
-    judge_acks(t, s);
-  }
-  runs.check_beats();
-  t.check_ack_rules();
+  check_statistics(t, bench.before, bench.tally, false);
+  bench.check_sessions();
   env.note("%d rounds (%u with the fills back to back), %u fills, %llu stored segments, %u frames in bursts", rounds,
-           packed_rounds, fills, (unsigned long long)tally.stores, frames);
-  tally.allow_captures();
-  t.to_engine.clear();
-  t.hold_link = false;
-  t.final_checks(true);
+           packed_rounds, fills, (unsigned long long)bench.tally.stores, frames);
+  bench.finish(true);
 }
 
 // =============================================================================
@@ -766,17 +658,11 @@ TB_TEST(rx_setaside_many_fills) {
 // V follows the engine's RST. A segment of V after its close can meet the
 // CAM write, so it counts RX_SEGMENTS or RX_CAM_MISS.
 TB_TEST(rx_setaside_close) {
-  TcpEnv t(env);
-  t.model.free_on_delivery = true;
-  t.start();
-  RunEnds          runs(t);
   std::vector<int> all;
   for (int s = 20; s < 28; s++) all.push_back(s);
-  open_sessions(t, all);
-  t.hold_link = true;
-  RxTally               tally(t);
-  std::vector<uint64_t> before = t.stats();
-  int                   rounds = int(env.plusarg_int("rounds", 12));
+  Bench                    bench(env, all);
+  TcpEnv&                  t      = bench.t;
+  int                      rounds = int(env.plusarg_int("rounds", 12));
   int                   peer_rsts = 0, resets = 0;
   std::vector<std::string> figures;
 
@@ -820,13 +706,7 @@ TB_TEST(rx_setaside_close) {
     // Last FCS byte of V's fill
     Bytes    fill_frame = plan.burst[plan.fill_at[v]];
     uint64_t fill_end   = 0;
-    auto     chained    = t.on_rx_frame;
-    t.on_rx_frame       = [&](const tmb_tb::RxSent& sent) {
-      if (chained) chained(sent);
-      if (!fill_end && sent.bytes.size() == fill_frame.size() + 4 &&
-          std::equal(fill_frame.begin(), fill_frame.end(), sent.bytes.begin()))
-        fill_end = sent.end_cycle;
-    };
+    auto     chained    = watch_frame_end(t, fill_frame, fill_end);
     size_t   seen_at = t.received.size();
     StallPlan stall  = random_stall(env, 600);
     t.rxp.set_stall_chance(1.0);
@@ -866,35 +746,15 @@ TB_TEST(rx_setaside_close) {
     check_receive(t, all, where);
 
     // V
-    const Bytes& got    = t.delivered(v);
-    bool         prefix = got.size() <= stream.size() && std::equal(got.begin(), got.end(), stream.begin());
-    int          slots  = got.empty() ? -1 : -2;  // runs delivered, -1 for none
-    for (size_t k = 0; k < ends.size(); k++)
-      if (got.size() == ends[k]) slots = int(k);
-    if (!prefix || slots == -2)
-      env.error(where + text(": rxp carried %zu bytes of V, not its stream up to a run end", got.size()));
-    std::vector<size_t> run_want;
-    for (size_t k = 0; k < ends.size() && int(k) <= slots; k++) run_want.push_back(ends[k]);
-    runs.check(v, run_want);
+    const Bytes& got = t.delivered(v);
+    bench.runs.check_prefix(v, stream, ends, where, "V");
     if (peer_side) {
       size_t least = rst_after_further ? stream.size() : layout.stream().size();
       env.check(got.size() >= least,
                 where + text(": rxp carried %zu bytes of V, the RST follows %zu", got.size(), least));
       figures.push_back(text("RST at %zu/%zu: %zu of %zu", rst_at, plan.burst.size(), got.size(), stream.size()));
     } else {
-      const EngineSegment* rst = nullptr;
-      for (const EngineSegment& frame : t.segments)
-        if (frame.session == v && frame.cycle > rst_mark && (frame.segment.flags & FLAG_RST)) {
-          rst = &frame;
-          break;
-        }
-      if (!rst) {
-        env.error(where + ": no RST");
-      } else {
-        for (const EngineSegment& frame : t.segments)
-          if (frame.session == v && frame.cycle > rst->cycle)
-            env.error(where + text(": frame with flags 0x%02x after the RST", frame.segment.flags));
-      }
+      check_rst_last(t, v, rst_mark, where);
       figures.push_back(text("RESET %+d: %zu of %zu", offset, got.size(), stream.size()));
     }
     env.check(t.state(v) == TMB_TCP_CLOSED, where + ": V not CLOSED");
@@ -904,27 +764,20 @@ TB_TEST(rx_setaside_close) {
                            layout.base + uint32_t(got.size())));
   }
 
-  std::vector<uint64_t> now = t.stats();
+  const std::vector<uint64_t>& before = bench.before;
+  std::vector<uint64_t>        now    = t.stats();
   env.check(now[TMB_STAT_RST_RCVD] - before[TMB_STAT_RST_RCVD] == uint64_t(peer_rsts),
             text("RST_RCVD counted %llu for %d RSTs of the peer",
                  (unsigned long long)(now[TMB_STAT_RST_RCVD] - before[TMB_STAT_RST_RCVD]), peer_rsts));
   env.check(now[TMB_STAT_RST_SENT] - before[TMB_STAT_RST_SENT] == uint64_t(resets),
             text("RST_SENT counted %llu for %d RESET commands",
                  (unsigned long long)(now[TMB_STAT_RST_SENT] - before[TMB_STAT_RST_SENT]), resets));
-  check_statistics(t, before, tally, true);
-  for (int s : all) {
-    runs.check(s);
-    judge_acks(t, s);
-  }
-  runs.check_beats();
-  t.check_ack_rules();
+  check_statistics(t, before, bench.tally, true);
+  bench.check_sessions();
   std::string list;
   for (const std::string& item : figures) list += (list.empty() ? "" : ", ") + item;
   env.note("bytes of V delivered: %s", list.c_str());
-  tally.allow_captures();
-  t.to_engine.clear();
-  t.hold_link = false;
-  t.final_checks(false);
+  bench.finish(false);
   for (int s : all)
     env.check(t.delivered(s).size() == size_t(t.peer.session(s).snd_una - (t.peer.session(s).config.iss + 1)),
               text("session %d: rxp carried %zu bytes, the engine acknowledged %u", s, t.delivered(s).size(),
@@ -992,18 +845,10 @@ int stores_of(const std::vector<MixItem>& items, uint32_t base) {
 // section 12.5.2, RCV_NXT equal to the model's R, and the statistics of
 // sections 12.3.3 and 12.5.2.
 TB_TEST(rx_setaside_random) {
-  TcpEnv t(env);
-  t.model.free_on_delivery = true;
-  t.start();
-  RunEnds          runs(t);
-  int              pool = std::min(tmb_tb::kSessions, 16);
-  std::vector<int> all;
-  for (int s = 0; s < pool; s++) all.push_back(s);
-  open_sessions(t, all);
-  t.hold_link = true;
-  RxTally               tally(t);
-  std::vector<uint64_t> before   = t.stats();
-  uint64_t              target   = uint64_t(env.plusarg_int("frames", 3000));
+  Bench                   bench(env, first_sessions(16));
+  TcpEnv&                 t      = bench.t;
+  const std::vector<int>& all    = bench.sessions;
+  uint64_t                target = uint64_t(env.plusarg_int("frames", 3000));
   uint64_t              frames   = 0;
   unsigned              batches  = 0;
   unsigned              held_back = 0;
@@ -1115,21 +960,13 @@ TB_TEST(rx_setaside_random) {
 
   wait_acknowledged(t, all, "last batch");
   check_receive(t, all, "end");
-  check_statistics(t, before, tally, false);
-  for (int s : all) {
-    runs.check(s);
-    judge_acks(t, s);
-  }
-  runs.check_beats();
-  t.check_ack_rules();
+  check_statistics(t, bench.before, bench.tally, false);
+  bench.check_sessions();
   env.note("%u batches, %llu frames (%llu with payload), %u segments held back, %llu stored, %u copies, %llu not "
            "acceptable",
-           batches, (unsigned long long)frames, (unsigned long long)tally.payloads, held_back,
-           (unsigned long long)tally.stores, copies, (unsigned long long)tally.unacceptable);
-  tally.allow_captures();
-  t.to_engine.clear();
-  t.hold_link = false;
-  t.final_checks(true);
+           batches, (unsigned long long)frames, (unsigned long long)bench.tally.payloads, held_back,
+           (unsigned long long)bench.tally.stores, copies, (unsigned long long)bench.tally.unacceptable);
+  bench.finish(true);
 }
 
 }  // namespace tmb_tcp_tb
