@@ -76,9 +76,8 @@ weakness of the design is listed below, with its reason or effect.
        because it needs the whole-unit timing of all eleven units.
    * - Not measured
      - Unit figures of earlier RTL
-     - The synthesis and unit timing figures of every unit but tmb_timer,
-       tmb_rx_parse and tmb_spec_tx are of commits after which the unit's
-       RTL changed
+     - The synthesis and unit timing figures of every unit but tmb_timer
+       and tmb_spec_tx are of commits after which the unit's RTL changed
        (``doc/timing.rst`` section 7 gives the commit of each figure), and
        ``make synth`` was not run as one target. tmb_top was not synthesized
        in one run on the register-file RTL.
@@ -90,8 +89,10 @@ weakness of the design is listed below, with its reason or effect.
        c1daf97, each its current RTL (``doc/timing.rst`` section 7.5).
        tmb_timer (f8d085d, its current RTL) meets setup and hold with no DRC
        violation, but its antenna, slew and capacitance reports were not
-       read. tmb_rx_parse at 8 sessions (40da236, its current RTL) routes
-       with no DRC violation but fails hold at BC by 2.5 ps (TNS -5.2 ps).
+       read. tmb_rx_parse at 8 sessions (40da236, before its descriptor
+       queue counted set-aside descriptors) routed with no DRC violation but
+       failed hold at BC by 2.5 ps (TNS -5.2 ps), and was not laid out
+       again.
        The layout of tmb_tcp_state at 8 sessions was run twice on 7ec5430,
        and both runs were ended by the kernel for lack of memory in the
        first iteration of detailed routing (10.2 GB and 15.4 GB), after

@@ -306,7 +306,7 @@ of them, and that an APB read of the ID register returns 0x544D0100.
 Every figure below names the make target that measured it and the commit
 whose RTL it was measured on, and it holds for that RTL only. The commits of
 each unit's figures are listed below. The synthesis and unit timing figures
-of every unit but tmb_timer, tmb_rx_parse and tmb_spec_tx are of RTL that
+of every unit but tmb_timer and tmb_spec_tx are of RTL that
 changed after them, counting the unit's own files and the package types and common
 modules that it uses. The last column says whether the unit has a layout
 of its current RTL. A layout of RTL that changed after it is not counted as
@@ -349,8 +349,8 @@ a pass of ``make pnr`` on the current RTL.
    * - tmb_rx_parse
      - f8d085d
      - f8d085d
-     - 40da236 (8 sessions)
-     - Yes, fails hold at BC
+     - 40da236 (8 sessions), fails hold at BC
+     - No
    * - tmb_tcp_rx
      - f8d085d
      - f8d085d

@@ -136,12 +136,13 @@ The last column names the commit whose RTL the figures of each unit were
 made on, the synthesis and placement figures first and then the layout, and
 `doc/timing.rst` section 7 gives the commit of every figure. A figure holds
 for that RTL only. The synthesis and placement figures of every unit but
-tmb_timer, tmb_rx_parse and tmb_spec_tx are of earlier RTL. On the current
+tmb_timer and tmb_spec_tx are of earlier RTL. On the current
 RTL, tmb_tag, tmb_tx_sched and tmb_mac pass `make pnr` at full size and
 tmb_host and tmb_tcp_rx at 8 sessions. tmb_timer routes at full size with
 no DRC violation and meets setup and hold, but its antenna, slew and
-capacitance reports were not read, and tmb_rx_parse fails at 8 sessions by
-2.5 ps of hold at BC. The layouts of tmb_tcp_state, tmb_retx_buf (8
+capacitance reports were not read, and tmb_rx_parse failed at 8 sessions by
+2.5 ps of hold at BC on the RTL before its descriptor queue counted
+set-aside descriptors and was not laid out again. The layouts of tmb_tcp_state, tmb_retx_buf (8
 sessions) and tmb_ctl_proto (full size) reached global routing with no
 estimated setup or hold violation and were ended in detailed routing for
 lack of memory, and tmb_spec_tx, which fails its unit timing, was not laid
