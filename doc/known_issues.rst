@@ -10,10 +10,10 @@ tcp_fast_retransmit_drain (listed below).
 A test that fails is named in ``dv/tests/known_failures.list``, alone or
 with its seed, and is listed below with its reason. The long soak of ``make
 perf`` (24 seeds from 101, 1,000,000 cycles each) passes 24 of 24 seeds on
-the RTL of c1daf97, with a longest drain of 566,184 cycles, as it did on
-7ec5430. Seed 132 passes on 7ec5430 (drain 25,131 cycles), and seed 149
+the current RTL, with a longest drain of 566,184 cycles, as it did on
+c1daf97 and 7ec5430. Seed 132 passes on 7ec5430 (drain 25,131 cycles), and seed 149
 passed with a drain of 2,329,157 cycles at 4866b10 and was not run again. The 200,000-frame receive run of ``make perf`` was
-also run on c1daf97 (37.20 Mpps, no drop).
+also run on the current RTL (37.20 Mpps, no drop).
 The soak failures listed before (tcp_soak seed 13, soak seed 202 with
 ``+rxp_stall=1`` and long soak seed 107) were faults of the soak's model and
 are fixed (``doc/verification/soak.rst``, section 1.5). The limits of
@@ -86,7 +86,8 @@ weakness of the design is listed below, with its reason or effect.
        top-level glue
      - tmb_tag, tmb_tx_sched and tmb_mac pass at full size on 7ec5430,
        tmb_host at 8 sessions on 7ec5430 and tmb_tcp_rx at 8 sessions on
-       c1daf97, each its current RTL (``doc/timing.rst`` section 7.5).
+       b3a47ea, each its current RTL (that of tmb_tcp_rx differs from the
+       current only in formatting) (``doc/timing.rst`` section 7.5).
        tmb_timer (f8d085d, its current RTL) meets setup and hold with no DRC
        violation, but its antenna, slew and capacitance reports were not
        read. tmb_rx_parse at 8 sessions (40da236, before its descriptor

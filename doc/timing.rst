@@ -354,7 +354,7 @@ a pass of ``make pnr`` on the current RTL.
    * - tmb_tcp_rx
      - f8d085d
      - f8d085d
-     - c1daf97 (8 sessions)
+     - b3a47ea (8 sessions)
      - Yes
    * - tmb_host
      - f8d085d
@@ -882,13 +882,13 @@ setup and hold at both corners.
      - 40da236
    * - tmb_tcp_rx
      - 8
-     - 142,024
-     - 44,664
+     - 211,135
+     - 71,034
      - 0
      - 0
-     - +318.4 / +642.6
-     - +14.0 / +6.0
-     - c1daf97
+     - +269.1 / +648.2
+     - +3.0 / +3.1
+     - b3a47ea
    * - tmb_host
      - 8
      - 176,946
@@ -935,10 +935,10 @@ port bits that have no timed path are listed below.
      - 825 of 1,334
    * - tmb_tcp_rx
      - 8
-     - 161
-     - 1 h 21 min
-     - 8.3 GB
-     - 762 of 1,718
+     - 36
+     - 2 h 20 min
+     - 12.2 GB
+     - 762 of 1,722
    * - tmb_host
      - 8
      - 412
@@ -969,15 +969,16 @@ iteration and 1,311 after its second, and ended with none. The layout fails
 ``make pnr`` by 2.5 ps of hold at BC (TNS -5.2 ps). Of its 1,574 port bits,
 701 have no timed path.
 
-tmb_tcp_rx with its drain sequencer has 43,766 cells after synthesis at 8
-sessions (38,065 on 32ae2fb before the sequencer, 54,548 at full size on
-f8d085d), because its reorder buffer does not depend on the session count.
-It was laid out on c1daf97 with two cores beside two other layouts, and its
-run was held for about three minutes in clock tree synthesis to free
-memory.
-Detailed routing left 11,201 violations after its first iteration and none
-after its seventh. On 32ae2fb, before the sequencer, its layout met setup
-by +367.5 ps and hold by +14.8 ps with 299 hold buffers.
+tmb_tcp_rx with its set-aside buffer and removal queue has 71,496 cells
+after synthesis at 8 sessions (43,766 on c1daf97 with the drain sequencer
+alone, 54,548 at full size on f8d085d), because its reorder buffer does not
+depend on the session count. It was laid out on b3a47ea with three cores
+beside the CI run and the long soak. Its RTL differs from the current RTL
+only in formatting (line breaks and alignment, d16c6e4). Detailed routing
+left 13,536 violations after its first iteration, 1,853 after its second
+and none after its eighth, and its peak of 12.2 GB was in detailed
+routing. On c1daf97, before the set-aside buffer, its layout met setup by
++318.4 ps and hold by +6.0 ps with 161 hold buffers.
 
 tmb_host at 8 sessions (57,725 cells after synthesis) was laid out on
 7ec5430 with two cores beside three other layouts, and its run was held for

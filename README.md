@@ -108,13 +108,13 @@ in the last column.
 | Fast retransmit behind fills of other sessions that connect 1, 2, 4 or 8 stored segments | at most 32 cycles | 34, 37, 30 and 30 cycles, missed behind the immediate ACK of a fill with one or two stored segments (`doc/known_issues.rst`) | `make test` (tcp_fast_retransmit_drain, a known failure) |
 | Receive of 64-byte segments over 64 sessions | 37.2 Mpps, 200,000 frames, no drop | 37.20 Mpps, no drop, over 200,000 frames (and over the 20,000 frames of `make test`) | `make perf`, `make test` (rx_rate_64b) |
 | Random soak over 64 sessions and an impaired link | | seeds 1, 2, 3, 11, 12 and 13 pass, and seed 202 with stalls of the receive parser | `make test` (tcp_soak) |
-| Long soak, 24 seeds of 1,000,000 cycles | | 24 of 24 pass, longest drain 566,184 cycles (RTL of c1daf97) | `make perf` |
+| Long soak, 24 seeds of 1,000,000 cycles | | 24 of 24 pass, longest drain 566,184 cycles | `make perf` |
 | Order request and APB access after reset | | first taken in cycle 65, after the reset sweep of the session tables | `make test` (reset_sweep_first_access) |
 | Timeout retransmission on an idle link | | /S/ in cycle 100 of the expiry's tick | `make test` (tcp_rto_latency, tcp_rto_dupack_order) |
 | Recovery of a whole lost window of 8 segments after one expiry | | resent in 4 rounds (1, 2, 4 and 1 segments with an ACK per segment), no second expiry, no byte sent twice | `make test` (tcp_rto_window_loss) |
 | Reduced build at 8 sessions | | orders, an ACK exchange, a fast retransmission, the first access after the reset sweep and a transmit reset pass, and the host register, tmb_retx_buf and tmb_spec_tx benches pass | `make test` (dv/tests/reduced.list, test-unit-reduced) |
 | APB template access under a request in every cycle | at most 40 wait states | 33 wait states | `make test` (tb_spec_tx, test_tx_apb_every_cycle) |
-| Line and branch coverage, unit and top-level tests merged | 90% per unit | 98.9% of lines, 99.0% of branches, every unit at least 91.7%, 123 of 123 cover points, three constant functions of tmb_crc32_step excluded with their reasons | `make coverage` |
+| Line and branch coverage, unit and top-level tests merged | 90% per unit | 98.9% of lines, 98.9% of branches, every unit at least 91.7% (tcp_rx 98.1% and 99.6%), 125 of 125 cover points, three constant functions of tmb_crc32_step excluded with their reasons | `make coverage` |
 | Formal proofs | | 17 of 17 (15 unbounded, 2 bounded at 20 and 17 cycles) | `make formal` |
 | Mutants | 30, at most 2 waived | 30 of 31 rows killed and 1 waived (M011) | `make mutants` |
 | Protocol models | | 4 runs, no error | `make model` |
@@ -156,7 +156,7 @@ out.
 | tmb_timer | 26,529 / 27,300 | 5,083.2 / 5,194.7 | +98.8 ps | 64 sessions | +78.0 / +520.4 ps | +82.7 / +1.2 ps | f8d085d, layout f8d085d |
 | tmb_ctl_proto | 31,671 / 69,444 | 4,937.3 / 9,123.4 | +157.0 ps | 64 sessions, stopped in detailed routing | | | f8d085d, layout 7ec5430 |
 | tmb_rx_parse | 53,852 / 53,660 | 11,016.7 / 11,017.1 | +320.0 ps | 8 sessions, fails hold at BC | +474.6 / +712.4 ps | +10.3 / -2.5 ps | f8d085d, layout 40da236 |
-| tmb_tcp_rx | 61,030 / 54,548 | 13,252.7 / 12,971.0 | +249.6 ps | 8 sessions | +318.4 / +642.6 ps | +14.0 / +6.0 ps | f8d085d, layout c1daf97 |
+| tmb_tcp_rx | 61,030 / 54,548 | 13,252.7 / 12,971.0 | +249.6 ps | 8 sessions | +269.1 / +648.2 ps | +3.0 / +3.1 ps | f8d085d, layout b3a47ea |
 | tmb_host | 123,070 / 55,559 | 18,012.7 / 11,015.8 | +150.5 ps | 8 sessions | +102.6 / +296.8 ps | +17.1 / +1.5 ps | f8d085d, layout 7ec5430 |
 | tmb_retx_buf | 213,688 / 108,148 | 114,591.1 / 102,291.4 | +49.5 ps | 8 sessions, stopped in detailed routing | | | 39738c6, layout 7ec5430 |
 | tmb_spec_tx | 281,670 / 182,477 | 51,016.3 / 40,975.5 | -838.6 ps | not laid out, unit timing fails | | | 7ec5430 |
