@@ -2,17 +2,11 @@
 // test_rx_data.cpp : received payload, reordering and ACK rules
 // =============================================================================
 
-#include "tcp_env.h"
+#include "rx_runs.h"
 
 using tmb_tb::TbEnv;
 
 namespace tmb_tcp_tb {
-
-static Bytes random_bytes(TbEnv& env, size_t length) {
-  Bytes data(length);
-  for (uint8_t& byte : data) byte = uint8_t(env.random(0, 255));
-  return data;
-}
 
 static SessionSetup random_setup(TbEnv& env, int s) {
   SessionSetup setup;

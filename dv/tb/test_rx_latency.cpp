@@ -479,13 +479,10 @@ void LoadBench::start(int fillers) {
 // or not the test sent it (a segment dropped at ingress only raises later
 // bounds)
 void LoadBench::track(const tmb_tb::RxSent& sent) {
-  if (sent.bad || sent.bytes.size() < 64 || sent.bytes.size() > 1526) return;
-  Bytes                 body(sent.bytes.begin(), sent.bytes.end() - 4);
-  tmb_tb::ParsedSegment parsed = tmb_tb::parse_segment(body);
-  if (!parsed.ok || !parsed.ip_checksum_ok || !parsed.tcp_checksum_ok) return;
+  tmb_tb::ParsedSegment parsed;
+  int                   s = t.rx_session(sent, parsed);
+  if (s < 0) return;
   const Segment& f = parsed.segment;
-  int            s = t.peer.find_session(f.src_ip, f.src_port);
-  if (f.dst_ip != LOCAL_IP || s < 0 || t.peer.session(s).engine_port != f.dst_port) return;
   LoadSegment segment;
   segment.F           = sent.end_cycle;
   segment.lane        = sent.start_lane;
