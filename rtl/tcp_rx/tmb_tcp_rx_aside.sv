@@ -8,25 +8,29 @@ module tmb_tcp_rx_aside
 #(
     parameter int QUEUED = 1
 ) (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  logic                                        put,
-    input  tmb_rx_desc_t                                put_desc,
-    input  logic         [    ORD_W-1:0]                put_ord,
-    input  logic                                        take,
-    input  logic                                        take_held,
-    input  logic                                        held_valid,
-    input  logic         [SESSION_W-1:0]                held_session,
-    input  logic         [   QUEUED-1:0]                queued_valid,
-    input  logic         [   QUEUED-1:0][SESSION_W-1:0] queued_session,
-    input  logic         [SESSION_W-1:0]                query_session,
-    output logic                                        query_match,
-    output logic                                        full,
-    output logic         [          3:0]                count,
-    output logic                                        ready,
-    output logic                                        ready_held,
-    output tmb_rx_desc_t                                take_desc,
-    output logic         [    ORD_W-1:0]                take_ord
+    input  logic                                                  clk,
+    input  logic                                                  rst_n,
+    input  logic                                                  put,
+    input  tmb_rx_desc_t                                          put_desc,
+    input  logic         [              ORD_W-1:0]                put_ord,
+    input  logic                                                  take,
+    input  logic                                                  take_held,
+    input  logic                                                  commit,
+    input  logic                                                  stop,
+    input  logic                                                  held_valid,
+    input  logic         [          SESSION_W-1:0]                held_session,
+    input  logic         [             QUEUED-1:0]                queued_valid,
+    input  logic         [             QUEUED-1:0][SESSION_W-1:0] queued_session,
+    input  logic         [          SESSION_W-1:0]                query_session,
+    output logic                                                  query_match,
+    output logic                                                  full,
+    output logic         [                    3:0]                count,
+    output logic                                                  ready,
+    output logic                                                  ready_held,
+    output logic         [$clog2(ASIDE_DEPTH)-1:0]                last,
+    output logic         [$clog2(ASIDE_DEPTH)-1:0]                last_held,
+    output tmb_rx_desc_t                                          take_desc,
+    output logic         [              ORD_W-1:0]                take_ord
 );
 
   localparam int IDX_W = $clog2(ASIDE_DEPTH);
@@ -43,7 +47,9 @@ module tmb_tcp_rx_aside
   // ===========================================================================
 
   // ready_held names the entries that are ready once the held event has
-  // left, so one can be taken in the cycle of that transfer.
+  // left, so one can be taken in the cycle of that transfer. last and
+  // last_held are the highest ready entries, which is the number of entries
+  // older than them.
   logic         [ASIDE_DEPTH-1:0] by_queue;
   logic         [ASIDE_DEPTH-1:0] by_held;
   logic         [ASIDE_DEPTH-1:0] eligible;
@@ -71,6 +77,13 @@ module tmb_tcp_rx_aside
       if (eligible_held[k]) pick_held = IDX_W'(unsigned'(k));
     end
 
+    last      = '0;
+    last_held = '0;
+    for (int k = 0; k < ASIDE_DEPTH; k++) begin
+      if (eligible[k]) last = IDX_W'(unsigned'(k));
+      if (eligible_held[k]) last_held = IDX_W'(unsigned'(k));
+    end
+
     fill = '0;
     for (int k = 0; k < ASIDE_DEPTH; k++) begin
       if (valid_q[k]) fill = IDX_W'(unsigned'(k + 1));
@@ -94,19 +107,31 @@ module tmb_tcp_rx_aside
   // Entries
   // ===========================================================================
 
-  // A taken entry is removed in the next cycle, so the take, which can
-  // follow seg_ready, reaches only two flops. The header stage holds the
-  // taken descriptor then, and neither puts nor takes in that cycle.
+  // A taken entry stays until the header stage commits it in H3, because
+  // a descriptor on rxd can still stop it before then, and it is removed in
+  // the cycle after. The take, which can follow seg_ready, reaches only the
+  // in-flight flops. The header stage puts and takes nothing while an entry
+  // is in flight.
+  logic             fly_q;
+  logic [IDX_W-1:0] fly_idx_q;
   logic             remove_q;
   logic [IDX_W-1:0] remove_idx_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      fly_q        <= 1'b0;
+      fly_idx_q    <= '0;
       remove_q     <= 1'b0;
       remove_idx_q <= '0;
     end else begin
-      remove_q     <= take;
-      remove_idx_q <= pick_sel;
+      if (take) begin
+        fly_q     <= 1'b1;
+        fly_idx_q <= pick_sel;
+      end else if (commit || stop) begin
+        fly_q <= 1'b0;
+      end
+      remove_q     <= commit;
+      remove_idx_q <= fly_idx_q;
     end
   end
 
@@ -158,6 +183,15 @@ module tmb_tcp_rx_aside
   a_take_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !((put || take) && remove_q) && !(put && take))
   else $error("tmb_tcp_rx_aside: put, take and removal in one cycle");
+
+  a_fly :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(take && fly_q) && (!(commit || stop) || (fly_q && !take)) && !(commit && stop))
+  else $error("tmb_tcp_rx_aside: take, commit or stop out of turn");
+
+  a_fly_still :
+  assert property (@(posedge clk) disable iff (!rst_n) fly_q |-> !put && !remove_q)
+  else $error("tmb_tcp_rx_aside: entries moved while one is in flight");
 
   a_count :
   assert property (@(posedge clk) disable iff (!rst_n) count_q == 4'(unsigned'($countones(

@@ -122,61 +122,82 @@ module tmb_tcp_rx_hdr
 
   localparam int BOUND = 1 + REMOVE_DEPTH;
 
-  logic                                           busy_q;
-  logic         [             3:0]                stage_q;
-  logic                                           main_full_q;
-  logic                                           issue_desc;
-  logic                                           reissue;
-  logic                                           reissue1_q;
-  logic                                           aside1;
-  logic                                           h1_go;
-  logic                                           held_full_q;
-  tmb_seg_t                                       held_q;
-  logic         [REMOVE_DEPTH-1:0]                rem_valid_q;
-  tmb_seg_t                                       rem_q            [REMOVE_DEPTH];
-  logic         [       BOUND-1:0]                bound_valid;
-  logic         [       BOUND-1:0][SESSION_W-1:0] bound_session;
-  logic                                           aside_match;
-  logic                                           aside_full;
-  logic                                           aside_ready;
-  logic                                           aside_ready_held;
-  logic                                           aside_ready_q;
-  logic                                           via_ready;
-  logic                                           held_xfer;
-  logic                                           put_ready;
-  tmb_rx_desc_t                                   aside_desc;
-  logic         [       ORD_W-1:0]                aside_ord;
-  logic         [       ORD_W-1:0]                ord_q;
+  logic                                                  busy_q;
+  logic         [                    3:0]                stage_q;
+  logic                                                  main_full_q;
+  logic                                                  issue_desc;
+  logic                                                  reissue;
+  logic                                                  reissue1_q;
+  logic                                                  reissue2_q;
+  logic                                                  reissue3_q;
+  logic                                                  stop;
+  logic                                                  commit;
+  logic                                                  aside1;
+  logic                                                  h1_go;
+  logic                                                  held_full_q;
+  tmb_seg_t                                              held_q;
+  logic         [       REMOVE_DEPTH-1:0]                rem_valid_q;
+  tmb_seg_t                                              rem_q            [REMOVE_DEPTH];
+  logic         [              BOUND-1:0]                bound_valid;
+  logic         [              BOUND-1:0][SESSION_W-1:0] bound_session;
+  logic                                                  aside_match;
+  logic                                                  aside_full;
+  logic                                                  aside_ready;
+  logic                                                  aside_ready_held;
+  logic                                                  aside_ready_q;
+  logic                                                  via_ready;
+  logic                                                  ready_next;
+  logic         [$clog2(ASIDE_DEPTH)-1:0]                aside_last;
+  logic         [$clog2(ASIDE_DEPTH)-1:0]                aside_last_held;
+  logic         [                    2:0]                last_next;
+  logic         [                    3:0]                ahead_q;
+  logic                                                  held_xfer;
+  logic                                                  put_ready;
+  tmb_rx_desc_t                                          aside_desc;
+  logic         [              ORD_W-1:0]                aside_ord;
+  logic         [              ORD_W-1:0]                ord_q;
 
   // rxd_ready comes from flops only. A descriptor is taken after the segment
   // event before it has left, which costs one cycle when the event leaves at
   // once, and keeps every input of the unit away from its outputs. run_q is
   // low in reset and rises on the first edge after it, so no descriptor is
   // taken in reset and rst_n reaches only the asynchronous flop inputs.
-  logic                                           run_q;
+  logic                                                  run_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) run_q <= 1'b0;
     else run_q <= 1'b1;
   end
 
-  // A set-aside descriptor that may go on is taken ahead of rxd. rxd_ready
-  // stays a function of flops, so it sees that from aside_ready_q, which
+  // A descriptor on rxd goes ahead of the set-aside descriptors that may go
+  // on, until one of those would have more than seven descriptors ahead of
+  // it. ahead_q holds the largest such count: the entries older than a
+  // ready one when it became ready, plus each descriptor taken from rxd and
+  // each stop since. Taking a set-aside descriptor again passes only older
+  // entries, which the count already holds. rxd_ready stays a function of
+  // flops, so it sees ready set-aside descriptors from aside_ready_q, which
   // counts the held event's transfer ahead. In the cycle of that transfer a
   // set-aside descriptor of its session is taken when rxd gives none.
   assign via_ready = aside_ready_q && aside_ready;
-  assign rxd_ready = run_q && !busy_q && !main_full_q && !aside_ready_q && !aside_full;
+  assign rxd_ready  = run_q && !busy_q && !main_full_q && !aside_full &&
+                      (!aside_ready_q || ahead_q < 4'd7);
   assign issue_desc = rxd_ready && rxd_valid;
   assign reissue    = run_q && !busy_q && !main_full_q && !issue_desc &&
                       (via_ready || (held_xfer && aside_ready_held));
+  assign ready_next = held_xfer ? (aside_ready_held || put_ready) : aside_ready;
+  assign last_next = held_xfer ? aside_last_held : aside_last;
 
   // Ordinals of descriptors with payload, so ingress frees keep their order
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ord_q         <= '0;
       aside_ready_q <= 1'b0;
+      ahead_q       <= '0;
     end else begin
-      aside_ready_q <= held_xfer ? (aside_ready_held || put_ready) : aside_ready;
+      aside_ready_q <= ready_next;
+      if (!ready_next) ahead_q <= '0;
+      else if (ahead_q > {1'b0, last_next}) ahead_q <= ahead_q + 4'(issue_desc) + 4'(stop);
+      else ahead_q <= {1'b0, last_next} + 4'(issue_desc) + 4'(stop);
       if (issue_desc && rxd.payload_len != '0) ord_q <= ord_q + 1'b1;
     end
   end
@@ -239,18 +260,33 @@ module tmb_tcp_rx_hdr
     if (!rst_n) begin
       h1_line_q  <= '0;
       reissue1_q <= 1'b0;
-    end else if (!busy_q) begin
-      h1_line_q  <= session_lines(take_desc.session);
-      reissue1_q <= reissue;
+      reissue2_q <= 1'b0;
+      reissue3_q <= 1'b0;
+    end else begin
+      if (!busy_q) begin
+        h1_line_q  <= session_lines(take_desc.session);
+        reissue1_q <= reissue;
+      end
+      reissue2_q <= h1_go && reissue1_q;
+      reissue3_q <= stage_q[1] && reissue2_q && !stop;
     end
   end
+
+  // A descriptor of another session that reaches rxd while a set-aside
+  // descriptor taken again is in H1 to H3 stops it, and the set-aside
+  // descriptor stays where it was. The stop and the take of the rxd
+  // descriptor both count in ahead_q, so the stop needs room for two.
+  assign stop = rxd_valid && rxd.session != s1_q && ahead_q < 4'd6 &&
+                ((stage_q[0] && reissue1_q) || (stage_q[1] && reissue2_q) ||
+                 (stage_q[2] && reissue3_q));
+  assign commit = stage_q[2] && reissue3_q && !stop;
 
   // A descriptor of a bound session leaves H1 for the set-aside buffer. One
   // taken from that buffer is the oldest of its session and goes on.
   assign aside1 = stage_q[0] && !reissue1_q && (aside_match || is_bound(
       s1_q, bound_valid, bound_session
   ));
-  assign h1_go = stage_q[0] && !aside1;
+  assign h1_go = stage_q[0] && !aside1 && !stop;
 
   // A descriptor set aside in the cycle its session's held event leaves is
   // ready from the next cycle, unless a queued removal binds it too.
@@ -268,6 +304,8 @@ module tmb_tcp_rx_hdr
       .put_ord       (ord1_q),
       .take          (reissue),
       .take_held     (!via_ready),
+      .commit        (commit),
+      .stop          (stop),
       .held_valid    (held_full_q),
       .held_session  (held_q.session),
       .queued_valid  (rem_valid_q),
@@ -278,6 +316,8 @@ module tmb_tcp_rx_hdr
       .count         (rxd_aside),
       .ready         (aside_ready),
       .ready_held    (aside_ready_held),
+      .last          (aside_last),
+      .last_held     (aside_last_held),
       .take_desc     (aside_desc),
       .take_ord      (aside_ord)
   );
@@ -551,11 +591,11 @@ module tmb_tcp_rx_hdr
       slot_drain_q <= '0;
       stat_out     <= '0;
     end else begin
-      stage_q <= {stage_q[2:1], h1_go, issue_desc || reissue};
+      stage_q <= {stage_q[2] && !stop, stage_q[1] && !stop, h1_go, issue_desc || reissue};
       if (issue_desc || reissue) begin
         busy_q <= 1'b1;
         kill_q <= 1'b0;
-      end else if (aside1) begin
+      end else if (aside1 || stop) begin
         busy_q <= 1'b0;
       end else if (ctl_valid_q && busy_q && ctl_q.session == s1_q) begin
         kill_q <= 1'b1;
@@ -820,6 +860,14 @@ module tmb_tcp_rx_hdr
       s1_q, bound_valid, bound_session
   ))
   else $error("tmb_tcp_rx_hdr: set-aside descriptor taken while its session is bound");
+
+  a_ahead_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) ahead_q <= 4'd7)
+  else $error("tmb_tcp_rx_hdr: a ready set-aside descriptor has more than seven ahead");
+
+  a_stop_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) stop |-> !aside1 && !issue_desc && !reissue)
+  else $error("tmb_tcp_rx_hdr: stop beside a take or a set-aside");
 
   a_one_take :
   assert property (@(posedge clk) disable iff (!rst_n) !(issue_desc && reissue))
