@@ -360,10 +360,11 @@ const EngineSegment* ack_after(const TcpEnv& t, int s, uint64_t from, uint32_t a
 // case session C (class b) one. The peer pauses priority b, which is PCP b
 // of URGENCY[b], so no frame of B or C can take the transmit port and
 // XGMII TX stays empty until A's fast retransmission. Two duplicate ACKs of
-// A 40 cycles apart are followed, with gaps of 12 lanes, by B's fill, which
-// connects the stored segments, then a pure ACK of B at its final R or C's
-// fill, then A's third duplicate ACK.
-void fast_retransmit_behind(TbEnv& env, BehindFill second, const std::string& name) {
+// A 40 cycles apart are followed, with gaps of `gap` lanes, by B's fill,
+// which connects the stored segments, then `pure_acks` pure ACKs of B at its
+// final R or C's fill, then A's third duplicate ACK.
+void fast_retransmit_behind(TbEnv& env, BehindFill second, const std::string& name, int pure_acks = 1,
+                            int gap = tmb_tb::NOMINAL_GAP) {
   std::vector<std::pair<uint64_t, uint64_t>> tx_frames;  // /S/ and end of every frame on XGMII TX
   TcpEnv t(env);
   t.wscale = 7;
@@ -436,12 +437,13 @@ void fast_retransmit_behind(TbEnv& env, BehindFill second, const std::string& na
   env.step(40);
   t.inject(dup);
   env.step(40);
-  tmb_tb::RxOptions spaced = packed(tmb_tb::NOMINAL_GAP);
+  tmb_tb::RxOptions spaced = packed(gap);
   t.peer.record_sent(b, lb.stream(), env.cycle());
   if (two_drains) t.peer.record_sent(c, lc.stream(), env.cycle());
   t.inject(t.peer.frame(b, lb.base, FLAG_ACK | FLAG_PSH, lb.hole), spaced);
   if (two_drains) t.inject(t.peer.frame(c, lc.base, FLAG_ACK | FLAG_PSH, lc.hole), spaced);
-  else t.inject(t.peer.frame(b, lb.end(), FLAG_ACK, {}), spaced);
+  else
+    for (int k = 0; k < pure_acks; k++) t.inject(t.peer.frame(b, lb.end(), FLAG_ACK, {}), spaced);
   t.inject(dup, spaced);
   env.wait_until([&] { return t.rx.idle(); }, 1000, "burst on XGMII RX");
   env.step(400);
@@ -476,9 +478,10 @@ void fast_retransmit_behind(TbEnv& env, BehindFill second, const std::string& na
                      (unsigned long long)frame.first, (unsigned long long)frame.second,
                      (unsigned long long)quiet_from));
 
-  std::string label = two_drains ? "C's fill" : "B's pure ACK";
+  std::string label = two_drains ? "C's fill" : pure_acks == 1 ? "B's pure ACK" : "B's first pure ACK";
   std::string sizes = text("B's hole %zu bytes below %d stored", lb.hole.size(), BEHIND_STORED);
   if (two_drains) sizes += text(", C's hole %zu bytes below 1", lc.hole.size());
+  else sizes += text(", %d pure ACK%s of B, gaps of %d lanes", pure_acks, pure_acks == 1 ? "" : "s", gap);
   env.note("%s: classes a = %d, b = %d, timestamps %s, %s; B's fill ends in F - %llu, %s in F - %llu, the third "
            "duplicate ACK of A in F = %llu; /S/ of the fast retransmission in F + %llu",
            name.c_str(), class_a, class_b, timestamps ? "on" : "off", sizes.c_str(),
@@ -542,6 +545,25 @@ TB_TEST(tcp_fast_retransmit_behind_drain_ack) {
 // Fill of C between B's fill and A's third duplicate ACK
 TB_TEST(tcp_fast_retransmit_behind_two_drains) {
   fast_retransmit_behind(env, BehindFill::SECOND_DRAIN, "tcp_fast_retransmit_behind_two_drains");
+}
+
+// Two or three pure ACKs of B between its fill and A's third duplicate ACK,
+// all set aside while B's removal runs, with gaps of 12 or of 5 lanes
+TB_TEST(tcp_fast_retransmit_behind_aside_acks) {
+  fast_retransmit_behind(env, BehindFill::PURE_ACK, "tcp_fast_retransmit_behind_aside_acks", 2);
+}
+
+TB_TEST(tcp_fast_retransmit_behind_aside_acks_packed) {
+  fast_retransmit_behind(env, BehindFill::PURE_ACK, "tcp_fast_retransmit_behind_aside_acks_packed", 2, PACKED_GAP);
+}
+
+TB_TEST(tcp_fast_retransmit_behind_three_aside_acks) {
+  fast_retransmit_behind(env, BehindFill::PURE_ACK, "tcp_fast_retransmit_behind_three_aside_acks", 3);
+}
+
+TB_TEST(tcp_fast_retransmit_behind_three_aside_acks_packed) {
+  fast_retransmit_behind(env, BehindFill::PURE_ACK, "tcp_fast_retransmit_behind_three_aside_acks_packed", 3,
+                         PACKED_GAP);
 }
 
 // =============================================================================
