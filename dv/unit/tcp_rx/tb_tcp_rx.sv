@@ -17,6 +17,7 @@ module tb_tcp_rx;
   tmb_tcp_state_e    [ SESSIONS-1:0] sess_state;
   logic                              rxd_valid;
   logic                              rxd_ready;
+  logic              [          3:0] rxd_aside;
   tmb_rx_desc_t                      rxd;
   logic                              ing_rd_en;
   logic              [          7:0] ing_rd_addr;
@@ -50,6 +51,7 @@ module tb_tcp_rx;
       .sess_state    (sess_state),
       .rxd_valid     (rxd_valid),
       .rxd_ready     (rxd_ready),
+      .rxd_aside     (rxd_aside),
       .rxd           (rxd),
       .ing_rd_en     (ing_rd_en),
       .ing_rd_addr   (ing_rd_addr),
@@ -234,18 +236,39 @@ module tb_tcp_rx;
   // t + 1 when it is set aside, and else through t + 4, after which its
   // event waits up to its transfer. An event that removes stored segments
   // leaves in t + 5 unless a control change of its session met it.
+  localparam int ASIDE_ENTRIES = 8;
+  localparam int AHEAD_LIMIT = 7;
+  localparam int STOP_LIMIT = 6;
+  localparam int INT_MAX = 32'h7FFF_FFFF;
+
+  // One set-aside descriptor, from the cycle after its H1 (shown) up to its
+  // removal five cycles after the take that is committed (gone). ahead is
+  // the older entries when it became ready plus the rxd takes and stops
+  // since then.
   typedef struct {
     int index;
     int session;
+    int shown;
+    int gone;
+    bit ready;
+    int ahead;
+    bit flying;
+    int flown;
   } aside_t;
 
   aside_t aside_q      [$];
   int     retake_at    [int];
+  int     stop_at      [int];
+  int     aside_count;
+  int     ahead_count;
   int     hdr_at;
   int     hdr_index;
   int     hdr_session;
   bit     hdr_aside;
   bit     hdr_leaves;
+  bit     run_seen;
+  bit     trace_on;
+  int     aside_trace  [int];
 
   // Where a control change met an in-order descriptor of 1 to 2047 bytes
   typedef enum int {
@@ -285,7 +308,10 @@ module tb_tcp_rx;
     take_at.delete();
     seg_at.delete();
     retake_at.delete();
+    stop_at.delete();
     aside_q.delete();
+    aside_count = 0;
+    ahead_count = 0;
     hdr_at    = -100;
     hdr_index = -1;
     hdr_aside = 1;
@@ -597,6 +623,8 @@ module tb_tcp_rx;
     if (rst_n) begin
       for (int l = 0; l < RXM_LANES; l++) if (rxm_wr_valid[l]) wr_at[int'(rxm_wr[l].session)] = tick;
     end
+    if (rst_n && trace_on) aside_trace[tick] = int'(rxd_aside);
+    run_seen = rst_n;
     tick++;
   end
 
@@ -617,30 +645,118 @@ module tb_tcp_rx;
     hdr_leaves  = leaves;
   endfunction
 
-  // Set-aside descriptors are taken again oldest first and ahead of rxd
-  // once every earlier event of their session has left. In the cycle of
-  // that transfer a descriptor taken from rxd goes first.
+  // Whether set-aside entry i is in the buffer in this cycle
+  function automatic bit aside_shown(int i);
+    return tick >= aside_q[i].shown && tick < aside_q[i].gone;
+  endfunction
+
+  function automatic bit aside_holds(int index);
+    foreach (aside_q[i]) if (aside_q[i].index == index) return 1;
+    return 0;
+  endfunction
+
+  // A set-aside descriptor may go on unless an earlier event of its
+  // session that removes stored segments is held or queued. That event
+  // leaves the event register in the cycle after H4, six cycles after its
+  // take, and binds the session until its transfer.
+  function automatic bit aside_free(int index, int s);
+    foreach (exp_q[s][k]) begin
+      int at;
+      if (exp_q[s][k].index == index) return 1;
+      if (!exp_q[s][k].connects || aside_holds(exp_q[s][k].index)) continue;
+      if (retake_at.exists(exp_q[s][k].index)) at = retake_at[exp_q[s][k].index];
+      else if (take_at.exists(exp_q[s][k].index)) at = take_at[exp_q[s][k].index];
+      else continue;
+      if (tick >= at + 6) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Set-aside descriptors and the header stage in one cycle, after the
+  // transfers of the cycle. A descriptor on rxd goes ahead of the ready
+  // set-aside descriptors while the largest count of descriptors ahead of
+  // one of them is below 7. A ready one is taken again, oldest first, in a
+  // cycle in which the stage is free and rxd gives none. In H1 to H3 it is
+  // stopped by a valid rxd descriptor of another session while the count
+  // is below 6, and it is committed in H3 and removed five cycles after its
+  // take. The count of rxd_aside and the free rxd_ready follow from these.
   function automatic void note_retake(bit rxd_take);
+    int older = 0;
     int pick = -1;
-    if (!header_free(tick)) return;
+    bit stop = 0;
+    bit free = header_free(tick);
+
+    for (int i = aside_q.size() - 1; i >= 0; i--) begin
+      if (tick >= aside_q[i].gone) aside_q.delete(i);
+    end
+
+    // Ready entries and the count
+    ahead_count = 0;
     foreach (aside_q[i]) begin
-      int s = aside_q[i].session;
-      if (exp_q[s].size() != 0 && exp_q[s][0].index == aside_q[i].index) begin
-        bit fresh = (xfer_at[s] == tick);
-        if (rxd_take && !fresh) begin
-          fail($sformatf("rxd: s%0d descriptor taken while set-aside event %0d was due",
-                         rxd.session, aside_q[i].index));
+      bit ready;
+      if (!aside_shown(i)) continue;
+      ready = aside_free(aside_q[i].index, aside_q[i].session);
+      if (ready && !aside_q[i].ready) aside_q[i].ahead = older;
+      aside_q[i].ready = ready;
+      if (ready && aside_q[i].ahead > ahead_count) ahead_count = aside_q[i].ahead;
+      if (ready && pick < 0 && !aside_q[i].flying && aside_q[i].gone == INT_MAX) pick = i;
+      older++;
+    end
+    aside_count = older;
+    if (int'(rxd_aside) != aside_count) begin
+      fail($sformatf("rxd_aside: %0d, expected %0d", rxd_aside, aside_count));
+    end
+
+    // Stop or commit of the descriptor taken again
+    foreach (aside_q[i]) begin
+      if (aside_q[i].flying && tick > aside_q[i].flown && tick <= aside_q[i].flown + 3) begin
+        if (rxd_valid && int'(rxd.session) != aside_q[i].session && ahead_count < STOP_LIMIT) begin
+          stop = 1;
+          stop_at[aside_q[i].index] = tick;
+          aside_q[i].flying = 0;
+          retake_at.delete(aside_q[i].index);
+          hdr_at    = tick - 1;
+          hdr_aside = 1;
+        end else if (tick == aside_q[i].flown + 3) begin
+          aside_q[i].flying = 0;
+          aside_q[i].gone   = aside_q[i].flown + 5;
         end
-        if (pick < 0) pick = i;
       end
     end
-    if (pick < 0 || rxd_take) return;
-    begin
-      aside_t a = aside_q[pick];
-      retake_at[a.index] = tick;
-      hold_header(a.index, a.session, 0, exp_q[a.session][0].connects);
-      aside_q.delete(pick);
-      met_update();
+
+    // Take of the stage
+    if (!free) begin
+      if (rxd_take) fail($sformatf("rxd: s%0d descriptor taken with the header stage busy",
+                                   rxd.session));
+    end else if (rxd_take) begin
+      if (aside_count >= ASIDE_ENTRIES) begin
+        fail($sformatf("rxd: s%0d descriptor taken with the set-aside buffer full", rxd.session));
+      end
+      if (ahead_count >= AHEAD_LIMIT) begin
+        fail($sformatf("rxd: s%0d descriptor taken with %0d descriptors ahead of a set-aside one",
+                       rxd.session, ahead_count));
+      end
+    end else begin
+      if (rxd_valid && run_seen && aside_count < ASIDE_ENTRIES && ahead_count < AHEAD_LIMIT) begin
+        fail($sformatf("rxd: s%0d descriptor not taken with the header stage free, count %0d",
+                       rxd.session, ahead_count));
+      end
+      if (pick >= 0) begin
+        int s = aside_q[pick].session;
+        int index = aside_q[pick].index;
+        bit connects = 0;
+        aside_q[pick].flying = 1;
+        aside_q[pick].flown  = tick;
+        retake_at[index]     = tick;
+        foreach (exp_q[s][k]) if (exp_q[s][k].index == index) connects = exp_q[s][k].connects;
+        hold_header(index, s, 0, connects);
+        met_update();
+      end
+    end
+
+    // rxd takes and stops count for every ready entry
+    if (rxd_take || stop) begin
+      foreach (aside_q[i]) if (aside_shown(i) && aside_q[i].ready) aside_q[i].ahead++;
     end
   endfunction
 
@@ -655,7 +771,10 @@ module tb_tcp_rx;
         exp_open[exp_q[s][k].index] = exp_q[s][k].connects || behind;
         take_at[exp_q[s][k].index] = tick;
         hold_header(exp_q[s][k].index, s, behind, exp_q[s][k].connects);
-        if (behind) aside_q.push_back('{index: exp_q[s][k].index, session: s});
+        if (behind) begin
+          aside_q.push_back('{index: exp_q[s][k].index, session: s, shown: tick + 2, gone: INT_MAX,
+                              ready: 0, ahead: 0, flying: 0, flown: 0});
+        end
         found = 1;
       end else if (exp_q[s][k].connects || exp_q[s][k].aside) begin
         behind = 1;
@@ -1962,6 +2081,412 @@ module tb_tcp_rx;
     settle("aside full");
   endtask
 
+  // ===========================================================================
+  // Descriptors on rxd ahead of set-aside descriptors
+  // ===========================================================================
+
+  int behind_rounds;
+  int probe_rounds;
+
+  // Wait, at negedges, until session s offers its event of sequence seq on
+  // seg. With seg ready it is transferred in the cycle returned.
+  task automatic wait_offer(int s, logic [31:0] seq, string phase, output int at);
+    int guard = 0;
+    while (!(seg_valid && int'(seg.session) == s && seg.seq == seq) && guard < 4000) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (guard >= 4000) fail($sformatf("%s: s%0d event never offered", phase, s));
+    at = tick;
+  endtask
+
+  // Model descriptor seq of session s and drive it on rxd from this negedge
+  function automatic int offer_event(int s, logic [31:0] seq, int len, logic [7:0] flags = 8'h18);
+    tmb_rx_desc_t d;
+    d = make_desc(s, seq, len, flags);
+    model(d);
+    offer_now(d);
+    return exp_next - 1;
+  endfunction
+
+  // Free every slot, open session a at base with k stored segments above a
+  // hole of len bytes, and queue the fill
+  task automatic start_behind(int a, logic [31:0] base, int k, int len, output int fill);
+    free_slots();
+    open(a, base);
+    store_above(a, k, len);
+    aside_trace.delete();
+    trace_on = 1;
+    fill     = push_event(a, base, len);
+  endtask
+
+  // rxd_aside over cycles first to last: one entry from two cycles after
+  // its take from rxd up to five cycles after its committed take
+  function automatic void check_trace(string phase, int first, int last, int put, int commit);
+    for (int t = first; t <= last; t++) begin
+      int expect_count = (t >= put + 2 && t < commit + 5) ? 1 : 0;
+      if (!aside_trace.exists(t) || aside_trace[t] != expect_count) begin
+        fail($sformatf("%s: rxd_aside %0d in take + %0d, expected %0d", phase,
+                       aside_trace.exists(t) ? aside_trace[t] : -1, t - put, expect_count));
+      end
+    end
+  endfunction
+
+  // R and the delivered bytes of session s, and every ingress word freed
+  function automatic void check_session(string phase, int s);
+    if (rx_mirror[s].rcv_nxt != m_rcv[s]) begin
+      fail($sformatf("%s: s%0d rcv_nxt %h, expected %h", phase, s, rx_mirror[s].rcv_nxt, m_rcv[s]));
+    end
+    if (m_next_byte[s] != m_rcv[s]) begin
+      fail($sformatf("%s: s%0d delivered up to %h, rcv_nxt %h", phase, s, m_next_byte[s],
+                     m_rcv[s]));
+    end
+    if (outstanding != 0) fail($sformatf("%s: %0d descriptors left unfreed", phase, outstanding));
+  endfunction
+
+  // Eight segments of one session are stored above a hole, a ninth finds no
+  // slot, and the fill removes all eight, so every slot was free.
+  task automatic probe_slots(string phase);
+    int          s = 43;
+    logic [31:0] base;
+    free_slots();
+    open(s, 32'h4300_0000 + 32'(probe_rounds) * 32'h0100_0000);
+    probe_rounds++;
+    base = m_rcv[s];
+    store_above(s, 8, 100);
+    send(s, base + 32'd2000, 100);
+    quiesce();
+    if (m_slots.size() != 8) fail($sformatf("%s: %0d slots in the model", phase, m_slots.size()));
+    send(s, base, 100);
+    quiesce();
+    if (rx_mirror[s].rcv_nxt != base + 32'd900 || m_next_byte[s] != base + 32'd900) begin
+      fail($sformatf("%s: slot probe ended at %h", phase, rx_mirror[s].rcv_nxt));
+    end
+    close(s);
+  endtask
+
+  // Session A fills a hole below three stored segments, and its next
+  // descriptor D is set aside. D may go on from the fill's transfer X. n
+  // descriptors of B are on rxd from X, and the first min(n, 7) are taken
+  // ahead of D every 6 cycles, so D is taken again in T = X + 6 min(n, 7),
+  // in that cycle with B still valid when n > 7. With late > 0 one more
+  // descriptor, of B or of A, reaches rxd in T + late. One of B stops D in
+  // H1 to H3 while fewer than 6 descriptors are ahead, is taken in the next
+  // cycle, and D is taken again 6 cycles after that. Otherwise it is taken
+  // after D's event, in T + 6.
+  task automatic behind_rxd(int n, int late, bit same, string phase);
+    int          a = 44;
+    int          b = 45;
+    int          fill;
+    int          own;
+    int          xfer;
+    int          lead = (n < AHEAD_LIMIT) ? n : AHEAD_LIMIT;
+    int          retake;
+    int          final_take;
+    int          extra = -1;
+    int          extra_take;
+    bit          stopped;
+    int          others[$];
+    int          expect_take[$];
+    logic [31:0] base = 32'h4400_0000 + 32'(behind_rounds) * 32'h0100_0000;
+    behind_rounds++;
+    open(b, 32'h4500_0000 + 32'(behind_rounds) * 32'h0100_0000);
+    start_behind(a, base, 3, 80, fill);
+    own = push_event(a, m_rcv[a], 50);
+    wait_offer(a, base, phase, xfer);
+    if (!aside_holds(own)) fail($sformatf("%s: D not set aside", phase));
+    retake = xfer + 6 * lead;
+    for (int i = 0; i < n; i++) begin
+      int len = (i % 2 == 1) ? 120 : 0;
+      if (i == 0) others.push_back(offer_event(b, m_rcv[b], len, (len != 0) ? 8'h18 : 8'h10));
+      else others.push_back(push_event(b, m_rcv[b], len, (len != 0) ? 8'h18 : 8'h10));
+      expect_take.push_back((i < lead) ? xfer + 6 * i : retake + 6 * (i - lead + 1));
+    end
+
+    stopped    = late > 0 && late <= 3 && !same && lead < STOP_LIMIT;
+    final_take = stopped ? retake + late + 7 : retake;
+    extra_take = stopped ? retake + late + 1 : retake + 6;
+    if (late > 0) begin
+      while (tick < retake + late) @(negedge clk);
+      if (same) extra = offer_event(a, m_rcv[a], 30);
+      else extra = offer_event(b, m_rcv[b], 60);
+    end
+    quiesce();
+
+    foreach (others[i]) begin
+      if (take_at[others[i]] != expect_take[i]) begin
+        fail($sformatf("%s: B descriptor %0d taken in X + %0d, expected X + %0d", phase, i,
+                       take_at[others[i]] - xfer, expect_take[i] - xfer));
+      end
+      if (expect_take[i] < final_take && seg_at[others[i]] >= seg_at[own]) begin
+        fail($sformatf("%s: B's event %0d left after D's event", phase, i));
+      end
+    end
+    if (seg_at[fill] != xfer) begin
+      fail($sformatf("%s: fill transferred in X + %0d", phase, seg_at[fill] - xfer));
+    end
+    if (second_take(own, phase) != final_take) begin
+      fail($sformatf("%s: D taken again in X + %0d, expected X + %0d", phase,
+                     second_take(own, phase) - xfer, final_take - xfer));
+    end
+    if (stopped && (!stop_at.exists(own) || stop_at[own] != retake + late)) begin
+      fail($sformatf("%s: D not stopped in T + %0d", phase, late));
+    end
+    if (!stopped && stop_at.exists(own)) fail($sformatf("%s: D stopped", phase));
+    if (extra >= 0 && take_at[extra] != extra_take) begin
+      fail($sformatf("%s: late descriptor taken in T + %0d, expected T + %0d", phase,
+                     take_at[extra] - retake, extra_take - retake));
+    end
+    check_trace(phase, take_at[own], final_take + 8, take_at[own], final_take);
+    $display("%s: %0d on rxd, D taken again in X + %0d, late descriptor in T + %0d", phase, n,
+             second_take(own, phase) - xfer, (extra >= 0) ? take_at[extra] - retake : 0);
+    trace_on = 0;
+    check_session(phase, a);
+    check_session(phase, b);
+    close(a);
+    close(b);
+    probe_slots(phase);
+  endtask
+
+  // B's removal waits with seg stalled and A's is queued behind it. Seven
+  // descriptors of A and then one of B (D) are set aside, which fills the
+  // buffer, and C waits on rxd. Once seg runs, D may go on in B's transfer
+  // X with seven entries older than it, so it is taken again in X ahead of
+  // C and is not stopped. The buffer stays full through X + 4, and C is
+  // taken in X + 6. After A's transfer its seven entries may go on with up
+  // to six older, so at most one descriptor of C passes them.
+  task automatic behind_full();
+    int    a = 44;
+    int    b = 45;
+    int    c = 46;
+    int    fill_a;
+    int    fill_b;
+    int    own;
+    int    xfer;
+    int    guard = 0;
+    int    passed = 0;
+    int    last_a;
+    int    entries[7];
+    int    waiting[6];
+    string phase = "behind full";
+    free_slots();
+    open(a, 32'h4A00_0000);
+    open(b, 32'h4B00_0000);
+    open(c, 32'h4C00_0000);
+    store_above(b, 1, 60);
+    store_above(a, 1, 60);
+    aside_trace.delete();
+    trace_on = 1;
+    hold_seg = 1;
+    fill_b   = push_event(b, m_rcv[b], 60);
+    fill_a   = push_event(a, m_rcv[a], 60);
+    for (int i = 0; i < 7; i++) begin
+      entries[i] = push_event(a, m_rcv[a], (i % 2 == 1) ? 40 : 0, (i % 2 == 1) ? 8'h18 : 8'h10);
+    end
+    own = push_event(b, m_rcv[b], 30);
+    for (int i = 0; i < 6; i++) begin
+      waiting[i] = push_event(c, m_rcv[c], (i % 2 == 1) ? 100 : 0, (i % 2 == 1) ? 8'h18 : 8'h10);
+    end
+    while (aside_count < ASIDE_ENTRIES && guard < 400) begin
+      @(negedge clk);
+      guard++;
+    end
+    repeat (10) @(negedge clk);
+    if (rxd_aside != 4'd8) begin
+      fail($sformatf("%s: rxd_aside %0d with eight set aside", phase, rxd_aside));
+    end
+    if (rxd_ready || !rxd_valid) fail($sformatf("%s: C taken with the buffer full", phase));
+    hold_seg = 0;
+    wait_seg(fill_b, phase);
+    xfer = seg_at[fill_b];
+    quiesce();
+
+    if (second_take(own, phase) != xfer) begin
+      fail($sformatf("%s: D taken again in X + %0d, expected X", phase,
+                     second_take(own, phase) - xfer));
+    end
+    if (stop_at.exists(own)) fail($sformatf("%s: D stopped with seven ahead", phase));
+    if (take_at[waiting[0]] != xfer + 6) begin
+      fail($sformatf("%s: C taken in X + %0d, expected X + 6", phase, take_at[waiting[0]] - xfer));
+    end
+    for (int t = xfer; t <= xfer + 5; t++) begin
+      int expect_count = (t < xfer + 5) ? 8 : 7;
+      if (!aside_trace.exists(t) || aside_trace[t] != expect_count) begin
+        fail($sformatf("%s: rxd_aside %0d in X + %0d, expected %0d", phase,
+                       aside_trace.exists(t) ? aside_trace[t] : -1, t - xfer, expect_count));
+      end
+    end
+    last_a = second_take(entries[6], phase);
+    foreach (waiting[i]) begin
+      if (take_at[waiting[i]] >= seg_at[fill_a] && take_at[waiting[i]] < last_a) passed++;
+    end
+    foreach (entries[i]) if (stop_at.exists(entries[i])) fail($sformatf("%s: A stopped", phase));
+    $display("%s: D taken again in X + %0d, C in X + %0d, %0d of C passed A's entries", phase,
+             second_take(own, phase) - xfer, take_at[waiting[0]] - xfer, passed);
+    if (passed > 1) fail($sformatf("%s: %0d descriptors passed A's entries", phase, passed));
+    trace_on = 0;
+    check_session(phase, a);
+    check_session(phase, b);
+    check_session(phase, c);
+    close(a);
+    close(b);
+    close(c);
+    probe_slots(phase);
+  endtask
+
+  // D, taken again in X, is stopped in its H1 by B, which is taken in
+  // X + 2. A CLOSE or OPEN of A applied in X + 3, inside the kill window of
+  // the stopped take, comes before D's later take in X + 8, so D is judged
+  // against the new state: no bytes delivered, R kept by CLOSE or set by
+  // OPEN, and D's ingress words freed.
+  task automatic behind_met(bit open_op);
+    int           a = 44;
+    int           b = 45;
+    int           fill;
+    int           own;
+    int           xfer;
+    int           extra;
+    int           apply;
+    logic  [31:0] base = 32'h4400_0000 + 32'(behind_rounds) * 32'h0100_0000;
+    logic  [31:0] r_fill;
+    logic  [31:0] r_open;
+    tmb_rx_desc_t d;
+    string        phase = $sformatf("behind met op %0d", open_op);
+    behind_rounds++;
+    open(b, 32'h4500_0000 + 32'(behind_rounds) * 32'h0100_0000);
+    start_behind(a, base, 3, 80, fill);
+    r_fill = m_rcv[a];
+    r_open = base + 32'h0008_0000;
+    d = make_desc(a, r_fill, 50, 8'h18);
+    expect_met(d, open_op, r_fill, r_open, 0);
+    own = met_index;
+    drv_q.push_back(d);
+    wait_offer(a, base, phase, xfer);
+    if (!aside_holds(own)) fail($sformatf("%s: D not set aside", phase));
+    while (tick < xfer + 1) @(negedge clk);
+    extra = offer_event(b, m_rcv[b], 0, 8'h10);
+    @(negedge clk);
+    met_apply = tick + 1;
+    pulse_ctl(a, open_op, r_open, apply);
+    model_ctl(a, open_op, r_open);
+    met_update();
+    quiesce();
+
+    if (!stop_at.exists(own) || stop_at[own] != xfer + 1) begin
+      fail($sformatf("%s: D not stopped in H1", phase));
+    end
+    if (take_at[extra] != xfer + 2) begin
+      fail($sformatf("%s: B taken in X + %0d, expected X + 2", phase, take_at[extra] - xfer));
+    end
+    if (apply != xfer + 3) fail($sformatf("%s: change applied in X + %0d", phase, apply - xfer));
+    if (second_take(own, phase) != xfer + 8) begin
+      fail($sformatf("%s: D taken again in X + %0d, expected X + 8", phase,
+                     second_take(own, phase) - xfer));
+    end
+    if (met_now != MET_BEFORE) fail($sformatf("%s: D judged %s", phase, met_now.name()));
+    $display("%s: D stopped in X + 1, change applied in X + %0d, D taken again in X + %0d, %s",
+             phase, apply - xfer, second_take(own, phase) - xfer, met_now.name());
+    if (rx_mirror[a].rcv_nxt != (open_op ? r_open : r_fill)) begin
+      fail($sformatf("%s: rcv_nxt %h", phase, rx_mirror[a].rcv_nxt));
+    end
+    if (m_next_byte[a] != r_fill) fail($sformatf("%s: delivered up to %h", phase, m_next_byte[a]));
+    if (outstanding != 0) fail($sformatf("%s: %0d descriptors left unfreed", phase, outstanding));
+    trace_on  = 0;
+    met_index = -1;
+    if (open_op) m_next_byte[a] = r_open;
+    check_session(phase, b);
+    close(a);
+    close(b);
+    probe_slots(phase);
+  endtask
+
+  // A's removal and then B's are followed by D of A and E of B, both set
+  // aside. C is on rxd from A's transfer, so seven C descriptors pass D,
+  // which is then taken with C valid 42 cycles after the first C. E may go
+  // on from B's transfer with D older than it, and the C descriptors taken
+  // from then on count for E. After D is removed only E is ready, so C goes
+  // ahead again until seven are ahead of E.
+  task automatic behind_two();
+    int          a = 44;
+    int          b = 45;
+    int          c = 46;
+    int          fill_a;
+    int          fill_b;
+    int          own_a;
+    int          own_b;
+    int          xfer_a;
+    int          xfer_b;
+    int          take_a;
+    int          take_b;
+    int          early = 0;
+    int          late = 0;
+    int          waiting[$];
+    logic [31:0] base_a;
+    string       phase = "behind two";
+    free_slots();
+    open(a, 32'h4D00_0000);
+    open(b, 32'h4E00_0000);
+    open(c, 32'h4F00_0000);
+    base_a = m_rcv[a];
+    store_above(a, 3, 80);
+    store_above(b, 3, 80);
+    fill_a = push_event(a, base_a, 80);
+    fill_b = push_event(b, m_rcv[b], 80);
+    own_a  = push_event(a, m_rcv[a], 50);
+    own_b  = push_event(b, m_rcv[b], 50);
+    wait_offer(a, base_a, phase, xfer_a);
+    if (!aside_holds(own_a) || !aside_holds(own_b)) begin
+      fail($sformatf("%s: D or E not set aside", phase));
+    end
+    for (int i = 0; i < 14; i++) begin
+      int len = (i % 2 == 1) ? 90 : 0;
+      if (i == 0) waiting.push_back(offer_event(c, m_rcv[c], len, (len != 0) ? 8'h18 : 8'h10));
+      else waiting.push_back(push_event(c, m_rcv[c], len, (len != 0) ? 8'h18 : 8'h10));
+    end
+    quiesce();
+
+    xfer_b = seg_at[fill_b];
+    take_a = second_take(own_a, phase);
+    take_b = second_take(own_b, phase);
+    foreach (waiting[i]) begin
+      if (take_at[waiting[i]] >= xfer_b && take_at[waiting[i]] < take_a) early++;
+      if (take_at[waiting[i]] > take_a && take_at[waiting[i]] < take_b) late++;
+    end
+    $display("%s: D taken again in X + %0d, E ready in X + %0d, %0d of C then, %0d after D",
+             phase, take_a - xfer_a, xfer_b - xfer_a, early, late);
+    if (take_a != take_at[waiting[0]] + 42) begin
+      fail($sformatf("%s: D taken again %0d cycles after the first C, expected 42", phase,
+                     take_a - take_at[waiting[0]]));
+    end
+    if (xfer_b >= take_a || early < 2) fail($sformatf("%s: E not ready early enough", phase));
+    else if (late != 6 - early) begin
+      fail($sformatf("%s: %0d of C between D and E, expected %0d", phase, late, 6 - early));
+    end
+    check_session(phase, a);
+    check_session(phase, b);
+    check_session(phase, c);
+    close(a);
+    close(b);
+    close(c);
+    probe_slots(phase);
+  endtask
+
+  task automatic test_behind_rxd();
+    behind_rounds = 0;
+    probe_rounds  = 0;
+    behind_rxd(4, 0, 0, "behind rxd ahead");
+    for (int j = 1; j <= 4; j++) behind_rxd(0, j, 0, $sformatf("behind rxd stop T + %0d", j));
+    for (int j = 1; j <= 3; j++) behind_rxd(0, j, 1, $sformatf("behind rxd own T + %0d", j));
+    behind_rxd(5, 1, 0, "behind rxd count 5");
+    behind_rxd(6, 1, 0, "behind rxd count 6");
+    behind_rxd(9, 0, 0, "behind rxd count 7");
+    behind_full();
+    behind_two();
+    behind_met(0);
+    behind_met(1);
+    settle("behind rxd");
+  endtask
+
   // Reset with two removals (one running, one queued), payload descriptors
   // set aside and a free of a later descriptor waiting for an older one. In
   // the first cycle after reset an OPEN and a descriptor arrive. No stale
@@ -2208,6 +2733,7 @@ module tb_tcp_rx;
     test_aside_payload();
     test_aside_control();
     test_aside_full();
+    test_behind_rxd();
     test_reset();
     test_reset_drain();
     test_first_cycle();
