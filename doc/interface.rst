@@ -3986,18 +3986,32 @@ A descriptor of the session that is taken after such a segment and before
 its event has been transferred is set aside, and so is a descriptor of a
 session that already has a descriptor set aside. It leaves the header
 stage in the cycle after it was taken, and the next descriptor can be taken
-in the cycle after that. Set-aside descriptors are taken again, oldest
-first and ahead of ``rxd``, once their session's event has been
-transferred. The first is taken in the cycle of that transfer when the
-header stage holds no descriptor, no event waits to leave it and no
-descriptor is taken from ``rxd`` in that cycle, and otherwise in the first
-later cycle in which the header stage holds none and no event waits. A
-descriptor taken again is judged
-against the final R and counts as taken in the cycle it is taken again
-(sections 12.5.2 and 12.5.5). At most eight descriptors are set aside, and
-while eight are, ``rxd_ready`` is low. The ingress words of a set-aside
-descriptor stay in use, and descriptors are still freed in descriptor order
-(section 12.4.2).
+in the cycle after that. A set-aside descriptor is ready once its
+session's event has been transferred, and ready descriptors are taken
+again oldest first. A descriptor on ``rxd`` is taken ahead of them, so a
+segment of one session does not wait for the set-aside descriptors of
+another, as long as no ready descriptor gets more than seven descriptors
+ahead of it. For this the header stage counts, for each ready descriptor,
+the set-aside descriptors older than it when it became ready, the
+descriptors taken from ``rxd`` since then and the stops described below,
+and keeps the largest count. While that count is 7, and in every cycle in
+which ``rxd`` gives no descriptor, a ready descriptor is taken instead. The
+first can be taken in the cycle of its session's transfer when the header
+stage holds no descriptor, no event waits to leave it and no descriptor is
+taken from ``rxd`` in that cycle.
+
+A descriptor taken again is stopped when, in one of the three cycles after
+it was taken, a descriptor of another session is on ``rxd`` and the count
+is below 6. The stopped descriptor leaves the header stage without effect
+in that cycle and keeps its place among the set-aside descriptors, and the
+descriptor on ``rxd`` is taken in the next cycle. A descriptor taken again
+is judged against the final R and counts as taken in the cycle of the take
+that is not stopped (sections 12.5.2 and 12.5.5). At most eight descriptors
+are set aside, and while eight are, ``rxd_ready`` is low. A descriptor
+taken again is counted among them up to the fourth cycle after the take
+that is not stopped. The
+ingress words of a set-aside descriptor stay in use, and descriptors are
+still freed in descriptor order (section 12.4.2).
 
 Once the FIN is taken, no stored segment connects. The event that takes the
 FIN discards every stored segment of the session in the cycle of its
@@ -4132,8 +4146,13 @@ it in every case. The lines below define them in the order of j.
    E_j  = P_j                                      when j can't be set aside
    E'_j = max(P_j, X_q(j) + 4, X_q(j) + 11 when a segment k > j
                     has F_k + 11 + d_k <= X_q(j))
+   Z_jk = max(F_k + 16 + d_k, X_q(j) + 12, Z_j(k-1) + 8 when k - 1 > j,
+              E_h + 8 for every h < j that can be set aside
+                    and has L_h < Z_jk)             for k > j when j can be set aside
    E_j  = max(E'_j, E_h + 7 for every h < j that can be set aside
-                    and has L_h < E_j)              when j can be set aside
+                    and has L_h < E_j,
+              Z_jk + 8 for every k > j with
+                    F_k + 11 + d_k < E_j - 4)       when j can be set aside
    G_j  = max(E_j + 1, M_j + 1)                    when c_j > 0, j can't be set aside
    G_j  = max(E_j + 1, M_j + 1) + W_j              when c_j > 0, j can be set aside
    D_j  = G_j + 4 c_j,  X_j = D_j + 4              when c_j > 0
@@ -4150,11 +4169,15 @@ when its write meets the write of a later descriptor. The transfer of the
 removal's event waits for at most one event of another session and one
 cycle that tmb_tcp_state holds it. A set-aside descriptor is taken in the
 cycle of that transfer and writes its own bytes 4 cycles later, unless a
-descriptor taken by then is still in the header stage (X_q(j) + 11) or
-older set-aside descriptors are taken first. Set-aside descriptors that
-become ready before a descriptor on ``rxd`` is taken are taken before it
-(the terms E_i + 7). L_i is the earliest write of a set-aside descriptor's
-own bytes, and P"_j and E_j are the smallest values that meet their lines.
+descriptor taken by then is still in the header stage (X_q(j) + 11),
+older set-aside descriptors are taken first (E_h + 7) or descriptors on
+``rxd`` go ahead of it (Z_jk + 8). Z_jk bounds the write of a later
+segment k that goes ahead of j, counting 8 cycles for each descriptor
+before it and one cycle for a stop. A set-aside descriptor that is taken
+again before a descriptor reaches ``rxd`` holds the header stage until it
+is stopped or done (the terms E_i + 7 of P"_j). L_i is the earliest write
+of a set-aside descriptor's own bytes, and P"_j, Z_jk and E_j are the
+smallest values that meet their lines.
 A held event that was offered and stalled goes ahead of the event register
 once, which adds one cycle behind a removal's transfer (M_j + 7). A set-aside segment that removes stored segments
 can find removals of later segments ahead of it (W_j). The rule holds
@@ -4191,12 +4214,18 @@ c_j > 0.
 
 A segment that is given a descriptor is checked against the queue in cycle
 C = F + 10 + d. It then finds at most seven descriptors in the queue and set
-aside together and one in the header stage of tmb_tcp_rx, and only these
-are taken before it, each at most once more after being set aside. A
-descriptor costs the header stage 2 cycles when it is set aside and at most
-8 when it goes on (6, one cycle that tmb_tcp_state holds its transfer and
-one cycle of a held event that goes ahead of it, which needs a removal of
-another session). The removals that wait at any time end within 37 cycles,
+aside together and one in the header stage of tmb_tcp_rx, and until it is
+first taken only these are taken before it, each at most once more after
+being set aside. Once it is set aside and ready, at most seven descriptors
+are taken before it, counting older set-aside descriptors, descriptors
+from ``rxd`` and stops together (section 12.5.3). A descriptor costs the
+header stage 2 cycles when it is set aside and at most 8 when it goes on
+(6, one cycle that tmb_tcp_state holds its transfer and one cycle of a held
+event that goes ahead of it, which needs a removal of another session). A
+stop costs at most 4 cycles. A set-aside descriptor is taken again only in
+a cycle in which ``rxd`` gives none or the count of section 12.5.3 is 7,
+and a stop needs a count below 6, so at most one take again is stopped
+between C and the first take of a segment's descriptor. The removals that wait at any time end within 37 cycles,
 counted as 4 c + 5 for each, because a run of removals starts from at most
 eight stored segments and each further removal or stored segment needs a
 descriptor of at least 6 cycles. Under any load the effects therefore come
@@ -4219,9 +4248,9 @@ no later than the cycles listed below.
 The worst case for all four is a segment that is set aside behind a removal
 of its session which the first descriptor after C starts. That removal is
 transferred by C + 47 after 37 cycles of removals, the segment is taken
-again behind up to seven older set-aside descriptors, of which only those
-that meet another session's removal cost 8 cycles, and it writes its own
-bytes by C + 111. Its final R then follows after its own removal and the
+again behind up to seven descriptors, of which only those that meet
+another session's removal cost 8 cycles, and it writes its own bytes by
+C + 111. Its final R then follows after its own removal and the
 removals ahead of it, at most 29 cycles later, because the segments that it
 connects must have been stored by the set-aside descriptors ahead of it or
 have shortened the removal it waited for. The transfer follows 2 cycles
@@ -4234,7 +4263,8 @@ frames offered in E_j + 1, D_j + 1 and T_j + 14 and the request in T_j + 15
 against the rule (rx_effect_load, rx_effect_load_drains), and measures the
 fast retransmission behind segments that remove stored segments of other
 sessions (tcp_fast_retransmit_rx_load, tcp_fast_retransmit_drain,
-tcp_fast_retransmit_behind_drain_ack, tcp_fast_retransmit_behind_two_drains).
+tcp_fast_retransmit_behind_drain_ack, tcp_fast_retransmit_behind_two_drains,
+tcp_fast_retransmit_behind_aside_acks and its three variants).
 The totals under any load are not measured.
 
 12.7 Reset
