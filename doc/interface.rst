@@ -4144,15 +4144,14 @@ it in every case. The lines below define them in the order of j.
                     and has L_i < P"_j)
    P_j  = P"_j + 1 when M_j + 7 > P"_j, else P"_j
    E_j  = P_j                                      when j can't be set aside
-   E'_j = max(P_j, X_q(j) + 4, X_q(j) + 11 when a segment k > j
-                    has F_k + 11 + d_k <= X_q(j))
+   E'_j = max(P_j, X_q(j) + 4)
    Z_jk = max(F_k + 16 + d_k, X_q(j) + 12, Z_j(k-1) + 8 when k - 1 > j,
               E_h + 8 for every h < j that can be set aside
                     and has L_h < Z_jk)             for k > j when j can be set aside
    E_j  = max(E'_j, E_h + 7 for every h < j that can be set aside
                     and has L_h < E_j,
               Z_jk + 8 for every k > j with
-                    F_k + 11 + d_k < E_j - 4)       when j can be set aside
+                    F_k + 11 + d_k <= E_j - 4)      when j can be set aside
    G_j  = max(E_j + 1, M_j + 1)                    when c_j > 0, j can't be set aside
    G_j  = max(E_j + 1, M_j + 1) + W_j              when c_j > 0, j can be set aside
    D_j  = G_j + 4 c_j,  X_j = D_j + 4              when c_j > 0
@@ -4168,12 +4167,13 @@ written before it. Each stored segment costs the removal 3 cycles, and 4
 when its write meets the write of a later descriptor. The transfer of the
 removal's event waits for at most one event of another session and one
 cycle that tmb_tcp_state holds it. A set-aside descriptor is taken in the
-cycle of that transfer and writes its own bytes 4 cycles later, unless a
-descriptor taken by then is still in the header stage (X_q(j) + 11),
-older set-aside descriptors are taken first (E_h + 7) or descriptors on
-``rxd`` go ahead of it (Z_jk + 8). Z_jk bounds the write of a later
-segment k that goes ahead of j, counting 8 cycles for each descriptor
-before it and one cycle for a stop. A set-aside descriptor that is taken
+cycle of that transfer and writes its own bytes 4 cycles later, unless
+older set-aside descriptors are taken first (E_h + 7) or later segments go
+ahead of it (Z_jk + 8). Z_jk bounds the write of a later segment k that is
+still in the header stage at the transfer or is taken from ``rxd`` ahead of
+j, counting 8 cycles for each descriptor before it and one cycle for a
+stop. The rule counts every later segment that reaches ``rxd`` before j is
+taken, also one taken before the transfer. A set-aside descriptor that is taken
 again before a descriptor reaches ``rxd`` holds the header stage until it
 is stopped or done (the terms E_i + 7 of P"_j). L_i is the earliest write
 of a set-aside descriptor's own bytes, and P"_j, Z_jk and E_j are the
