@@ -171,9 +171,9 @@ module tmb_tcp_rx_hdr
 
   // A descriptor on rxd goes ahead of the set-aside descriptors that may go
   // on, until one of those would have more than seven descriptors ahead of
-  // it. ahead_q holds the largest such count: the entries older than a
-  // ready one when it became ready, plus each descriptor taken from rxd and
-  // each stop since. Taking a set-aside descriptor again passes only older
+  // it. ahead_q holds the largest such count reached since none was ready:
+  // the entries older than a ready one when it became ready, plus each
+  // descriptor taken from rxd and each stop since. Taking a set-aside descriptor again passes only older
   // entries, which the count already holds. rxd_ready stays a function of
   // flops, so it sees ready set-aside descriptors from aside_ready_q, which
   // counts the held event's transfer ahead. In the cycle of that transfer a
@@ -275,8 +275,9 @@ module tmb_tcp_rx_hdr
   // A descriptor of another session that reaches rxd while a set-aside
   // descriptor taken again is in H1 to H3 stops it, and the set-aside
   // descriptor stays where it was. The stop and the take of the rxd
-  // descriptor both count in ahead_q, so the stop needs room for two.
-  assign stop = rxd_valid && rxd.session != s1_q && ahead_q < 4'd6 &&
+  // descriptor both count in ahead_q, so the stop needs room for two, and
+  // a full buffer, which holds rxd_ready low, allows none.
+  assign stop = rxd_valid && rxd.session != s1_q && ahead_q < 4'd6 && !aside_full &&
                 ((stage_q[0] && reissue1_q) || (stage_q[1] && reissue2_q) ||
                  (stage_q[2] && reissue3_q));
   assign commit = stage_q[2] && reissue3_q && !stop;
