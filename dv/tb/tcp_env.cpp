@@ -9,6 +9,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <cstdlib>
+#include <functional>
 
 namespace tmb_tcp_tb {
 
@@ -52,9 +53,10 @@ static LinkSwitches quiet_link() { return LinkSwitches(); }
 // =============================================================================
 
 const char* RxLoadRule::term_name(int term) {
-  static const char* const names[TERMS] = {"F_j + 15 + d_j", "P_(j-1) + 7",    "E_i + 7 of P\"_j",
-                                           "P_j: M_j + 7",   "X_q(j) + 4",     "X_q(j) + 11",
-                                           "E_h + 7 of E_j", "G_j: M_j + 1",   "G_j: W_j"};
+  static const char* const names[TERMS] = {"F_j + 15 + d_j", "P_(j-1) + 7",     "E_i + 7 of P\"_j",
+                                           "P_j: M_j + 7",   "X_q(j) + 4",      "X_q(j) + 11",
+                                           "E_h + 7 of E_j", "Z_jk + 8 of E_j", "G_j: M_j + 1",
+                                           "G_j: W_j"};
   return term >= 0 && term < TERMS ? names[term] : "?";
 }
 
@@ -149,19 +151,21 @@ void RxLoadRule::settle(size_t j, const std::map<int, size_t>& last, uint64_t re
   }
   uint64_t first_taken = std::max(values[OWN], values[PREVIOUS]);
 
-  // Smallest value that meets a line of the terms E_i + 7: start from the
-  // floor and count every term whose L_i lies below the value reached, until
-  // none is added. A term that is final and not above the floor can't move
-  // the value and is passed over.
-  auto fixed_point = [&](uint64_t floor, uint64_t& term, bool& bridged) {
+  // Smallest value that meets a line of the terms E_i + step: start from
+  // the floor and count every term whose L_i lies below the value reached,
+  // and the terms of `later` for that value, until none is added. A term
+  // that is final and not above the floor can't move the value and is
+  // passed over.
+  auto fixed_point = [&](uint64_t floor, uint64_t step, const std::function<uint64_t(uint64_t)>& later,
+                         uint64_t& term, bool& bridged) {
     uint64_t value = floor;
     for (;;) {
-      uint64_t next = floor;
+      uint64_t next = later ? std::max(floor, later(value)) : floor;
       for (size_t i : aside_) {
         if (i >= j) break;
         const RxLoadBound& earlier = segments_[i];
-        if (flags_[i].e && earlier.E + 7 <= floor) continue;
-        if (earlier.L < value) next = std::max(next, earlier.E + 7);
+        if (flags_[i].e && earlier.E + step <= floor) continue;
+        if (earlier.L < value) next = std::max(next, earlier.E + step);
       }
       if (next == value) break;
       value = next;
@@ -170,17 +174,17 @@ void RxLoadRule::settle(size_t j, const std::map<int, size_t>& last, uint64_t re
     for (size_t i : aside_) {
       if (i >= j) break;
       const RxLoadBound& earlier = segments_[i];
-      if (flags_[i].e && earlier.E + 7 <= floor) continue;
+      if (flags_[i].e && earlier.E + step <= floor) continue;
       if (earlier.L >= value) continue;
-      term  = std::max(term, earlier.E + 7);
+      term  = std::max(term, earlier.E + step);
       fixed = fixed && flags_[i].e;
-      if (earlier.L >= floor && earlier.E + 7 > floor) bridged = true;
+      if (earlier.L >= floor && earlier.E + step > floor) bridged = true;
     }
     return value;
   };
 
   // P"_j and P_j
-  uint64_t judged_first = fixed_point(first_taken, values[READY_ASIDE], chain[0]);
+  uint64_t judged_first = fixed_point(first_taken, 7, nullptr, values[READY_ASIDE], chain[0]);
   bound.lock            = removal_max + 7 > judged_first;
   fixed                 = fixed && removals_final;
   if (bound.lock) values[LOCK] = judged_first + 1;
@@ -192,6 +196,8 @@ void RxLoadRule::settle(size_t j, const std::map<int, size_t>& last, uint64_t re
   bound.aside = found != last.end();
   bound.E     = bound.P;
   bound.L     = 0;
+  bound.ahead = 0;
+  bound.Z     = 0;
   if (bound.aside) {
     bound.q                  = found->second;
     const RxLoadBound& owner = segments_[bound.q];
@@ -204,7 +210,35 @@ void RxLoadRule::settle(size_t j, const std::map<int, size_t>& last, uint64_t re
     if (busy) values[HEADER_BUSY] = owner.X + 11;
     else fixed = fixed && known_ + 11 >= owner.X;
     uint64_t judged = std::max({bound.P, values[SAME_SESSION], values[HEADER_BUSY]});
-    bound.E         = fixed_point(judged, values[AHEAD_ASIDE], chain[1]);
+
+    // Z_jk in the order of k, for the later segments with
+    // F_k + 11 + d_k < E_j - 4 at the value reached. Each Z_jk reads
+    // Z_j(k-1), so every one up to the last counted must be final.
+    std::vector<uint64_t> ahead;
+    bool                  unused    = false;
+    auto                  rxd_ahead = [&](uint64_t value) {
+      uint64_t term = 0;
+      for (size_t k = j + 1; k < segments_.size() && segments_[k].F + 15 < value; k++) {
+        if (segments_[k].own() >= value) continue;
+        while (ahead.size() < k - j) {
+          const RxLoadBound& later = segments_[j + 1 + ahead.size()];
+          uint64_t           floor = std::max(later.F + 16 + uint64_t(later.d), owner.X + 12);
+          if (!ahead.empty()) floor = std::max(floor, ahead.back() + 8);
+          uint64_t from_aside = 0;
+          ahead.push_back(fixed_point(floor, 8, nullptr, from_aside, unused));
+        }
+        term        = std::max(term, ahead[k - j - 1] + 8);
+        bound.ahead = unsigned(k - j);
+        bound.Z     = ahead[k - j - 1];
+      }
+      return term;
+    };
+    bound.E           = fixed_point(judged, 7, rxd_ahead, values[AHEAD_ASIDE], chain[1]);
+    values[RXD_AHEAD] = rxd_ahead(bound.E);
+
+    // A segment not yet added ends after known_, so it can't count once
+    // E_j is at most known_ + 16
+    fixed = fixed && known_ + 16 >= bound.E;
   }
   flags.e = fixed;
 
@@ -240,15 +274,15 @@ void RxLoadRule::settle(size_t j, const std::map<int, size_t>& last, uint64_t re
 // P"_j are compared with those of E_j with that cycle added
 void RxLoadRule::note(const RxLoadBound& bound, const uint64_t* values, const bool* chain) {
   uint64_t raised[TERMS] = {};
-  for (int i = OWN; i <= AHEAD_ASIDE; i++) raised[i] = values[i];
+  for (int i = OWN; i <= RXD_AHEAD; i++) raised[i] = values[i];
   raised[LOCK] = 0;
   if (bound.lock)
     for (int i = OWN; i <= READY_ASIDE; i++)
       if (raised[i] > 0) raised[i]++;
-  for (int i = OWN; i <= AHEAD_ASIDE; i++) {
+  for (int i = OWN; i <= RXD_AHEAD; i++) {
     if (i == LOCK) continue;
     uint64_t others = 0;
-    for (int k = OWN; k <= AHEAD_ASIDE; k++)
+    for (int k = OWN; k <= RXD_AHEAD; k++)
       if (k != i) others = std::max(others, raised[k]);
     Lead& lead = leads[i];
     if (raised[i] > others) {

@@ -110,6 +110,8 @@ struct RxLoadBound {
   bool     aside   = false;  // q(j) exists, so j can be set aside
   size_t   q       = 0;      // q(j) when aside
   uint64_t L       = 0;      // L_j when aside
+  unsigned ahead   = 0;      // segments k > j whose Z_jk + 8 counts in E_j
+  uint64_t Z       = 0;      // largest of those Z_jk
   bool     lock    = false;  // P_j = P"_j + 1
   uint64_t P       = 0;
   uint64_t E       = 0;
@@ -123,8 +125,8 @@ struct RxLoadBound {
 };
 
 // The recurrence of interface section 12.6 over the session segments in
-// the order of their last FCS bytes, with the lead of each term. W_j and
-// the X_q(j) + 11 term look at later segments, so a bound is final only
+// the order of their last FCS bytes, with the lead of each term. W_j, Z_jk
+// and the X_q(j) + 11 term look at later segments, so a bound is final only
 // once every segment that can change it has ended on XGMII RX.
 class RxLoadRule {
  public:
@@ -136,6 +138,7 @@ class RxLoadRule {
     SAME_SESSION,    // X_q(j) + 4
     HEADER_BUSY,     // X_q(j) + 11
     AHEAD_ASIDE,     // E_h + 7 of E_j
+    RXD_AHEAD,       // Z_jk + 8 of E_j
     HAND_OFF,        // M_j + 1 of G_j
     LATER_REMOVALS,  // W_j
     TERMS

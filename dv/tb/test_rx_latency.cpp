@@ -418,6 +418,8 @@ class LoadBench {
   void    settle();
   void    finish(LoadSegment& segment);
   Bytes   burst_frame(int s, const Bytes& payload);
+  void    place(const LoadSegment& segment, LoadProbe what, uint64_t cycle, bool expect_new, uint32_t value);
+  void    plan_first(const LoadSegment& segment);
   void    plan(LoadSegment& segment);
   void    judge();
   std::vector<LoadFiller> fillers_for(LoadShape shape) const;
@@ -516,6 +518,7 @@ void LoadBench::settle() {
         burst_index_[b] = j;
         segment.burst   = int(b);
         if (segment.lane == 4 && rx_tail_cycles(segment.bytes, 0) == 0) lane4_short++;
+        plan_first(segment);
         break;
       }
   }
@@ -533,10 +536,11 @@ void LoadBench::finish(LoadSegment& segment) {
   deepest = std::max(deepest, bound.E - bound.own());
   if (segment.burst < 0) return;
   if (kind_ == LoadProbe::CREDIT && target_ == 0)
-    env.note("burst segment %d: session %d, F %llu, /S/ lane %d, N %zu, d %d, c %d, E %llu (F + 15 + d + %llu), "
-             "G %llu, D %llu, X %llu, T %llu, final in %llu",
+    env.note("burst segment %d: session %d, F %llu, /S/ lane %d, N %zu, d %d, c %d, Z %llu over %u, "
+             "E %llu (F + 15 + d + %llu), G %llu, D %llu, X %llu, T %llu, final in %llu",
              segment.burst, segment.session, (unsigned long long)segment.F, segment.lane, segment.bytes, segment.d,
-             bound.c, (unsigned long long)bound.E, (unsigned long long)(bound.E - bound.own()),
+             bound.c, (unsigned long long)bound.Z, bound.ahead, (unsigned long long)bound.E,
+             (unsigned long long)(bound.E - bound.own()),
              (unsigned long long)bound.G, (unsigned long long)bound.D, (unsigned long long)bound.X,
              (unsigned long long)bound.T, (unsigned long long)env.cycle());
   plan(segment);
@@ -550,47 +554,55 @@ Bytes LoadBench::burst_frame(int s, const Bytes& payload) {
   return frame;
 }
 
+// One probe request. A request sampled in this cycle is driven from the
+// next, and two requests can't share a cycle: one that must see the old
+// value moves earlier and one that must see the new value later.
+void LoadBench::place(const LoadSegment& segment, LoadProbe what, uint64_t cycle, bool expect_new, uint32_t value) {
+  int b = segment.burst;
+  int s = segment.session;
+  if (cycle <= env.cycle()) {
+    env.error(text("burst segment %d (session %d, F %llu): bound final in %llu, after its request cycle %llu", b, s,
+                   (unsigned long long)segment.F, (unsigned long long)env.cycle(), (unsigned long long)cycle));
+    failed++;
+    return;
+  }
+  while (requests_.count(cycle)) {
+    cycle = expect_new ? cycle + 1 : cycle - 1;
+    moved++;
+  }
+  requests_.insert(cycle);
+  LoadCheck check;
+  check.kind       = what;
+  check.burst      = b;
+  check.planned    = cycle;
+  check.expect_new = expect_new;
+  check.value      = value;
+  check.record     = t.submit_order(tag++, s, 0, cycle);
+  checks.push_back(check);
+}
+
+// The credit request in F + 24 + d needs only F and d, so it is placed
+// when the segment is numbered
+void LoadBench::plan_first(const LoadSegment& segment) {
+  int probe = segment.burst - first_probe_;
+  if (kind_ == LoadProbe::CREDIT && probe >= 0 && probe % 2 == target_)
+    place(segment, LoadProbe::CREDIT, segment.F + LOAD_CREDIT_FIRST + uint64_t(segment.d) - 1, false, 0);
+}
+
 // Requests placed on the latest cycles of interface section 12.6, from the
 // segment's own bound
 void LoadBench::plan(LoadSegment& segment) {
   int                b     = segment.burst;
   const RxLoadBound& bound = segment.bound;
-  auto request = [&](LoadProbe what, uint64_t cycle, bool expect_new, uint32_t value) {
-    int s = segment.session;
-    // A request sampled in this cycle is driven from the next
-    if (cycle <= env.cycle()) {
-      env.error(text("burst segment %d (session %d, F %llu): bound final in %llu, after its request cycle %llu", b, s,
-                     (unsigned long long)segment.F, (unsigned long long)env.cycle(), (unsigned long long)cycle));
-      failed++;
-      return;
-    }
-    // Two requests can't share a cycle. A request that must see the old
-    // value moves earlier and one that must see the new value later.
-    while (requests_.count(cycle)) {
-      cycle = expect_new ? cycle + 1 : cycle - 1;
-      moved++;
-    }
-    requests_.insert(cycle);
-    LoadCheck check;
-    check.kind       = what;
-    check.burst      = b;
-    check.planned    = cycle;
-    check.expect_new = expect_new;
-    check.value      = value;
-    check.record     = t.submit_order(tag++, s, 0, cycle);
-    checks.push_back(check);
-  };
-  int probe = b - first_probe_;
-  if (kind_ == LoadProbe::CREDIT && probe >= 0 && probe % 2 == target_) {
-    request(LoadProbe::CREDIT, segment.F + LOAD_CREDIT_FIRST + uint64_t(segment.d) - 1, false, 0);
-    request(LoadProbe::CREDIT, bound.T + LOAD_CREDIT_LATEST - 1, true, 0);
-  }
+  int                probe = b - first_probe_;
+  if (kind_ == LoadProbe::CREDIT && probe >= 0 && probe % 2 == target_)
+    place(segment, LoadProbe::CREDIT, bound.T + LOAD_CREDIT_LATEST - 1, true, 0);
   if (kind_ == LoadProbe::ACK && b == target_) {
-    if (bound.c > 0) request(LoadProbe::OWN_ACK, bound.E + LOAD_OWN_LATEST - 1, true, segment.own_rcv_nxt);
-    request(LoadProbe::ACK, bound.D + LOAD_ACK_LATEST - 1, true, segment.rcv_nxt);
+    if (bound.c > 0) place(segment, LoadProbe::OWN_ACK, bound.E + LOAD_OWN_LATEST - 1, true, segment.own_rcv_nxt);
+    place(segment, LoadProbe::ACK, bound.D + LOAD_ACK_LATEST - 1, true, segment.rcv_nxt);
   }
   if (kind_ == LoadProbe::TSECR && b == target_)
-    request(LoadProbe::TSECR, bound.T + LOAD_TSECR_LATEST - 1, true, segment.tsval);
+    place(segment, LoadProbe::TSECR, bound.T + LOAD_TSECR_LATEST - 1, true, segment.tsval);
 }
 
 // One burst: the fillers connect their stored segments, and the other
@@ -720,10 +732,10 @@ void LoadBench::judge() {
   for (size_t b = 0; b < burst_index_.size(); b++) {
     const LoadSegment& segment = segments[burst_index_[b]];
     const RxLoadBound& bound   = segment.bound;
-    env.note("  burst segment %zu: session %d, F %llu, d %d, c %d, L %llu, P %llu%s, E %llu, W %llu, G %llu, D %llu, "
-             "X %llu, T %llu", b, segment.session, (unsigned long long)segment.F, segment.d, bound.c,
+    env.note("  burst segment %zu: session %d, F %llu, d %d, c %d, L %llu, P %llu%s, Z %llu over %u, E %llu, W %llu, "
+             "G %llu, D %llu, X %llu, T %llu", b, segment.session, (unsigned long long)segment.F, segment.d, bound.c,
              (unsigned long long)bound.L, (unsigned long long)bound.P, bound.lock ? " (lock)" : "",
-             (unsigned long long)bound.E, (unsigned long long)bound.W,
+             (unsigned long long)bound.Z, bound.ahead, (unsigned long long)bound.E, (unsigned long long)bound.W,
              (unsigned long long)bound.G, (unsigned long long)bound.D, (unsigned long long)bound.X,
              (unsigned long long)bound.T);
   }
@@ -788,9 +800,10 @@ TB_TEST(rx_effect_load) {
 // the drain sequencer set the bounds. In the first, a segment with new bytes
 // at the final R of the filled session follows its fill, so it is set aside
 // while the eight stored segments are removed and taken again after the
-// removal's event (X_q(j) + 4, or X_q(j) + 11 behind a probe descriptor),
-// and the probe segments behind it that are taken later wait for it
-// (E_i + 7 of P"_j). In the second, two sessions hold six and two stored
+// removal's event (X_q(j) + 4, or X_q(j) + 11 behind a probe descriptor)
+// and after the probe descriptors that go ahead of it (Z_jk + 8), and the
+// probe segments behind it that are taken later wait for it (E_i + 7 of
+// P"_j). In the second, two sessions hold six and two stored
 // segments and their fills follow each other, so the second removal waits
 // for the first (M_j + 1 in G_j). Segments behind a removal's transfer
 // carry the lock term (M_j + 7). The log gives how often each term set a
@@ -804,6 +817,7 @@ TB_TEST(rx_effect_load_drains) {
   env.check(leads[RxLoadRule::SAME_SESSION].alone + leads[RxLoadRule::HEADER_BUSY].alone > 0,
             "no bound set by X_q(j) + 4 or X_q(j) + 11");
   env.check(leads[RxLoadRule::READY_ASIDE].alone > 0, "no bound set by E_i + 7 of P\"_j");
+  env.check(leads[RxLoadRule::RXD_AHEAD].alone > 0, "no bound set by Z_jk + 8 of E_j");
   env.check(leads[RxLoadRule::HAND_OFF].alone > 0, "no G_j set by M_j + 1");
   env.check(leads[RxLoadRule::PREVIOUS].alone > 0, "no bound set by P_(j-1) + 7");
   env.check(leads[RxLoadRule::LOCK].alone > 0, "no bound set by the lock term M_j + 7");
