@@ -54,9 +54,8 @@ static LinkSwitches quiet_link() { return LinkSwitches(); }
 
 const char* RxLoadRule::term_name(int term) {
   static const char* const names[TERMS] = {"F_j + 15 + d_j", "P_(j-1) + 7",     "E_i + 7 of P\"_j",
-                                           "P_j: M_j + 7",   "X_q(j) + 4",      "X_q(j) + 11",
-                                           "E_h + 7 of E_j", "Z_jk + 8 of E_j", "G_j: M_j + 1",
-                                           "G_j: W_j"};
+                                           "P_j: M_j + 7",   "X_q(j) + 4",      "E_h + 7 of E_j",
+                                           "Z_jk + 8 of E_j", "G_j: M_j + 1",   "G_j: W_j"};
   return term >= 0 && term < TERMS ? names[term] : "?";
 }
 
@@ -204,22 +203,17 @@ void RxLoadRule::settle(size_t j, const std::map<int, size_t>& last, uint64_t re
     fixed                    = fixed && flags_[bound.q].x;
     bound.L = std::max(owner.F + 17 + uint64_t(owner.d) + 3 * uint64_t(owner.c), bound.F + 13 + uint64_t(bound.d)) + 4;
     values[SAME_SESSION] = owner.X + 4;
-    bool busy            = false;
-    for (size_t k = j + 1; k < segments_.size() && segments_[k].F + 11 <= owner.X; k++)
-      if (segments_[k].F + 11 + uint64_t(segments_[k].d) <= owner.X) busy = true;
-    if (busy) values[HEADER_BUSY] = owner.X + 11;
-    else fixed = fixed && known_ + 11 >= owner.X;
-    uint64_t judged = std::max({bound.P, values[SAME_SESSION], values[HEADER_BUSY]});
+    uint64_t judged      = std::max(bound.P, values[SAME_SESSION]);
 
     // Z_jk in the order of k, for the later segments with
-    // F_k + 11 + d_k < E_j - 4 at the value reached. Each Z_jk reads
+    // F_k + 11 + d_k <= E_j - 4 at the value reached. Each Z_jk reads
     // Z_j(k-1), so every one up to the last counted must be final.
     std::vector<uint64_t> ahead;
     bool                  unused    = false;
     auto                  rxd_ahead = [&](uint64_t value) {
       uint64_t term = 0;
-      for (size_t k = j + 1; k < segments_.size() && segments_[k].F + 15 < value; k++) {
-        if (segments_[k].own() >= value) continue;
+      for (size_t k = j + 1; k < segments_.size() && segments_[k].F + 15 <= value; k++) {
+        if (segments_[k].own() > value) continue;
         while (ahead.size() < k - j) {
           const RxLoadBound& later = segments_[j + 1 + ahead.size()];
           uint64_t           floor = std::max(later.F + 16 + uint64_t(later.d), owner.X + 12);
@@ -237,8 +231,8 @@ void RxLoadRule::settle(size_t j, const std::map<int, size_t>& last, uint64_t re
     values[RXD_AHEAD] = rxd_ahead(bound.E);
 
     // A segment not yet added ends after known_, so it can't count once
-    // E_j is at most known_ + 16
-    fixed = fixed && known_ + 16 >= bound.E;
+    // E_j is at most known_ + 15
+    fixed = fixed && known_ + 15 >= bound.E;
   }
   flags.e = fixed;
 

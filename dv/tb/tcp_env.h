@@ -125,9 +125,9 @@ struct RxLoadBound {
 };
 
 // The recurrence of interface section 12.6 over the session segments in
-// the order of their last FCS bytes, with the lead of each term. W_j, Z_jk
-// and the X_q(j) + 11 term look at later segments, so a bound is final only
-// once every segment that can change it has ended on XGMII RX.
+// the order of their last FCS bytes, with the lead of each term. W_j and
+// Z_jk look at later segments, so a bound is final only once every segment
+// that can change it has ended on XGMII RX.
 class RxLoadRule {
  public:
   enum Term {
@@ -136,7 +136,6 @@ class RxLoadRule {
     READY_ASIDE,     // E_i + 7 of P"_j
     LOCK,            // P"_j + 1 when M_j + 7 > P"_j
     SAME_SESSION,    // X_q(j) + 4
-    HEADER_BUSY,     // X_q(j) + 11
     AHEAD_ASIDE,     // E_h + 7 of E_j
     RXD_AHEAD,       // Z_jk + 8 of E_j
     HAND_OFF,        // M_j + 1 of G_j

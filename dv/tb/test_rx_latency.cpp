@@ -336,6 +336,7 @@ constexpr int      LOAD_PROBE_BASE    = 30;
 constexpr int      LOAD_BURST_GAP     = 5;  // lanes from /T/ to /S/
 constexpr int      LOAD_TEMPLATE      = 16;
 constexpr size_t   LOAD_FOLLOW_BYTES  = 4;
+constexpr uint64_t LOAD_QUIET_CYCLES  = 16;  // past E_j of a last set-aside segment
 
 // Interface section 12.6: the first request that sees the credits on an
 // idle path, and the latest cycles. An order requested in cycle q with no
@@ -353,7 +354,9 @@ enum class LoadProbe { CREDIT, ACK, TSECR, OWN_ACK, KINDS };
 //   SAME_SESSION  as ONE_FILL with a segment of the fill's session at the
 //                 final R right behind the fill
 //   SECOND_FILL   two sessions' fills, 6 and 2 stored segments
-enum class LoadShape { ONE_FILL, SAME_SESSION, SECOND_FILL };
+//   LAST_ASIDE    as SAME_SESSION, with the probe sessions held back until
+//                 the bound of the segment behind the fill is past
+enum class LoadShape { ONE_FILL, SAME_SESSION, SECOND_FILL, LAST_ASIDE };
 
 struct LoadFiller {
   int session;
@@ -445,7 +448,7 @@ std::vector<LoadFiller> LoadBench::fillers_for(LoadShape shape) const {
 std::vector<int> LoadBench::burst_for(LoadShape shape) const {
   std::vector<int> burst;
   for (const LoadFiller& filler : fillers_for(shape)) burst.push_back(filler.session);
-  if (shape == LoadShape::SAME_SESSION) burst.push_back(LOAD_FILLER_BASE);
+  if (shape == LoadShape::SAME_SESSION || shape == LoadShape::LAST_ASIDE) burst.push_back(LOAD_FILLER_BASE);
   for (int p = 0; p < LOAD_PROBES; p++) burst.push_back(LOAD_PROBE_BASE + p);
   return burst;
 }
@@ -656,19 +659,27 @@ void LoadBench::round(LoadShape shape, LoadProbe kind, int target) {
     t.peer.record_sent(s, data, env.cycle());
   }
   // New bytes at the final R, sent while the fill's removal runs
-  if (shape == LoadShape::SAME_SESSION)
+  if (shape == LoadShape::SAME_SESSION || shape == LoadShape::LAST_ASIDE)
     frames.push_back(burst_frame(LOAD_FILLER_BASE, Bytes(LOAD_FOLLOW_BYTES, uint8_t(0x88))));
-  // 71 to 78 bytes with FCS, so N mod 8 takes every value
-  for (int p = 0; p < LOAD_PROBES; p++)
-    frames.push_back(burst_frame(LOAD_PROBE_BASE + p, Bytes(size_t(1 + p), uint8_t(0x90 + p))));
   burst_index_.assign(burst_.size(), size_t(~0ull));
-  // Odd probes start in lane 4, so that lengths with N mod 8 of 1 to 4
-  // meet that lane
-  for (size_t i = 0; i < frames.size(); i++) {
+  for (const Bytes& frame : frames) t.inject(frame, packed);
+
+  // With nothing behind it, the segment that follows the fill gets its
+  // bound from X_q(j) + 4 alone
+  if (shape == LoadShape::LAST_ASIDE) {
+    size_t follow = fillers.size();
+    env.wait_until([&] { return burst_index_[follow] != size_t(~0ull) && segments[burst_index_[follow]].final; },
+                   4000, "bound of the segment behind the fill final");
+    uint64_t quiet = segments[burst_index_[follow]].bound.E + LOAD_QUIET_CYCLES;
+    if (env.cycle() < quiet) env.step(quiet - env.cycle());
+  }
+
+  // 71 to 78 bytes with FCS, so N mod 8 takes every value. Odd probes
+  // start in lane 4, so that lengths with N mod 8 of 1 to 4 meet that lane.
+  for (int p = 0; p < LOAD_PROBES; p++) {
     tmb_tb::RxOptions options = packed;
-    int               probe   = int(i) - first_probe_;
-    if (probe >= 0 && probe % 2 == 1) options.start_lane = 4;
-    t.inject(frames[i], options);
+    if (p % 2 == 1) options.start_lane = 4;
+    t.inject(burst_frame(LOAD_PROBE_BASE + p, Bytes(size_t(1 + p), uint8_t(0x90 + p))), options);
   }
   for (const LoadFiller& filler : fillers) stored_sent += unsigned(filler.stored);
   holes_sent += unsigned(fillers.size());
@@ -796,33 +807,36 @@ TB_TEST(rx_effect_load) {
   finish_load(env, bench, 1, unsigned(bench.burst_size(LoadShape::ONE_FILL)), 1);
 }
 
-// As rx_effect_load with two bursts of other shapes, so that the terms of
-// the drain sequencer set the bounds. In the first, a segment with new bytes
-// at the final R of the filled session follows its fill, so it is set aside
-// while the eight stored segments are removed and taken again after the
-// removal's event (X_q(j) + 4, or X_q(j) + 11 behind a probe descriptor)
-// and after the probe descriptors that go ahead of it (Z_jk + 8), and the
-// probe segments behind it that are taken later wait for it (E_i + 7 of
-// P"_j). In the second, two sessions hold six and two stored
-// segments and their fills follow each other, so the second removal waits
-// for the first (M_j + 1 in G_j). Segments behind a removal's transfer
-// carry the lock term (M_j + 7). The log gives how often each term set a
-// bound alone and by how much.
+// As rx_effect_load with three bursts of other shapes, so that the terms
+// of the drain sequencer set the bounds. In the first, a segment with new
+// bytes at the final R of the filled session follows its fill, so it is set
+// aside while the eight stored segments are removed and taken again after
+// the removal's event and after the probe descriptors that go ahead of it
+// (Z_jk + 8), and the probe segments behind it that are taken later wait
+// for it (E_i + 7 of P"_j). In the second, two sessions hold six and two
+// stored segments and their fills follow each other, so the second removal
+// waits for the first (M_j + 1 in G_j). The third is the first with the
+// probe segments sent only once the bound of the segment behind the fill
+// has passed, so that this bound is X_q(j) + 4. Segments behind a removal's
+// transfer carry the lock term (M_j + 7). The log gives how often each term
+// set a bound alone and by how much.
 TB_TEST(rx_effect_load_drains) {
   LoadBench bench(env);
   bench.start(2);
   run_load(bench, LoadShape::SAME_SESSION);
   run_load(bench, LoadShape::SECOND_FILL);
+  run_load(bench, LoadShape::LAST_ASIDE);
   const RxLoadRule::Lead* leads = bench.rule.leads;
-  env.check(leads[RxLoadRule::SAME_SESSION].alone + leads[RxLoadRule::HEADER_BUSY].alone > 0,
-            "no bound set by X_q(j) + 4 or X_q(j) + 11");
+  env.check(leads[RxLoadRule::SAME_SESSION].alone > 0, "no bound set by X_q(j) + 4");
   env.check(leads[RxLoadRule::READY_ASIDE].alone > 0, "no bound set by E_i + 7 of P\"_j");
   env.check(leads[RxLoadRule::RXD_AHEAD].alone > 0, "no bound set by Z_jk + 8 of E_j");
   env.check(leads[RxLoadRule::HAND_OFF].alone > 0, "no G_j set by M_j + 1");
   env.check(leads[RxLoadRule::PREVIOUS].alone > 0, "no bound set by P_(j-1) + 7");
   env.check(leads[RxLoadRule::LOCK].alone > 0, "no bound set by the lock term M_j + 7");
-  finish_load(env, bench, 2,
-              unsigned(bench.burst_size(LoadShape::SAME_SESSION) + bench.burst_size(LoadShape::SECOND_FILL)), 3);
+  finish_load(env, bench, 3,
+              unsigned(bench.burst_size(LoadShape::SAME_SESSION) + bench.burst_size(LoadShape::SECOND_FILL) +
+                       bench.burst_size(LoadShape::LAST_ASIDE)),
+              4);
 }
 
 }  // namespace tmb_tcp_tb
