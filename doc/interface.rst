@@ -3993,16 +3993,18 @@ segment of one session does not wait for the set-aside descriptors of
 another, as long as no ready descriptor gets more than seven descriptors
 ahead of it. For this the header stage counts, for each ready descriptor,
 the set-aside descriptors older than it when it became ready, the
-descriptors taken from ``rxd`` since then and the stops described below,
-and keeps the largest count. While that count is 7, and in every cycle in
-which ``rxd`` gives no descriptor, a ready descriptor is taken instead. The
+descriptors taken from ``rxd`` since then and the stops described below.
+It keeps the largest count reached since the last cycle in which no
+set-aside descriptor was ready, so a descriptor taken again does not lower
+it. While that count is 7, and in every cycle in which ``rxd`` gives no
+descriptor, a ready descriptor is taken instead. The
 first can be taken in the cycle of its session's transfer when the header
 stage holds no descriptor, no event waits to leave it and no descriptor is
 taken from ``rxd`` in that cycle.
 
 A descriptor taken again is stopped when, in one of the three cycles after
-it was taken, a descriptor of another session is on ``rxd`` and the count
-is below 6. The stopped descriptor leaves the header stage without effect
+it was taken, a descriptor of another session is on ``rxd``, the count is
+below 6 and fewer than eight descriptors are set aside. The stopped descriptor leaves the header stage without effect
 in that cycle and keeps its place among the set-aside descriptors, and the
 descriptor on ``rxd`` is taken in the next cycle. A descriptor taken again
 is judged against the final R and counts as taken in the cycle of the take
