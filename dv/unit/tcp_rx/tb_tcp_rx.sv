@@ -269,6 +269,7 @@ module tb_tcp_rx;
   bit     run_seen;
   bit     trace_on;
   int     aside_trace  [int];
+  bit     valid_trace  [int];
 
   // Where a control change met an in-order descriptor of 1 to 2047 bytes
   typedef enum int {
@@ -623,7 +624,10 @@ module tb_tcp_rx;
     if (rst_n) begin
       for (int l = 0; l < RXM_LANES; l++) if (rxm_wr_valid[l]) wr_at[int'(rxm_wr[l].session)] = tick;
     end
-    if (rst_n && trace_on) aside_trace[tick] = int'(rxd_aside);
+    if (rst_n && trace_on) begin
+      aside_trace[tick] = int'(rxd_aside);
+      valid_trace[tick] = rxd_valid;
+    end
     run_seen = rst_n;
     tick++;
   end
@@ -676,13 +680,18 @@ module tb_tcp_rx;
   // transfers of the cycle. A descriptor on rxd goes ahead of the ready
   // set-aside descriptors while the largest count of descriptors ahead of
   // one of them is below 7. A ready one is taken again, oldest first, in a
-  // cycle in which the stage is free and rxd gives none. In H1 to H3 it is
+  // cycle in which the stage is free and rxd gives none. The count keeps
+  // the largest value reached since the last cycle with no ready entry, so
+  // a take again or a removal does not lower it. In H1 to H3 the entry is
   // stopped by a valid rxd descriptor of another session while the count
-  // is below 6, and it is committed in H3 and removed five cycles after its
-  // take. The count of rxd_aside and the free rxd_ready follow from these.
+  // is below 6 and fewer than eight are set aside, and it is committed in
+  // H3 and removed five cycles after its take. The count of rxd_aside and
+  // the free rxd_ready follow from these.
   function automatic void note_retake(bit rxd_take);
     int older = 0;
     int pick = -1;
+    int largest = 0;
+    bit any_ready = 0;
     bit stop = 0;
     bit free = header_free(tick);
 
@@ -691,17 +700,19 @@ module tb_tcp_rx;
     end
 
     // Ready entries and the count
-    ahead_count = 0;
     foreach (aside_q[i]) begin
       bit ready;
       if (!aside_shown(i)) continue;
       ready = aside_free(aside_q[i].index, aside_q[i].session);
       if (ready && !aside_q[i].ready) aside_q[i].ahead = older;
       aside_q[i].ready = ready;
-      if (ready && aside_q[i].ahead > ahead_count) ahead_count = aside_q[i].ahead;
+      if (ready) any_ready = 1;
+      if (ready && aside_q[i].ahead > largest) largest = aside_q[i].ahead;
       if (ready && pick < 0 && !aside_q[i].flying && aside_q[i].gone == INT_MAX) pick = i;
       older++;
     end
+    if (!any_ready) ahead_count = 0;
+    else if (largest > ahead_count) ahead_count = largest;
     aside_count = older;
     if (int'(rxd_aside) != aside_count) begin
       fail($sformatf("rxd_aside: %0d, expected %0d", rxd_aside, aside_count));
@@ -710,7 +721,8 @@ module tb_tcp_rx;
     // Stop or commit of the descriptor taken again
     foreach (aside_q[i]) begin
       if (aside_q[i].flying && tick > aside_q[i].flown && tick <= aside_q[i].flown + 3) begin
-        if (rxd_valid && int'(rxd.session) != aside_q[i].session && ahead_count < STOP_LIMIT) begin
+        if (rxd_valid && int'(rxd.session) != aside_q[i].session && ahead_count < STOP_LIMIT &&
+            aside_count < ASIDE_ENTRIES) begin
           stop = 1;
           stop_at[aside_q[i].index] = tick;
           aside_q[i].flying = 0;
@@ -2334,6 +2346,102 @@ module tb_tcp_rx;
     probe_slots(phase);
   endtask
 
+  // D of B is set aside first and then seven descriptors of A, which fills
+  // the buffer, with C waiting on rxd. D may go on in B's transfer X with
+  // no entry older than it and is taken again in X. C is on rxd in H1 to
+  // H3 and the count is 0, but eight are set aside, so D is not stopped
+  // and is committed in H3. The buffer stays full through X + 4, and C is
+  // taken in X + 6. A's removal covers three stored segments, so its
+  // entries are not ready before X + 6.
+  task automatic behind_full_first();
+    int    a = 44;
+    int    b = 45;
+    int    c = 46;
+    int    fill_a;
+    int    fill_b;
+    int    own;
+    int    xfer;
+    int    guard = 0;
+    int    passed = 0;
+    int    last_a;
+    int    entries[7];
+    int    waiting[6];
+    string phase = "behind full first";
+    free_slots();
+    open(a, 32'h5100_0000);
+    open(b, 32'h5200_0000);
+    open(c, 32'h5300_0000);
+    store_above(b, 1, 60);
+    store_above(a, 3, 60);
+    aside_trace.delete();
+    valid_trace.delete();
+    trace_on = 1;
+    hold_seg = 1;
+    fill_b   = push_event(b, m_rcv[b], 60);
+    fill_a   = push_event(a, m_rcv[a], 60);
+    own      = push_event(b, m_rcv[b], 30);
+    for (int i = 0; i < 7; i++) begin
+      entries[i] = push_event(a, m_rcv[a], (i % 2 == 1) ? 40 : 0, (i % 2 == 1) ? 8'h18 : 8'h10);
+    end
+    for (int i = 0; i < 6; i++) begin
+      waiting[i] = push_event(c, m_rcv[c], (i % 2 == 1) ? 100 : 0, (i % 2 == 1) ? 8'h18 : 8'h10);
+    end
+    while (aside_count < ASIDE_ENTRIES && guard < 400) begin
+      @(negedge clk);
+      guard++;
+    end
+    repeat (10) @(negedge clk);
+    if (rxd_aside != 4'd8) begin
+      fail($sformatf("%s: rxd_aside %0d with eight set aside", phase, rxd_aside));
+    end
+    if (rxd_ready || !rxd_valid) fail($sformatf("%s: C taken with the buffer full", phase));
+    hold_seg = 0;
+    wait_seg(fill_b, phase);
+    xfer = seg_at[fill_b];
+    quiesce();
+
+    if (second_take(own, phase) != xfer) begin
+      fail($sformatf("%s: D taken again in X + %0d, expected X", phase,
+                     second_take(own, phase) - xfer));
+    end
+    for (int t = xfer + 1; t <= xfer + 3; t++) begin
+      if (!valid_trace.exists(t) || !valid_trace[t]) begin
+        fail($sformatf("%s: C not on rxd in X + %0d", phase, t - xfer));
+      end
+    end
+    if (stop_at.exists(own)) fail($sformatf("%s: D stopped with the buffer full", phase));
+    if (seg_at[fill_a] < xfer + 6) begin
+      fail($sformatf("%s: A transferred in X + %0d, before C", phase, seg_at[fill_a] - xfer));
+    end
+    if (take_at[waiting[0]] != xfer + 6) begin
+      fail($sformatf("%s: C taken in X + %0d, expected X + 6", phase, take_at[waiting[0]] - xfer));
+    end
+    for (int t = xfer; t <= xfer + 5; t++) begin
+      int expect_count = (t < xfer + 5) ? 8 : 7;
+      if (!aside_trace.exists(t) || aside_trace[t] != expect_count) begin
+        fail($sformatf("%s: rxd_aside %0d in X + %0d, expected %0d", phase,
+                       aside_trace.exists(t) ? aside_trace[t] : -1, t - xfer, expect_count));
+      end
+    end
+    last_a = second_take(entries[6], phase);
+    foreach (waiting[i]) begin
+      if (take_at[waiting[i]] >= seg_at[fill_a] && take_at[waiting[i]] < last_a) passed++;
+    end
+    foreach (entries[i]) if (stop_at.exists(entries[i])) fail($sformatf("%s: A stopped", phase));
+    $display("%s: D taken again in X + %0d, C in X + %0d, A in X + %0d, %0d of C passed A",
+             phase, second_take(own, phase) - xfer, take_at[waiting[0]] - xfer,
+             seg_at[fill_a] - xfer, passed);
+    if (passed > 1) fail($sformatf("%s: %0d descriptors passed A's entries", phase, passed));
+    trace_on = 0;
+    check_session(phase, a);
+    check_session(phase, b);
+    check_session(phase, c);
+    close(a);
+    close(b);
+    close(c);
+    probe_slots(phase);
+  endtask
+
   // D, taken again in X, is stopped in its H1 by B, which is taken in
   // X + 2. A CLOSE or OPEN of A applied in X + 3, inside the kill window of
   // the stopped take, comes before D's later take in X + 8, so D is judged
@@ -2404,8 +2512,9 @@ module tb_tcp_rx;
   // aside. C is on rxd from A's transfer, so seven C descriptors pass D,
   // which is then taken with C valid 42 cycles after the first C. E may go
   // on from B's transfer with D older than it, and the C descriptors taken
-  // from then on count for E. After D is removed only E is ready, so C goes
-  // ahead again until seven are ahead of E.
+  // from then on count for E. The count stays at 7 after D is removed
+  // because E is still ready, so E is taken 6 cycles after D and no C
+  // passes between them.
   task automatic behind_two();
     int          a = 44;
     int          b = 45;
@@ -2459,8 +2568,107 @@ module tb_tcp_rx;
                      take_a - take_at[waiting[0]]));
     end
     if (xfer_b >= take_a || early < 2) fail($sformatf("%s: E not ready early enough", phase));
-    else if (late != 6 - early) begin
+    if (late != 0) fail($sformatf("%s: %0d of C between D and E, expected 0", phase, late));
+    if (take_b != take_a + 6) begin
+      fail($sformatf("%s: E taken again %0d cycles after D, expected 6", phase, take_b - take_a));
+    end
+    check_session(phase, a);
+    check_session(phase, b);
+    check_session(phase, c);
+    close(a);
+    close(b);
+    close(c);
+    probe_slots(phase);
+  endtask
+
+  // As in behind_two, but only three C descriptors are on rxd from A's
+  // transfer, so D is taken again with a count of 3 in the first cycle that
+  // rxd gives none. E is ready with D older than it and at most one C taken
+  // since. More C descriptors reach rxd in D's H4, after D is committed.
+  // Once D is removed the count stays at 3 until E's own count passes it,
+  // so C goes ahead until seven are ahead of E, 6 - early of them.
+  task automatic behind_kept();
+    int          a = 44;
+    int          b = 45;
+    int          c = 46;
+    int          fill_a;
+    int          fill_b;
+    int          own_a;
+    int          own_b;
+    int          xfer_a;
+    int          xfer_b;
+    int          take_a;
+    int          take_b;
+    int          early = 0;
+    int          late = 0;
+    int          last_late = -1;
+    int          waiting[$];
+    logic [31:0] base_a;
+    string       phase = "behind kept";
+    free_slots();
+    open(a, 32'h5400_0000);
+    open(b, 32'h5500_0000);
+    open(c, 32'h5600_0000);
+    base_a = m_rcv[a];
+    store_above(a, 3, 80);
+    store_above(b, 3, 80);
+    fill_a = push_event(a, base_a, 80);
+    fill_b = push_event(b, m_rcv[b], 80);
+    own_a  = push_event(a, m_rcv[a], 50);
+    own_b  = push_event(b, m_rcv[b], 50);
+    wait_offer(a, base_a, phase, xfer_a);
+    if (!aside_holds(own_a) || !aside_holds(own_b)) begin
+      fail($sformatf("%s: D or E not set aside", phase));
+    end
+    for (int i = 0; i < 3; i++) begin
+      int len = (i % 2 == 1) ? 90 : 0;
+      if (i == 0) waiting.push_back(offer_event(c, m_rcv[c], len, (len != 0) ? 8'h18 : 8'h10));
+      else waiting.push_back(push_event(c, m_rcv[c], len, (len != 0) ? 8'h18 : 8'h10));
+    end
+
+    // More C from D's H4
+    while (!retake_at.exists(own_a) && tick < xfer_a + 400) @(negedge clk);
+    take_a = second_take(own_a, phase);
+    while (tick < take_a + 4) @(negedge clk);
+    for (int i = 0; i < 8; i++) begin
+      int len = (i % 2 == 0) ? 70 : 0;
+      if (i == 0) waiting.push_back(offer_event(c, m_rcv[c], len, (len != 0) ? 8'h18 : 8'h10));
+      else waiting.push_back(push_event(c, m_rcv[c], len, (len != 0) ? 8'h18 : 8'h10));
+    end
+    quiesce();
+
+    xfer_b = seg_at[fill_b];
+    take_b = second_take(own_b, phase);
+    foreach (waiting[i]) begin
+      if (take_at[waiting[i]] >= xfer_b && take_at[waiting[i]] < take_a) early++;
+      if (take_at[waiting[i]] > take_a && take_at[waiting[i]] < take_b) begin
+        late++;
+        if (take_at[waiting[i]] > last_late) last_late = take_at[waiting[i]];
+      end
+    end
+    $display("%s: D taken again in X + %0d, E ready in X + %0d, %0d of C then, %0d after D",
+             phase, take_a - xfer_a, xfer_b - xfer_a, early, late);
+    if (take_a != take_at[waiting[0]] + 18) begin
+      fail($sformatf("%s: D taken again %0d cycles after the first C, expected 18", phase,
+                     take_a - take_at[waiting[0]]));
+    end
+    if (stop_at.exists(own_a) || stop_at.exists(own_b)) begin
+      fail($sformatf("%s: D or E stopped", phase));
+    end
+    if (xfer_b >= take_a || early > 1) begin
+      fail($sformatf("%s: E ready in X + %0d with %0d of C, expected before D and at most one",
+                     phase, xfer_b - xfer_a, early));
+    end
+    if (take_at[waiting[3]] != take_a + 6) begin
+      fail($sformatf("%s: C after D taken in T + %0d, expected T + 6", phase,
+                     take_at[waiting[3]] - take_a));
+    end
+    if (late != 6 - early) begin
       fail($sformatf("%s: %0d of C between D and E, expected %0d", phase, late, 6 - early));
+    end
+    if (last_late >= 0 && take_b != last_late + 6) begin
+      fail($sformatf("%s: E taken again %0d cycles after the last C, expected 6", phase,
+                     take_b - last_late));
     end
     check_session(phase, a);
     check_session(phase, b);
@@ -2481,7 +2689,9 @@ module tb_tcp_rx;
     behind_rxd(6, 1, 0, "behind rxd count 6");
     behind_rxd(9, 0, 0, "behind rxd count 7");
     behind_full();
+    behind_full_first();
     behind_two();
+    behind_kept();
     behind_met(0);
     behind_met(1);
     settle("behind rxd");
