@@ -188,13 +188,23 @@ weakness of the design is listed below, with its reason or effect.
        scheduler does not preempt a started frame. This is the second
        attempt. The first, before the sequencer, measured 64 cycles.
    * - Weakness
-     - A duplicate ACK waits for older set-aside descriptors
-     - Set-aside descriptors are taken again ahead of ``rxd`` once their
-       session's removal has ended, oldest first. A duplicate ACK that
-       arrives just as a removal ends, behind descriptors of that session
-       set aside during it, waits 6 or 7 cycles for each of them (about 45
-       cycles to the fast retransmission behind three, worked through the
-       design in review RS-4 and not tested).
+     - A duplicate ACK can still wait for another session's set-aside
+       descriptor
+     - A descriptor on ``rxd`` goes ahead of ready set-aside descriptors and
+       stops one that is taken again in its first three cycles (interface
+       section 12.5.3). It still waits up to 2 cycles when it reaches
+       ``rxd`` while a descriptor taken again is in H4 or its event waits,
+       up to 5 cycles behind a descriptor taken again while the count is 6
+       or eight descriptors are set aside, and for every ready set-aside
+       descriptor while the count is 7, which needs seven descriptors taken
+       ahead of one of them. tcp_fast_retransmit_among_aside (``make
+       test``) sweeps the third duplicate ACK over 34 offsets around the
+       transfer of another session's removal behind two or three of its
+       set-aside pure ACKs and measures 30 to 32 cycles over seeds 1 to 10,
+       32 where the ACK meets the pure ACKs being taken again. The
+       count and the stop are checked cycle by cycle only in the unit
+       testbench (tb_tcp_rx), and no top-level test measures a duplicate
+       ACK that waits at a count of 6 or 7.
    * - Weakness
      - An acknowledgment that arrives before its commit enters is ignored
      - Interface section 10.4.5 lets a commit wait for the segments of its
@@ -213,19 +223,28 @@ weakness of the design is listed below, with its reason or effect.
        counting the work that can be ahead of the segment at its check. The
        design before set-aside descriptors had F + 130, 133, 135 and 142.
        The worst case is a segment set aside behind its session's removal
-       and then behind older set-aside descriptors, whose own removal waits
-       for removals of later segments. Two attempts at a joint count of
+       and then behind up to seven descriptors (older set-aside descriptors,
+       descriptors from ``rxd`` and stops), whose own removal waits for
+       removals of later segments. The count that lets descriptors on
+       ``rxd`` pass set-aside ones keeps this number at seven, so the totals
+       were carried over unchanged, and were not derived again in full. Two attempts at a joint count of
        slots, locks and arrival spacing did not bring the last three under
        the old figures, and searches of a cycle model of the header stage
        (not of the RTL) reached F + 45 to F + 54 + d. Not measured.
    * - Weakness
      - The receive load rule is looser than the design
      - The per-segment rule of interface section 12.6 charges 7 cycles for a
-       descriptor that was set aside in 2, X_q(j) + 11 whenever a later
-       segment could have been taken before the transfer, and every later
-       removal that could be ahead of a set-aside segment's removal
-       (W_j), so its bounds grow with the history of the load and can pass
-       the totals, which come from the queue limit instead.
+       descriptor that was set aside in 2, 8 cycles (Z_jk + 8) for every
+       later segment that reaches ``rxd`` before a set-aside segment is
+       taken, also one taken before the transfer, and every later removal
+       that could be ahead of a set-aside segment's removal (W_j). A
+       set-aside descriptor and a later segment on ``rxd`` are counted both
+       ways (Z_jk + 8 of E_j and E_i + 7 of P"_k). Its bounds therefore grow
+       with the history of the load and can pass the totals, which come from
+       the queue limit instead. In rx_effect_load_drains a bound of a
+       segment's own write lies up to 102 cycles after F_j + 15 + d_j (37
+       with the rule before Z_jk), and no run makes E_h + 7 of E_j or W_j
+       count.
    * - Weakness of the tests
      - The soak does not compare its timeout count with RETX_TIMEOUT
      - The soak's model places every retransmission either as a fast,
