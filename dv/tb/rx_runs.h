@@ -5,6 +5,7 @@
 #pragma once
 
 #include <algorithm>
+#include <array>
 #include <functional>
 #include <map>
 #include <set>
@@ -135,6 +136,21 @@ inline std::vector<Bytes> merge(tmb_tb::TbEnv& env, std::vector<std::vector<Byte
   return out;
 }
 
+// Pieces above the hole sent in a random order, not yet booked with the
+// peer, so that their duplicate ACKs start no resend
+inline HoleLayout store_pieces(TcpEnv& t, int s, size_t hole, int count, size_t low, size_t high) {
+  tmb_tb::TbEnv& env = t.env;
+  HoleLayout     layout;
+  layout.base = t.peer.session(s).snd_max;
+  layout.hole = random_bytes(env, hole);
+  for (int i = 0; i < count; i++) layout.pieces.push_back(random_bytes(env, size_t(env.random(low, high))));
+  std::vector<size_t> order;
+  for (size_t i = 0; i < size_t(count); i++) order.push_back(i);
+  std::shuffle(order.begin(), order.end(), env.rng());
+  for (size_t i : order) t.inject(t.peer.frame(s, layout.at(i), FLAG_ACK | FLAG_PSH, layout.pieces[i]));
+  return layout;
+}
+
 // Records in `end` the last FCS byte of `frame` on XGMII RX; returns the
 // callback to put back
 inline std::function<void(const tmb_tb::RxSent&)> watch_frame_end(TcpEnv& t, const Bytes& frame, uint64_t& end) {
@@ -145,6 +161,102 @@ inline std::function<void(const tmb_tb::RxSent&)> watch_frame_end(TcpEnv& t, con
       end = sent.end_cycle;
   };
   return chained;
+}
+
+// =============================================================================
+// Ingress room
+// =============================================================================
+
+// Ingress room of interface section 12.3.3 for a burst with rxp stalled
+// throughout, kept below both drop limits so that every payload descriptor
+// may still wait at its end
+constexpr int      INGRESS_PAYLOADS_MOST = 30;   // of the 32 payload descriptors
+constexpr unsigned INGRESS_WORDS_MOST    = 224;  // of the 256 ingress words
+
+struct IngressRoom {
+  unsigned offset   = 4;  // payload offset less 2, mod 8
+  int      payloads = 0;
+  unsigned words    = 0;
+  unsigned need(size_t length) const { return unsigned((offset + length + 31) / 32); }
+  bool     fits(size_t length) const {
+    return length == 0 || (payloads < INGRESS_PAYLOADS_MOST && words + need(length) <= INGRESS_WORDS_MOST);
+  }
+  void take(size_t length) {
+    if (length == 0) return;
+    payloads++;
+    words += need(length);
+  }
+};
+
+// =============================================================================
+// Fast retransmit
+// =============================================================================
+
+constexpr int LOST_ORDER_FRAMES = 4;
+
+// Sends a PFC frame that sets the quanta of one priority and waits until it
+// has left XGMII RX
+inline void pause_priority(TcpEnv& t, int priority, uint16_t quanta) {
+  std::array<uint16_t, 8> times{};
+  times[size_t(priority)] = quanta;
+  t.inject(tmb_tb::pfc_frame(mac_bytes(PEER_MAC), uint8_t(1u << priority), times));
+  t.env.wait_until([&] { return t.rx.idle(); }, 1000, "PFC frame on XGMII RX");
+}
+
+// Committed order frames of session a, of which the peer loses the first
+// and receives the rest. Each takes the next free tag from `tag` on. The
+// peer's own duplicate ACKs stay held in the link for the test to discard.
+inline PeerSession& lose_first_order(TcpEnv& t, int a, uint8_t& tag, int urgency, const std::string& where) {
+  t.to_peer.drop_if = [frames = 0](const Bytes&) mutable { return frames++ == 0; };
+  t.hold_link       = true;
+  for (int i = 0; i < LOST_ORDER_FRAMES; i++) {
+    while (t.orders->by_tag(tag) != nullptr || tag == 0) tag++;
+    t.submit_order(tag++, a, 0, 0, urgency);
+  }
+  t.orders->drain(20000);
+  t.env.step(500);
+  PeerSession& pa = t.peer.session(a);
+  t.env.check(pa.out_of_order.size() == LOST_ORDER_FRAMES - 1,
+              tmb_tb::text("%s: peer of A holds %zu segments above the loss, expected %d", where.c_str(),
+                           pa.out_of_order.size(), LOST_ORDER_FRAMES - 1));
+  return pa;
+}
+
+// Third duplicate ACK of session a and the frame that resends its sequence
+// number, copied so that they outlive later traffic
+struct FastRetransmit {
+  RxEvent       third;
+  bool          sent = false;
+  EngineSegment frame;
+  uint64_t      latency = 9999;  // /S/ of the frame after F of the third
+};
+
+// Latest third duplicate ACK of session a among the model events from index
+// `from` on, and its resend
+inline FastRetransmit fast_retransmit(TcpEnv& t, int a, const std::string& where, size_t from = 0) {
+  FastRetransmit result;
+  bool           found = false;
+  for (size_t i = from; i < t.received.size(); i++)
+    if (t.received[i].session == a && t.received[i].due.due) {
+      result.third = t.received[i];
+      found        = true;
+    }
+  if (!found) t.env.fail(where + ": the model saw no third duplicate ACK");
+  for (const EngineSegment& seen : t.segments)
+    if (seen.session == a && seen.cycle >= result.third.cycle && !seen.segment.payload.empty() &&
+        seen.segment.seq == result.third.due.seq) {
+      result.sent    = true;
+      result.frame   = seen;
+      result.latency = seen.cycle - result.third.cycle;
+      break;
+    }
+  if (result.sent) {
+    uint32_t length = uint32_t(result.frame.segment.payload.size());
+    t.env.check(length > 0 && length <= result.third.due.length,
+                tmb_tb::text("%s: retransmission of %u bytes, at most %u allowed", where.c_str(), length,
+                             result.third.due.length));
+  }
+  return result;
 }
 
 // =============================================================================

@@ -3,7 +3,6 @@
 // =============================================================================
 
 #include <algorithm>
-#include <array>
 #include <functional>
 #include <set>
 #include <string>
@@ -134,22 +133,6 @@ void wait_delivered(TcpEnv& t, const std::vector<int>& sessions, const std::stri
       20000, what);
 }
 
-// Pieces above the hole sent in a random order, not yet booked with the
-// peer, so that their duplicate ACKs start no resend
-HoleLayout store_pieces(TcpEnv& t, int s, size_t hole, int count, size_t low, size_t high) {
-  TbEnv&       env  = t.env;
-  PeerSession& peer = t.peer.session(s);
-  HoleLayout   layout;
-  layout.base = peer.snd_nxt;
-  layout.hole = random_bytes(env, hole);
-  for (int i = 0; i < count; i++) layout.pieces.push_back(random_bytes(env, size_t(env.random(low, high))));
-  std::vector<int> order(size_t(count), 0);
-  for (int i = 0; i < count; i++) order[size_t(i)] = i;
-  std::shuffle(order.begin(), order.end(), env.rng());
-  for (int i : order) t.inject(t.peer.frame(s, layout.at(size_t(i)), FLAG_ACK | FLAG_PSH, layout.pieces[size_t(i)]));
-  return layout;
-}
-
 }  // namespace
 
 // =============================================================================
@@ -158,65 +141,12 @@ HoleLayout store_pieces(TcpEnv& t, int s, size_t hole, int count, size_t low, si
 
 namespace {
 
-constexpr int LOST_ORDER_FRAMES = 4;
-
-// Committed order frames of session a, of which the peer loses the first
-// and receives the rest. The peer's own duplicate ACKs stay held in the link
-// for the test to discard.
-PeerSession& lose_first_order(TcpEnv& t, int a, uint8_t first_tag, int urgency, const std::string& where) {
-  t.to_peer.drop_if = [frames = 0](const Bytes&) mutable { return frames++ == 0; };
-  t.hold_link       = true;
-  for (int i = 0; i < LOST_ORDER_FRAMES; i++) t.submit_order(uint8_t(first_tag + i), a, 0, 0, urgency);
-  t.orders->drain(20000);
-  t.env.step(500);
-  PeerSession& pa = t.peer.session(a);
-  t.env.check(pa.out_of_order.size() == LOST_ORDER_FRAMES - 1,
-              text("%s: peer of A holds %zu segments above the loss, expected %d", where.c_str(),
-                   pa.out_of_order.size(), LOST_ORDER_FRAMES - 1));
-  return pa;
-}
-
 // Latest model event of a segment of session s at seq with `length` bytes
 const RxEvent* rx_event(const TcpEnv& t, int s, uint32_t seq, size_t length) {
   const RxEvent* found = nullptr;
   for (const RxEvent& event : t.received)
     if (event.session == s && event.seq == seq && event.length == uint32_t(length)) found = &event;
   return found;
-}
-
-// Third duplicate ACK of session a and the frame that resends its sequence
-// number, copied so that they outlive later traffic
-struct FastRetransmit {
-  RxEvent       third;
-  bool          sent = false;
-  EngineSegment frame;
-  uint64_t      latency = 9999;  // /S/ of the frame after F of the third
-};
-
-FastRetransmit fast_retransmit(TcpEnv& t, int a, const std::string& where) {
-  FastRetransmit result;
-  bool           found = false;
-  for (const RxEvent& event : t.received)
-    if (event.session == a && event.due.due) {
-      result.third = event;
-      found        = true;
-    }
-  if (!found) t.env.fail(where + ": the model saw no third duplicate ACK");
-  for (const EngineSegment& seen : t.segments)
-    if (seen.session == a && seen.cycle >= result.third.cycle && !seen.segment.payload.empty() &&
-        seen.segment.seq == result.third.due.seq) {
-      result.sent    = true;
-      result.frame   = seen;
-      result.latency = seen.cycle - result.third.cycle;
-      break;
-    }
-  if (result.sent) {
-    uint32_t length = uint32_t(result.frame.segment.payload.size());
-    t.env.check(length > 0 && length <= result.third.due.length,
-                text("%s: retransmission of %u bytes, at most %u allowed", where.c_str(), length,
-                     result.third.due.length));
-  }
-  return result;
 }
 
 }  // namespace
@@ -247,7 +177,8 @@ TB_TEST(tcp_fast_retransmit_drain) {
     t.write_template(a, 0, order_template(128, uint8_t(0x61 + n)));
     t.open(a, order_setup(env, a));
     for (int b : fillers) t.open(b, drain_setup(env, b));
-    PeerSession& pa = lose_first_order(t, a, uint8_t(1 + 10 * n), 0, where);
+    uint8_t      tag = uint8_t(1 + 10 * n);
+    PeerSession& pa  = lose_first_order(t, a, tag, 0, where);
 
     // Stored segments of the filler sessions
     std::vector<HoleLayout> layouts;
@@ -338,15 +269,6 @@ constexpr int      C_HOLE_LONGEST  = 20;      // bytes
 
 enum class BehindFill { PURE_ACK, SECOND_DRAIN };
 
-// Sends a PFC frame that sets the quanta of one priority and waits until it
-// has left XGMII RX
-void pause_priority(TcpEnv& t, int priority, uint16_t quanta) {
-  std::array<uint16_t, 8> times{};
-  times[size_t(priority)] = quanta;
-  t.inject(tmb_tb::pfc_frame(mac_bytes(PEER_MAC), uint8_t(1u << priority), times));
-  t.env.wait_until([&] { return t.rx.idle(); }, 1000, "PFC frame on XGMII RX");
-}
-
 // First engine frame of session s from cycle `from` on whose ACK reaches ack
 const EngineSegment* ack_after(const TcpEnv& t, int s, uint64_t from, uint32_t ack) {
   for (const EngineSegment& seen : t.segments)
@@ -405,7 +327,8 @@ void fast_retransmit_behind(TbEnv& env, BehindFill second, const std::string& na
   if (two_drains) t.open(c, setup(drain_setup(env, c), class_b));
   t.run_until_quiet(20000, "opens settled");
   uint64_t     pauses_before = t.stat(TMB_STAT_RX_PAUSE);
-  PeerSession& pa            = lose_first_order(t, a, 1, class_a, name);
+  uint8_t      tag           = 1;
+  PeerSession& pa            = lose_first_order(t, a, tag, class_a, name);
 
   // Stored segments of B and C, hole sizes drawn or fixed by +b_hole and
   // +c_hole. C's hole is kept short, because a longer fill of C lets more of

@@ -3,7 +3,6 @@
 // =============================================================================
 
 #include <algorithm>
-#include <array>
 #include <functional>
 #include <map>
 #include <set>
@@ -71,21 +70,6 @@ class EndWatch {
   std::function<void(const tmb_tb::RxSent&)> chained_;
 };
 
-// Pieces above a hole sent in a random order, not yet booked with the
-// peer, so that their duplicate ACKs start no resend
-HoleLayout hold_above_hole(TcpEnv& t, int s, size_t hole, int count, size_t shortest, size_t longest) {
-  TbEnv&     env = t.env;
-  HoleLayout layout;
-  layout.base = t.peer.session(s).snd_max;
-  layout.hole = random_bytes(env, hole);
-  for (int k = 0; k < count; k++) layout.pieces.push_back(random_bytes(env, size_t(env.random(shortest, longest))));
-  std::vector<size_t> order;
-  for (size_t k = 0; k < layout.pieces.size(); k++) order.push_back(k);
-  std::shuffle(order.begin(), order.end(), env.rng());
-  for (size_t k : order) t.inject(t.peer.frame(s, layout.at(k), FLAG_ACK | FLAG_PSH, layout.pieces[k]));
-  return layout;
-}
-
 }  // namespace
 
 // =============================================================================
@@ -96,26 +80,7 @@ namespace {
 
 constexpr int      POOL_SESSIONS  = 6;
 constexpr int      ASIDE_MOST     = 4;    // segments behind fills in one burst
-constexpr int      PAYLOADS_MOST  = 30;   // of the 32 payload descriptors
-constexpr unsigned WORDS_MOST     = 224;  // of the 256 ingress words
 constexpr int      ORDER_LENGTH   = 64;
-
-// Ingress room of interface section 12.3.3 for a burst with rxp stalled
-// throughout, so that every payload descriptor may still wait at its end
-struct IngressRoom {
-  unsigned offset   = 4;  // payload offset less 2, mod 8
-  int      payloads = 0;
-  unsigned words    = 0;
-  unsigned need(size_t length) const { return unsigned((offset + length + 31) / 32); }
-  bool     fits(size_t length) const {
-    return length == 0 || (payloads < PAYLOADS_MOST && words + need(length) <= WORDS_MOST);
-  }
-  void take(size_t length) {
-    if (length == 0) return;
-    payloads++;
-    words += need(length);
-  }
-};
 
 enum class PassKind { FILL, ASIDE_ACK, ASIDE_DATA, ACK, DUPLICATE_ACK, DATA };
 
@@ -316,7 +281,7 @@ void PassBench::round(int number) {
   for (size_t used = count; used < total; used++) counts[size_t(env.random(0, count - 1))]++;
   std::map<int, HoleLayout> layouts;
   for (size_t f = 0; f < count; f++) {
-    layouts[fillers[f]] = hold_above_hole(t, fillers[f], size_t(env.random(1, 200)), counts[f], 1, 300);
+    layouts[fillers[f]] = store_pieces(t, fillers[f], size_t(env.random(1, 200)), counts[f], 1, 300);
     stored += unsigned(counts[f]);
     holes++;
   }
@@ -535,17 +500,9 @@ namespace {
 constexpr int      AMONG_A          = 1;
 constexpr int      AMONG_B          = 2;
 constexpr int      AMONG_STORED     = 7;
-constexpr int      AMONG_ORDERS     = 4;
 constexpr uint16_t PAUSE_QUANTA     = 0xFFFF;
 constexpr uint64_t ACK_AFTER_RELEASE = 400;
 constexpr int      SWEEP_RUN        = 16;  // consecutive offsets required
-
-void pause_class(TcpEnv& t, int priority, uint16_t quanta) {
-  std::array<uint16_t, 8> times{};
-  times[size_t(priority)] = quanta;
-  t.inject(tmb_tb::pfc_frame(mac_bytes(PEER_MAC), uint8_t(1u << priority), times));
-  t.env.wait_until([&] { return t.rx.idle(); }, 1000, "PFC frame on XGMII RX");
-}
 
 // Placement of A's third duplicate ACK among B's pure ACKs: after `ahead`
 // of the `acks` pure ACKs, with `extra` idle cycles before it
@@ -646,28 +603,17 @@ TB_TEST(tcp_fast_retransmit_among_aside) {
     size_t           received_from = t.received.size();
 
     // A loses its first order frame
-    PeerSession& pa = t.peer.session(a);
-    t.to_peer.drop_if = [frames = 0](const Bytes&) mutable { return frames++ == 0; };
-    t.hold_link       = true;
-    for (int k = 0; k < AMONG_ORDERS; k++) {
-      while (t.orders->by_tag(tag) != nullptr || tag == 0) tag++;
-      t.submit_order(tag++, a, 0, 0, class_a);
-    }
-    t.orders->drain(20000);
-    env.step(500);
-    env.check(pa.out_of_order.size() == AMONG_ORDERS - 1,
-              text("%s: peer of A holds %zu segments above the loss, expected %d", where.c_str(),
-                   pa.out_of_order.size(), AMONG_ORDERS - 1));
+    PeerSession& pa = lose_first_order(t, a, tag, class_a, where);
 
     // B's stored segments, then priority b paused
-    HoleLayout layout = hold_above_hole(t, b, hole, AMONG_STORED, 1, 60);
+    HoleLayout layout = store_pieces(t, b, hole, AMONG_STORED, 1, 60);
     stored += AMONG_STORED;
     env.step(1500);
     env.check(t.model.session(b).held.size() == size_t(AMONG_STORED),
               text("%s: the model holds %zu stored segments of B, %d sent", where.c_str(),
                    t.model.session(b).held.size(), AMONG_STORED));
     t.to_engine.clear();
-    pause_class(t, class_b, PAUSE_QUANTA);
+    pause_priority(t, class_b, PAUSE_QUANTA);
     env.step(16);
     uint64_t quiet_from = env.cycle();
 
@@ -703,37 +649,20 @@ TB_TEST(tcp_fast_retransmit_among_aside) {
     result.d_third = third_end.d;
     for (uint64_t id : b_acks)
       if (watch.ends[id].seen && watch.ends[id].F < third_end.F) result.before++;
-    const RxEvent* due = nullptr;
+    FastRetransmit retx       = fast_retransmit(t, a, where, received_from);
     const RxEvent* fill_event = nullptr;
-    for (size_t i = received_from; i < t.received.size(); i++) {
-      const RxEvent& event = t.received[i];
-      if (event.session == a && event.due.due) due = &event;
-      if (event.session == b && event.cycle == fill_end.F) fill_event = &event;
-    }
-    if (!due || due->cycle != third_end.F) env.fail(where + ": the model did not take the third as a third duplicate ACK");
+    for (size_t i = received_from; i < t.received.size(); i++)
+      if (t.received[i].session == b && t.received[i].cycle == fill_end.F) fill_event = &t.received[i];
+    if (retx.third.cycle != third_end.F) env.fail(where + ": the model did not take the third as a third duplicate ACK");
     if (!fill_event || fill_event->rule != AckRule::NOW || fill_event->rcv_nxt != layout.end())
       env.error(where + ": the model did not take B's fill as connecting its stored segments");
-    env.check(!due->tx_busy, where + ": XGMII TX inside a frame at the third duplicate ACK");
-    RetransmitDue want = due->due;
-
-    const EngineSegment* resent = nullptr;
-    for (const EngineSegment& seen : t.segments)
-      if (seen.session == a && seen.cycle >= third_end.F && !seen.segment.payload.empty() && seen.segment.seq == want.seq) {
-        resent = &seen;
-        break;
-      }
-    if (resent) {
-      result.sent    = true;
-      result.latency = resent->cycle - third_end.F;
-      uint32_t length = uint32_t(resent->segment.payload.size());
-      env.check(length > 0 && length <= want.length,
-                text("%s: retransmission of %u bytes, at most %u allowed", where.c_str(), length, want.length));
-    } else {
-      env.error(where + text(": no fast retransmission of 0x%08x within 400 cycles", want.seq));
-    }
+    env.check(!retx.third.tx_busy, where + ": XGMII TX inside a frame at the third duplicate ACK");
+    result.sent = retx.sent;
+    if (retx.sent) result.latency = retx.latency;
+    else env.error(where + text(": no fast retransmission of 0x%08x within 400 cycles", retx.third.due.seq));
 
     // XGMII TX carries nothing else in the measurement
-    uint64_t until = resent ? resent->cycle : third_end.F + FAST_RETRANSMIT_LIMIT;
+    uint64_t until = retx.sent ? retx.frame.cycle : third_end.F + FAST_RETRANSMIT_LIMIT;
     for (const auto& frame : tx_frames)
       if (frame.second >= quiet_from && frame.first < until)
         env.error(where + text(": frame on XGMII TX from /S/ %llu to %llu, inside the measurement from %llu",
@@ -747,7 +676,7 @@ TB_TEST(tcp_fast_retransmit_among_aside) {
     results.push_back(result);
 
     // Release, then A's recovery and B's ACK
-    pause_class(t, class_b, 0);
+    pause_priority(t, class_b, 0);
     uint64_t release = env.cycle();
     for (const EngineSegment& seen : t.segments)
       if (seen.session == b && seen.cycle >= quiet_from && seen.cycle < release)

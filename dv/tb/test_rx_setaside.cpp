@@ -18,30 +18,9 @@ namespace tmb_tcp_tb {
 
 namespace {
 
-constexpr int      LINE_GAP       = 12;   // lanes from /T/ to /S/
-constexpr int      REORDER_SLOTS  = 8;
-constexpr uint64_t PEER_RESEND    = 4000000;
-
-// Ingress room of interface section 12.3.3, kept below both drop limits
-// with rxp stalled for a whole burst
-constexpr int      PAYLOAD_BUDGET = 30;   // of 32 descriptors waiting
-constexpr unsigned WORD_BUDGET    = 224;  // of 256 words
-constexpr size_t   PAYLOAD_P      = 52;   // untagged, no TCP options
-
-unsigned ingress_words(size_t length) { return unsigned((PAYLOAD_P % 8 + length + 31) / 32); }
-
-struct IngressBudget {
-  int      payloads = 0;
-  unsigned words    = 0;
-  bool fits(size_t length) const {
-    return length == 0 || (payloads < PAYLOAD_BUDGET && words + ingress_words(length) <= WORD_BUDGET);
-  }
-  void take(size_t length) {
-    if (length == 0) return;
-    payloads++;
-    words += ingress_words(length);
-  }
-};
+constexpr int      LINE_GAP      = 12;  // lanes from /T/ to /S/
+constexpr int      REORDER_SLOTS = 8;
+constexpr uint64_t PEER_RESEND   = 4000000;
 
 tmb_tb::RxOptions packed() {
   tmb_tb::RxOptions options;
@@ -57,7 +36,7 @@ SessionSetup quiet_setup(TbEnv& env, int s) {
 }
 
 // Largest payload that still fits the burst's ingress room, 0 for none
-size_t fit_length(const IngressBudget& budget, size_t wanted) {
+size_t fit_length(const IngressRoom& budget, size_t wanted) {
   while (wanted > 0 && !budget.fits(wanted)) wanted = wanted > 32 ? wanted - 32 : wanted - 1;
   return wanted;
 }
@@ -235,21 +214,6 @@ void check_statistics(TcpEnv& t, const std::vector<uint64_t>& before, RxTally& t
 // Stored segments and their fills
 // =============================================================================
 
-// Pieces above the hole in a random order, not yet booked with the peer,
-// so that their duplicate ACKs start no resend
-HoleLayout store_pieces(TcpEnv& t, int s, size_t hole, int count, size_t low, size_t high) {
-  TbEnv&     env = t.env;
-  HoleLayout layout;
-  layout.base = t.peer.session(s).snd_max;
-  layout.hole = random_bytes(env, hole);
-  for (int i = 0; i < count; i++) layout.pieces.push_back(random_bytes(env, size_t(env.random(low, high))));
-  std::vector<size_t> order;
-  for (size_t i = 0; i < size_t(count); i++) order.push_back(i);
-  std::shuffle(order.begin(), order.end(), env.rng());
-  for (size_t i : order) t.inject(t.peer.frame(s, layout.at(i), FLAG_ACK | FLAG_PSH, layout.pieces[i]));
-  return layout;
-}
-
 // Books bytes with the peer at its snd_max and returns their first sequence
 // number
 uint32_t book(TcpEnv& t, int s, const Bytes& data) {
@@ -387,7 +351,7 @@ TB_TEST(rx_setaside_payload) {
                    t.model.session(b).held.size(), count));
 
     // B's fill and its own data after the final R
-    IngressBudget budget;
+    IngressRoom budget;
     budget.take(layout.hole.size());
     uint32_t           base = book(t, b, layout.stream());
     std::vector<Bytes> own;
@@ -519,7 +483,7 @@ FillRound plan_fills(TcpEnv& t, std::vector<int> fillers, const std::vector<int>
   // Fills and further segments, booked with the peer
   std::shuffle(fillers.begin(), fillers.end(), env.rng());
   round.fillers = fillers;
-  IngressBudget        budget;
+  IngressRoom          budget;
   std::map<int, Bytes> fill_frame, further_frame;
   for (int s : fillers) {
     HoleLayout& layout = round.layouts[s];
@@ -857,7 +821,7 @@ TB_TEST(rx_setaside_random) {
   while (frames < target) {
     std::string                      where = text("batch %u", batches);
     size_t                           size  = size_t(env.random(30, 70));
-    IngressBudget                    budget;
+    IngressRoom                      budget;
     std::map<int, std::vector<MixItem>> lists;
     std::map<int, uint32_t>          base, next;
     for (int s : all) base[s] = next[s] = t.peer.session(s).snd_max;
