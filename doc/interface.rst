@@ -3991,13 +3991,14 @@ session's event has been transferred, and ready descriptors are taken
 again oldest first. A descriptor on ``rxd`` is taken ahead of them, so a
 segment of one session does not wait for the set-aside descriptors of
 another, as long as no ready descriptor gets more than seven descriptors
-ahead of it. For this the header stage counts, for each ready descriptor,
-the set-aside descriptors older than it when it became ready, the
-descriptors taken from ``rxd`` since then and the stops described below.
-It keeps the largest count reached since the last cycle in which no
-set-aside descriptor was ready, so a descriptor taken again does not lower
-it. While that count is 7, and in every cycle in which ``rxd`` gives no
-descriptor, a ready descriptor is taken instead. The
+ahead of it. For this the header stage keeps one count, which is 0 while
+no set-aside descriptor is ready. When a descriptor becomes ready, the count
+is raised to at least the number of set-aside descriptors older than it,
+and each descriptor taken from ``rxd`` and each stop described below adds
+one. Taking a descriptor again does not lower it, so no ready descriptor
+has more descriptors ahead of it than the count. While the count is 7, and
+in every cycle in which ``rxd`` gives no descriptor, a ready descriptor is
+taken instead. The
 first can be taken in the cycle of its session's transfer when the header
 stage holds no descriptor, no event waits to leave it and no descriptor is
 taken from ``rxd`` in that cycle.
