@@ -242,16 +242,13 @@ module tb_tcp_rx;
   localparam int INT_MAX = 32'h7FFF_FFFF;
 
   // One set-aside descriptor, from the cycle after its H1 (shown) up to its
-  // removal five cycles after the take that is committed (gone). ahead is
-  // the older entries when it became ready plus the rxd takes and stops
-  // since then.
+  // removal five cycles after the take that is committed (gone).
   typedef struct {
     int index;
     int session;
     int shown;
     int gone;
     bit ready;
-    int ahead;
     bit flying;
     int flown;
   } aside_t;
@@ -677,12 +674,13 @@ module tb_tcp_rx;
   endfunction
 
   // Set-aside descriptors and the header stage in one cycle, after the
-  // transfers of the cycle. A descriptor on rxd goes ahead of the ready
-  // set-aside descriptors while the largest count of descriptors ahead of
-  // one of them is below 7. A ready one is taken again, oldest first, in a
-  // cycle in which the stage is free and rxd gives none. The count keeps
-  // the largest value reached since the last cycle with no ready entry, so
-  // a take again or a removal does not lower it. In H1 to H3 the entry is
+  // transfers of the cycle. The stage keeps one count, 0 while no entry is
+  // ready. An entry that becomes ready raises it to at least the entries
+  // older than it, and every rxd take and stop while one is ready adds one,
+  // so neither a take again nor a removal lowers it. A descriptor on rxd
+  // goes ahead of the ready entries while the count is below 7. A ready one
+  // is taken again, oldest first, in a cycle in which the stage is free and
+  // rxd gives none. In H1 to H3 the entry is
   // stopped by a valid rxd descriptor of another session while the count
   // is below 6 and fewer than eight are set aside, and it is committed in
   // H3 and removed five cycles after its take. The count of rxd_aside and
@@ -690,7 +688,6 @@ module tb_tcp_rx;
   function automatic void note_retake(bit rxd_take);
     int older = 0;
     int pick = -1;
-    int largest = 0;
     bit any_ready = 0;
     bit stop = 0;
     bit free = header_free(tick);
@@ -704,15 +701,13 @@ module tb_tcp_rx;
       bit ready;
       if (!aside_shown(i)) continue;
       ready = aside_free(aside_q[i].index, aside_q[i].session);
-      if (ready && !aside_q[i].ready) aside_q[i].ahead = older;
+      if (ready && !aside_q[i].ready && older > ahead_count) ahead_count = older;
       aside_q[i].ready = ready;
       if (ready) any_ready = 1;
-      if (ready && aside_q[i].ahead > largest) largest = aside_q[i].ahead;
       if (ready && pick < 0 && !aside_q[i].flying && aside_q[i].gone == INT_MAX) pick = i;
       older++;
     end
     if (!any_ready) ahead_count = 0;
-    else if (largest > ahead_count) ahead_count = largest;
     aside_count = older;
     if (int'(rxd_aside) != aside_count) begin
       fail($sformatf("rxd_aside: %0d, expected %0d", rxd_aside, aside_count));
@@ -766,10 +761,8 @@ module tb_tcp_rx;
       end
     end
 
-    // rxd takes and stops count for every ready entry
-    if (rxd_take || stop) begin
-      foreach (aside_q[i]) if (aside_shown(i) && aside_q[i].ready) aside_q[i].ahead++;
-    end
+    // rxd takes and stops
+    if (any_ready && (rxd_take || stop)) ahead_count++;
   endfunction
 
   // Mark the oldest untaken expected event of session s as taken
@@ -785,7 +778,7 @@ module tb_tcp_rx;
         hold_header(exp_q[s][k].index, s, behind, exp_q[s][k].connects);
         if (behind) begin
           aside_q.push_back('{index: exp_q[s][k].index, session: s, shown: tick + 2, gone: INT_MAX,
-                              ready: 0, ahead: 0, flying: 0, flown: 0});
+                              ready: 0, flying: 0, flown: 0});
         end
         found = 1;
       end else if (exp_q[s][k].connects || exp_q[s][k].aside) begin
@@ -2584,9 +2577,9 @@ module tb_tcp_rx;
   // As in behind_two, but only three C descriptors are on rxd from A's
   // transfer, so D is taken again with a count of 3 in the first cycle that
   // rxd gives none. E is ready with D older than it and at most one C taken
-  // since. More C descriptors reach rxd in D's H4, after D is committed.
-  // Once D is removed the count stays at 3 until E's own count passes it,
-  // so C goes ahead until seven are ahead of E, 6 - early of them.
+  // since, which leaves the count at 3. More C descriptors reach rxd in D's
+  // H4, after D is committed. Neither the take again nor the removal of D
+  // lowers the count, so 4 of C go ahead before it reaches 7.
   task automatic behind_kept();
     int          a = 44;
     int          b = 45;
@@ -2602,6 +2595,7 @@ module tb_tcp_rx;
     int          early = 0;
     int          late = 0;
     int          last_late = -1;
+    int          count_d;
     int          waiting[$];
     logic [31:0] base_a;
     string       phase = "behind kept";
@@ -2663,8 +2657,10 @@ module tb_tcp_rx;
       fail($sformatf("%s: C after D taken in T + %0d, expected T + 6", phase,
                      take_at[waiting[3]] - take_a));
     end
-    if (late != 6 - early) begin
-      fail($sformatf("%s: %0d of C between D and E, expected %0d", phase, late, 6 - early));
+    count_d = ((3 - early > 1) ? 3 - early : 1) + early;
+    if (late != AHEAD_LIMIT - count_d) begin
+      fail($sformatf("%s: %0d of C between D and E, expected %0d", phase, late,
+                     AHEAD_LIMIT - count_d));
     end
     if (last_late >= 0 && take_b != last_late + 6) begin
       fail($sformatf("%s: E taken again %0d cycles after the last C, expected 6", phase,
