@@ -105,7 +105,7 @@ in the last column.
 | Fast retransmit after the third duplicate ACK, receive path without stored segments | at most 32 cycles | 31 cycles for a full-size segment, 30 for a 512-byte range, also behind a full-size segment with `rxp` stalled | `make test` (tcp_fast_retransmit_full, tcp_fast_retransmit, tcp_fast_retransmit_loaded) |
 | Fast retransmit behind a segment that fills another session's hole of seven stored segments | at most 32 cycles | 30 cycles on seeds 1 to 3 (the cases that miss are in `doc/known_issues.rst`) | `make test` (tcp_fast_retransmit_rx_load) |
 | Fast retransmit behind another session's fill of seven stored segments and a later segment of that session, or a second session's fill, with their class paused | at most 32 cycles | 30 cycles on seeds 1 to 3 in both cases, also at 8 sessions in the first | `make test` (tcp_fast_retransmit_behind_drain_ack, tcp_fast_retransmit_behind_two_drains) |
-| Fast retransmit behind another session's fill of seven stored segments and two or three of its pure ACKs set aside behind it, gaps of 12 or 5 lanes, with its class paused | at most 32 cycles | 30 to 32 cycles on seeds 1 to 3 of each of the four cases, also at 8 sessions with two ACKs and 12-lane gaps | `make test` (tcp_fast_retransmit_behind_aside_acks, its `_packed`, `three_` and `three_..._packed` variants) |
+| Fast retransmit behind another session's fill of seven stored segments and two or three of its pure ACKs set aside behind it, gaps of 12 or 5 lanes, with its class paused | at most 32 cycles | 30 to 32 cycles on seeds 1 to 3 of each of the four cases, also at 8 sessions with two ACKs and 12-lane gaps | `make test` (tcp_fast_retransmit_behind_aside_acks, tcp_fast_retransmit_behind_aside_acks_packed, tcp_fast_retransmit_behind_three_aside_acks, tcp_fast_retransmit_behind_three_aside_acks_packed) |
 | Fast retransmit with the third duplicate ACK swept over 34 offsets around the transfer of such a removal | at most 32 cycles | 30 to 32 cycles on seeds 1 to 3 (32 where the ACK meets the set-aside pure ACKs being taken again) | `make test` (tcp_fast_retransmit_among_aside) |
 | Fast retransmit behind fills of other sessions that connect 1, 2, 4 or 8 stored segments | at most 32 cycles | 34, 37, 30 and 30 cycles, missed behind the immediate ACK of a fill with one or two stored segments (`doc/known_issues.rst`) | `make test` (tcp_fast_retransmit_drain, a known failure) |
 | Receive of 64-byte segments over 64 sessions | 37.2 Mpps, 200,000 frames, no drop | 37.20 Mpps, no drop, over 200,000 frames (and over the 20,000 frames of `make test`) | `make perf`, `make test` (rx_rate_64b) |
