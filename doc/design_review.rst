@@ -1229,3 +1229,169 @@ of the specification. Nothing was simulated in the review.
      - Low
      - Corrected in the plan. Both are below the 64 ordinals.
      - None needed
+
+11 Review of the take order of the tmb_tcp_rx header stage
+==========================================================
+
+The header stage of tmb_tcp_rx now takes a descriptor on ``rxd`` ahead of
+the ready set-aside descriptors until one of them would have more than seven
+descriptors ahead of it, and a set-aside descriptor taken again is stopped in
+its first three cycles by a descriptor of another session (interface sections
+12.5.3 and 12.6). A reviewer who had not seen the RTL read interface sections
+12.3.3 and 12.4 to 12.7 and section 10 of this review, and worked cases
+through them with the stage timing of the specification (take in T, H1 to H4
+in T + 1 to T + 4, event register in T + 5, next take in T + 6, 2 cycles for
+a descriptor set aside and at most 4 for a stop). The cases were also run in
+a cycle model of the header stage written from sections 12.5.3 and 12.6
+alone, not from the RTL, with the shortest delays that the text allows and
+frames at least 9 cycles apart, and random loads of that model were searched
+for the latest segment and compared with the rule of section 12.6. Nothing
+was simulated against the RTL. Cycles in the table count from the F of the
+segment named, with d = 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - RT-1
+     - Segment A1 of session A connects seven stored segments, A2 (F - 9)
+       connects one more and A3 (F) is a pure ACK, and frames of other
+       sessions S1 to S10 follow from F + 11, 9 or 10 cycles apart. A2 and
+       A3 are set aside behind A1's removal, whose event leaves in F + 21.
+       A2 is taken again in F + 21, F + 30 and F + 40 and stopped each time,
+       and goes on in F + 50 when A3's count reaches 7. A3 then waits for
+       A2's removal (event in F + 59), is passed by S5, is stopped three
+       times and writes its own bytes in F + 101 + d, against F + 36 + d
+       before this change. The argument of section 12.6 takes as worst case
+       a removal started by the first descriptor after C and does not count
+       the descriptors that pass q(j) when q(j) is itself set aside, nor its
+       removal as a second run. Counted with that section's costs (the first
+       removal transferred by C + 47, six descriptors of 8 cycles and a stop
+       ahead of q(j), a removal of 9 cycles, then the C + 111 path of j) the
+       write comes at about F + 186 + d, not F + 121 + d, and the other three
+       totals move by the same amount. The searched loads reached F + 103 + d
+       for the write and for the final R, so no load was found that breaks a
+       total, but the totals are no longer derived.
+     - Medium
+     - Open, needs an RTL or document change. Either section 12.6 counts the
+       chain and gives later totals, or the count is changed so that the
+       descriptors that pass an older set-aside descriptor of j's session
+       count against j too.
+     - Not tested (the totals are not measured)
+   * - RT-2
+     - Segment A0 of session A connects eight stored segments (F_A), and A1
+       to A3 (F_A + 9, 18 and 27) are set aside during its removal, which
+       ends in F_A + 42. Frames S1 to S3 of other sessions (F_A + 36, 45 and
+       54) pass A2 and stop it twice, so A3's count reaches 7 when S3 is
+       taken in F_A + 67. The third duplicate ACK of session B (F_A + 63)
+       reaches ``rxd`` in F_A + 75, while A2, taken again in F_A + 73, is in
+       H2 and cannot be stopped, and A3 is then taken at the count of 7. The
+       ACK is taken in F_A + 85 and writes in F_B + 25 + d, 10 cycles late,
+       so its fast retransmission takes about 40 cycles instead of the 30 or
+       31 measured without load. At a count of 6 or 7 a descriptor on
+       ``rxd`` waits for the set-aside descriptor in flight, and at 7 for
+       every ready one up to the descriptor that reached it. The searched
+       loads gave at most 10 cycles, and 11 with one-cycle holds of
+       tmb_tcp_state.
+     - Medium
+     - None in this change, because the limit of seven is what bounds the
+       set-aside descriptors. RS-4 is mended for its own case (the ACK now
+       passes the three). The known-issues entry still describes the order
+       before this change and needs rewording.
+     - Not tested
+   * - RT-3
+     - Section 12.5.3 keeps the largest count over the ready descriptors but
+       does not say whether a descriptor in H1 to H3 after a take again is
+       among them. If it is left out, A1, set aside behind a removal that
+       ends in F + 21 with frames of other sessions every 9 cycles, is taken
+       at a count of 7 in F + 55 and stopped in F + 57, because the other
+       ready descriptors count 0. It is then taken and stopped in every gap
+       and is not written while the load lasts, and its session's later
+       segments wait with it. With the descriptor in flight counted, A1
+       writes in F + 58 + d.
+     - Medium
+     - Document change, and the RTL must be checked: a descriptor taken
+       again keeps its count while in H1 to H3, so a take at 6 or 7 is never
+       stopped. An assertion that no stop is made while the count of the
+       descriptor in flight is 6 or more would check it.
+     - Not tested
+   * - RT-4
+     - Seven descriptors are set aside (D1, whose removal has ended, and A1
+       to A6, whose removal runs), A7 is in H1, and E1 of session E, checked
+       while seven were set aside and the queue was empty, waits on ``rxd``.
+       Then eight are set aside and ``rxd_ready`` is low. If "``rxd`` gives
+       no descriptor" means that ``rxd_valid`` is low, D1 is not taken again
+       and nothing is taken until A's removal ends. If it means no transfer,
+       D1 is taken again and stopped by E1, which cannot be taken, six times
+       before it goes on, where section 12.6 counts one stop. Where the stop
+       takes E1 anyway as stated ("taken in the next cycle"), an E1 of
+       session A would be a ninth set-aside descriptor.
+     - Medium
+     - Document change, and the RTL must be checked: while eight are set
+       aside a ready descriptor is taken again as if ``rxd`` gave none, and
+       no stop is made.
+     - Not tested (tb_tcp_rx can drive this case at ``rxd``)
+   * - RT-5
+     - The term Z_jk + 8 of E_j counts every later segment checked before
+       E_j - 4, including segments of j's own session set aside behind it
+       and segments taken before j was ready, each at least 8 cycles after
+       X_q(j) + 12. In the load of RT-1 the rule gives A3 F + 231 + d
+       (design F + 101 + d), and through the terms E_i + 7 and P_(j-1) + 7 it
+       gives S1 F + 227 + d and S10 still F + 202 + d, although they pass A3
+       and write in F + 15 + d to F + 19 + d. Each bound is above the totals,
+       so rx_effect_load cannot tell the new take order from the old one or
+       see the passes that mend RS-4. No load was found in which the rule is
+       below the design.
+     - Medium
+     - Open, document change. Limit Z_jk to the segments that can be taken
+       after j is ready (at most seven, with the count), or add the cap
+       X_q(j) + 64 that the count gives, and then apply RT-6.
+     - Not tested
+   * - RT-6
+     - A segment k counts in E_j only when F_k + 11 + d_k < E_j - 4, but a
+       descriptor that reaches ``rxd`` in the three cycles after j's take
+       stops it. With j taken again in t = E_j - 4 and k on ``rxd`` in t + 2
+       at a count below 6, k is taken in t + 3 and writes in t + 7, and j is
+       taken again in t + 9 at the earliest and writes in E_j + 9. The rule
+       stays above the design only because of the overcount of RT-5.
+     - Low
+     - Document change with RT-5. The condition becomes F_k + 11 + d_k < E_j.
+     - None needed until RT-5 is changed
+   * - RT-7
+     - The stop and the count depend on the cycle a descriptor is on ``rxd``
+       and on the descriptors taken from it, which a top-level verifier
+       cannot see. Sections 12.4.1 and 12.6 give the check in C = F + 10 + d
+       but say only through the first table of 12.6 that a descriptor is on
+       ``rxd`` from C + 1 when the queue is empty. It is also not stated that
+       the count starts afresh when a descriptor's session is bound again by
+       an older descriptor of its session, on which RT-1 depends.
+     - Low
+     - Document change: state both.
+     - None needed
+   * - RT-8
+     - The tmb_tcp_rx microarchitecture section 2.3 still says that
+       ``rxd_ready`` is low while the ready flag is high, that a re-issue
+       goes ahead of ``rxd`` and that a taken entry leaves the buffer in the
+       next cycle. It does not describe the count or the stop.
+     - Low
+     - Document change in that section.
+     - None needed
+
+The following were checked and found to hold. The events of one session stay
+in descriptor order and ingress frees stay in ordinal order with passes and
+stops, because a stopped descriptor keeps its place and its ordinal, a
+descriptor of its session taken from ``rxd`` is set aside behind it, and a
+descriptor of the same session never stops it. Every set-aside descriptor is
+taken within a bounded time when RT-3 is read as above, since each ready
+period has at most seven descriptors or stops ahead of it and a descriptor
+has at most eight ready periods, one more for each older descriptor of its
+session that connects stored segments. A descriptor waiting on ``rxd`` meets
+at most one stop, apart from RT-4, and every set-aside descriptor taken ahead
+of it was among those counted at its check. The lines of section 12.6 define
+nothing in terms of itself except least fixed points, which are finite
+because frames are at least 9 cycles apart while each term adds at most 8.
