@@ -1265,7 +1265,7 @@ segment named, with d = 1.
        A3 are set aside behind A1's removal, whose event leaves in F + 21.
        A2 is taken again in F + 21, F + 30 and F + 40 and stopped each time,
        and goes on in F + 50 when A3's count reaches 7. A3 then waits for
-       A2's removal (event in F + 59), is passed by S5, is stopped three
+       A2's removal (event in F + 59), is passed by S4 and S5, is stopped three
        times and writes its own bytes in F + 101 + d, against F + 36 + d
        before this change. The argument of section 12.6 takes as worst case
        a removal started by the first descriptor after C and does not count
