@@ -4154,7 +4154,7 @@ it in every case. The lines below define them in the order of j.
    E_j  = max(E'_j, E_h + 7 for every h < j that can be set aside
                     and has L_h < E_j,
               Z_jk + 8 for every k > j with
-                    F_k + 11 + d_k <= E_j - 4)      when j can be set aside
+                    F_k + 11 + d_k < E_j)           when j can be set aside
    G_j  = max(E_j + 1, M_j + 1)                    when c_j > 0, j can't be set aside
    G_j  = max(E_j + 1, M_j + 1) + W_j              when c_j > 0, j can be set aside
    D_j  = G_j + 4 c_j,  X_j = D_j + 4              when c_j > 0
@@ -4176,7 +4176,9 @@ ahead of it (Z_jk + 8). Z_jk bounds the write of a later segment k that is
 still in the header stage at the transfer or is taken from ``rxd`` ahead of
 j, counting 8 cycles for each descriptor before it and one cycle for a
 stop. The rule counts every later segment that reaches ``rxd`` before j is
-taken, also one taken before the transfer. A set-aside descriptor that is taken
+written, because one that reaches it in the three cycles after a take of j
+stops that take, and also every one taken before the transfer. A
+descriptor is on ``rxd`` from C + 1 when the queue is empty. A set-aside descriptor that is taken
 again before a descriptor reaches ``rxd`` holds the header stage until it
 is stopped or done (the terms E_i + 7 of P"_j). L_i is the earliest write
 of a set-aside descriptor's own bytes, and P"_j, Z_jk and E_j are the

@@ -206,14 +206,14 @@ void RxLoadRule::settle(size_t j, const std::map<int, size_t>& last, uint64_t re
     uint64_t judged      = std::max(bound.P, values[SAME_SESSION]);
 
     // Z_jk in the order of k, for the later segments with
-    // F_k + 11 + d_k <= E_j - 4 at the value reached. Each Z_jk reads
+    // F_k + 11 + d_k < E_j at the value reached. Each Z_jk reads
     // Z_j(k-1), so every one up to the last counted must be final.
     std::vector<uint64_t> ahead;
     bool                  unused    = false;
     auto                  rxd_ahead = [&](uint64_t value) {
       uint64_t term = 0;
-      for (size_t k = j + 1; k < segments_.size() && segments_[k].F + 15 <= value; k++) {
-        if (segments_[k].own() > value) continue;
+      for (size_t k = j + 1; k < segments_.size() && segments_[k].F + 12 <= value; k++) {
+        if (segments_[k].F + 12 + uint64_t(segments_[k].d) > value) continue;
         while (ahead.size() < k - j) {
           const RxLoadBound& later = segments_[j + 1 + ahead.size()];
           uint64_t           floor = std::max(later.F + 16 + uint64_t(later.d), owner.X + 12);
@@ -231,8 +231,8 @@ void RxLoadRule::settle(size_t j, const std::map<int, size_t>& last, uint64_t re
     values[RXD_AHEAD] = rxd_ahead(bound.E);
 
     // A segment not yet added ends after known_, so it can't count once
-    // E_j is at most known_ + 15
-    fixed = fixed && known_ + 15 >= bound.E;
+    // E_j is at most known_ + 12
+    fixed = fixed && known_ + 12 >= bound.E;
   }
   flags.e = fixed;
 
