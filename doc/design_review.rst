@@ -1195,10 +1195,11 @@ of the specification. Nothing was simulated in the review.
        leaves, and waits for the three, which are taken first because they
        are older (about 45 cycles to B's fast retransmission).
      - Medium
-     - None. Taking ``rxd`` ahead of older set-aside descriptors would let
-       their bounds grow with the load behind them. Listed in the known
-       issues.
-     - Not tested
+     - Mended by the take order of section 11: a descriptor on ``rxd`` goes
+       ahead of ready set-aside descriptors up to a count of seven and stops
+       one taken again in its first three cycles.
+     - tcp_fast_retransmit_behind_aside_acks and its three variants,
+       tcp_fast_retransmit_among_aside
    * - RS-5
      - A set-aside descriptor with payload is discarded after a CLOSE. If its
        ordinal never completed, no later free would leave.
@@ -1278,10 +1279,8 @@ segment named, with d = 1.
        for the write and for the final R, so no load was found that breaks a
        total, but the totals are no longer derived.
      - Medium
-     - Open, needs an RTL or document change. Either section 12.6 counts the
-       chain and gives later totals, or the count is changed so that the
-       descriptors that pass an older set-aside descriptor of j's session
-       count against j too.
+     - Open. Neither change was made, and the totals of section 12.6 stand
+       as stated but no longer derived. Listed in the known issues.
      - Not tested (the totals are not measured)
    * - RT-2
      - Segment A0 of session A connects eight stored segments (F_A), and A1
@@ -1299,10 +1298,9 @@ segment named, with d = 1.
        loads gave at most 10 cycles, and 11 with one-cycle holds of
        tmb_tcp_state.
      - Medium
-     - None in this change, because the limit of seven is what bounds the
-       set-aside descriptors. RS-4 is mended for its own case (the ACK now
-       passes the three). The known-issues entry still describes the order
-       before this change and needs rewording.
+     - None, because the limit of seven is what bounds the set-aside
+       descriptors. RS-4 is mended for its own case. The known-issues entry
+       states what a duplicate ACK can still wait for.
      - Not tested
    * - RT-3
      - Section 12.5.3 keeps the largest count over the ready descriptors but
@@ -1315,10 +1313,12 @@ segment named, with d = 1.
        segments wait with it. With the descriptor in flight counted, A1
        writes in F + 58 + d.
      - Medium
-     - Document change, and the RTL must be checked: a descriptor taken
-       again keeps its count while in H1 to H3, so a take at 6 or 7 is never
-       stopped. An assertion that no stop is made while the count of the
-       descriptor in flight is 6 or more would check it.
+     - Section 12.5.3 now keeps one count that a take again does not lower,
+       and a descriptor taken again stays among the set-aside descriptors
+       until its removal, so it counts while in H1 to H3, and each stop adds
+       one. The RTL keeps the entry in the buffer while it is in flight and
+       stops only below a count of 6 (assertion a_ahead_limit bounds the
+       count).
      - Not tested
    * - RT-4
      - Seven descriptors are set aside (D1, whose removal has ended, and A1
@@ -1332,9 +1332,10 @@ segment named, with d = 1.
        takes E1 anyway as stated ("taken in the next cycle"), an E1 of
        session A would be a ninth set-aside descriptor.
      - Medium
-     - Document change, and the RTL must be checked: while eight are set
-       aside a ready descriptor is taken again as if ``rxd`` gave none, and
-       no stop is made.
+     - Section 12.5.3 now says that no stop is made while eight are set
+       aside. The RTL holds ``rxd_ready`` low then and takes a ready
+       descriptor again, and tb_tcp_rx checks that case (behind full
+       first).
      - Not tested (tb_tcp_rx can drive this case at ``rxd``)
    * - RT-5
      - The term Z_jk + 8 of E_j counts every later segment checked before
@@ -1348,9 +1349,9 @@ segment named, with d = 1.
        see the passes that mend RS-4. No load was found in which the rule is
        below the design.
      - Medium
-     - Open, document change. Limit Z_jk to the segments that can be taken
-       after j is ready (at most seven, with the count), or add the cap
-       X_q(j) + 64 that the count gives, and then apply RT-6.
+     - Open. Listed in the known issues with the looseness of the rule.
+       rx_effect_load_drains gained a burst in which a set-aside segment is
+       last, so that X_q(j) + 4 still sets bounds.
      - Not tested
    * - RT-6
      - A segment k counts in E_j only when F_k + 11 + d_k < E_j - 4, but a
@@ -1360,8 +1361,9 @@ segment named, with d = 1.
        taken again in t + 9 at the earliest and writes in E_j + 9. The rule
        stays above the design only because of the overcount of RT-5.
      - Low
-     - Document change with RT-5. The condition becomes F_k + 11 + d_k < E_j.
-     - None needed until RT-5 is changed
+     - Section 12.6 now has F_k + 11 + d_k < E_j, and the test model
+       follows it.
+     - rx_effect_load, rx_effect_load_drains
    * - RT-7
      - The stop and the count depend on the cycle a descriptor is on ``rxd``
        and on the descriptors taken from it, which a top-level verifier
@@ -1371,7 +1373,9 @@ segment named, with d = 1.
        the count starts afresh when a descriptor's session is bound again by
        an older descriptor of its session, on which RT-1 depends.
      - Low
-     - Document change: state both.
+     - Section 12.6 now states that a descriptor is on ``rxd`` from C + 1
+       when the queue is empty. The count is stated as one value that falls
+       to 0 only when no set-aside descriptor is ready.
      - None needed
    * - RT-8
      - The tmb_tcp_rx microarchitecture section 2.3 still says that
@@ -1379,7 +1383,7 @@ segment named, with d = 1.
        goes ahead of ``rxd`` and that a taken entry leaves the buffer in the
        next cycle. It does not describe the count or the stop.
      - Low
-     - Document change in that section.
+     - That section was rewritten.
      - None needed
 
 The following were checked and found to hold. The events of one session stay

@@ -84,10 +84,17 @@ weakness of the design is listed below, with its reason or effect.
    * - Missed target
      - ``make pnr`` not passed on the current RTL by six units and the
        top-level glue
-     - tmb_tag, tmb_tx_sched and tmb_mac pass at full size on 7ec5430,
-       tmb_host at 8 sessions on 7ec5430 and tmb_tcp_rx at 8 sessions on
-       b3a47ea, each its current RTL (that of tmb_tcp_rx differs from the
-       current only in formatting) (``doc/timing.rst`` section 7.5).
+     - tmb_tag, tmb_tx_sched and tmb_mac pass at full size on 7ec5430 and
+       tmb_host at 8 sessions on 7ec5430, each its current RTL
+       (``doc/timing.rst`` section 7.5). tmb_tcp_rx at 8 sessions on
+       6a330cf, its current RTL, routes every net with no DRC, antenna,
+       slew, capacitance or fanout violation and meets setup (+195.5 ps at
+       WC, +579.3 ps at BC) and hold at WC (+32.9 ps), but fails hold at BC
+       by 5.9 ps (TNS -108.0 ps) with 96 hold buffers. This is the first
+       layout of that RTL. An earlier run on 8060c58 was stopped in detailed
+       routing when the RTL changed, and no second run or hold ECO was made.
+       Its previous layout, on b3a47ea before the take order of interface
+       section 12.5.3 changed, passed.
        tmb_timer (f8d085d, its current RTL) meets setup and hold with no DRC
        violation, but its antenna, slew and capacitance reports were not
        read. tmb_rx_parse at 8 sessions (40da236, before its descriptor
@@ -225,9 +232,14 @@ weakness of the design is listed below, with its reason or effect.
        The worst case is a segment set aside behind its session's removal
        and then behind up to seven descriptors (older set-aside descriptors,
        descriptors from ``rxd`` and stops), whose own removal waits for
-       removals of later segments. The count that lets descriptors on
-       ``rxd`` pass set-aside ones keeps this number at seven, so the totals
-       were carried over unchanged, and were not derived again in full. Two attempts at a joint count of
+       removals of later segments. Since descriptors on ``rxd`` pass
+       set-aside ones, the totals are no longer derived: a segment set aside
+       behind a removal started by an older set-aside descriptor of its
+       session waits for the descriptors that pass that one too (review
+       RT-1), and counted with the section's costs that chain reaches about
+       F + 186 + d for the own write. Random searches of a cycle model of
+       the header stage written from the interface (not of the RTL) reached
+       F + 103 + d, inside every total, and no test measures the totals. Two attempts at a joint count of
        slots, locks and arrival spacing did not bring the last three under
        the old figures, and searches of a cycle model of the header stage
        (not of the RTL) reached F + 45 to F + 54 + d. Not measured.

@@ -354,8 +354,8 @@ a pass of ``make pnr`` on the current RTL.
    * - tmb_tcp_rx
      - f8d085d
      - f8d085d
-     - b3a47ea (8 sessions)
-     - Yes
+     - 6a330cf (8 sessions), fails hold at BC
+     - No
    * - tmb_host
      - f8d085d
      - f8d085d
@@ -882,13 +882,13 @@ setup and hold at both corners.
      - 40da236
    * - tmb_tcp_rx
      - 8
-     - 211,135
-     - 71,034
+     - 203,634
+     - 67,927
      - 0
      - 0
-     - +269.1 / +648.2
-     - +3.0 / +3.1
-     - b3a47ea
+     - +195.5 / +579.3
+     - +32.9 / -5.9
+     - 6a330cf
    * - tmb_host
      - 8
      - 176,946
@@ -969,16 +969,21 @@ iteration and 1,311 after its second, and ended with none. The layout fails
 ``make pnr`` by 2.5 ps of hold at BC (TNS -5.2 ps). Of its 1,574 port bits,
 701 have no timed path.
 
-tmb_tcp_rx with its set-aside buffer and removal queue has 71,496 cells
-after synthesis at 8 sessions (43,766 on c1daf97 with the drain sequencer
-alone, 54,548 at full size on f8d085d), because its reorder buffer does not
-depend on the session count. It was laid out on b3a47ea with three cores
-beside the CI run and the long soak. Its RTL differs from the current RTL
-only in formatting (line breaks and alignment, d16c6e4). Detailed routing
-left 13,536 violations after its first iteration, 1,853 after its second
-and none after its eighth, and its peak of 12.2 GB was in detailed
-routing. On c1daf97, before the set-aside buffer, its layout met setup by
-+318.4 ps and hold by +6.0 ps with 161 hold buffers.
+tmb_tcp_rx at 8 sessions was laid out on 6a330cf, whose header stage lets
+descriptors on ``rxd`` pass ready set-aside descriptors and stops a
+set-aside descriptor taken again (interface section 12.5.3), with seven
+cores and no other run beside it. It has 203,634 cells and 67,927 nets,
+every net routed, no DRC, antenna, slew, capacitance or fanout violation,
+setup slack of +195.5 ps at WC and +579.3 ps at BC and hold slack of
++32.9 ps at WC, but -5.9 ps at BC (TNS -108.0 ps), with 96 hold buffers, so
+it fails ``make pnr``. The run took 46 min of step time, and its peak of
+12.6 GB was in detailed routing. An earlier run on 8060c58 was stopped in
+detailed routing when the stop rule changed, and no hold ECO or second run
+was made. On b3a47ea, before the take order changed, with 71,496 cells
+after synthesis, the layout met setup by +269.1 / +648.2 ps and hold by
++3.0 / +3.1 ps with 36 hold buffers. On c1daf97, before the set-aside
+buffer, it met setup by +318.4 ps and hold by +6.0 ps with 161 hold
+buffers.
 
 tmb_host at 8 sessions (57,725 cells after synthesis) was laid out on
 7ec5430 with two cores beside three other layouts, and its run was held for

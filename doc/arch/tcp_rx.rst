@@ -80,8 +80,9 @@ is set aside in H1 takes two cycles.
 A descriptor is taken from ``rxd`` or from the set-aside buffer (a
 re-issue), never from both in one cycle. ``rxd_ready`` is formed from flops
 only. It is high when the run flop is set, no descriptor is in the stages,
-the event register is empty, the set-aside buffer has a free entry and the
-registered ready flag of the buffer is low (section 2.3). A descriptor is
+the event register is empty, the set-aside buffer has a free entry and
+either the registered ready flag of the buffer is low or the count of
+section 2.3 is below 7. A descriptor is
 therefore taken in the cycle after the previous segment event leaves or
 moves on, never in the same cycle, which keeps ``rxd_valid`` and
 ``seg_ready`` away from the output. The run flop is reset low and set on the
@@ -205,15 +206,30 @@ the buffer. A second test leaves the held event's session out and finds the
 entries that will be ready once the held event has left. The ready flag is
 registered from the first test, and in a cycle in which the held event is
 transferred from the second, so it is high from the cycle after the
-transfer. While the flag is high, ``rxd_ready`` is low, and a re-issue
-takes place when the stages and the event register are empty and an entry
-is still ready. In the cycle of the transfer itself a re-issue of an entry
-of the second test takes place when the stages and the event register are
-empty and no descriptor is taken from ``rxd``, because ``rxd_ready`` can't
-see the transfer. The re-issued descriptor then writes its own bytes four
-cycles after the transfer. The buffer removes a taken entry in the next
-cycle, so the take, which can follow ``seg_ready``, reaches only two of its
-flops. While all eight entries are used, ``rxd_ready`` is low. The number of set-aside descriptors leaves on
+transfer. The buffer also gives the highest ready entry of each test, which
+is the number of entries older than it.
+
+A descriptor on ``rxd`` goes ahead of the ready entries while a 4-bit count
+(``ahead_q``) is below 7. The count is 0 while the ready flag is low. Each
+cycle it is raised to at least the highest ready entry, and each take from
+``rxd`` and each stop adds one, so no ready entry has more descriptors
+taken ahead of it than the count. A re-issue takes place when the stages
+and the event register are empty, an entry is ready and no descriptor is
+taken from ``rxd``, either because ``rxd_valid`` is low or because the count
+is 7. In the cycle of the transfer itself a re-issue of an entry of the
+second test takes place under the same conditions, because ``rxd_ready``
+can't see the transfer. The re-issued descriptor then writes its own bytes
+four cycles after the transfer.
+
+A re-issued descriptor is in flight in H1 to H3. It is stopped there when a
+descriptor of another session is valid on ``rxd``, the count is below 6 and
+the buffer is not full. The stages are then empty from the next cycle, in
+which ``rxd_ready`` is high, and the entry keeps its place. The stop reads
+``rxd_valid`` and ``rxd.session`` into the stage flops and the buffer only,
+so no input reaches an output. A re-issue that is not stopped is committed in
+H3, and the buffer removes the entry in the next cycle. The take, which can
+follow ``seg_ready``, reaches only the in-flight flops of the buffer. While
+all eight entries are used, ``rxd_ready`` is low. The number of set-aside descriptors leaves on
 ``rxd_aside`` from a 4-bit counter, and tmb_rx_parse counts it against its
 descriptor queue (tmb_rx_parse microarchitecture section 3.2). Reset clears
 the buffer.

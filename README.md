@@ -140,7 +140,9 @@ made on, the synthesis and placement figures first and then the layout, and
 for that RTL only. The synthesis and placement figures of every unit but
 tmb_timer and tmb_spec_tx are of earlier RTL. On the current
 RTL, tmb_tag, tmb_tx_sched and tmb_mac pass `make pnr` at full size and
-tmb_host and tmb_tcp_rx at 8 sessions. tmb_timer routes at full size with
+tmb_host at 8 sessions. tmb_tcp_rx at 8 sessions routes with no DRC
+violation and meets setup, but fails hold at BC by 5.9 ps (its layout on
+b3a47ea, before the current take order, passed). tmb_timer routes at full size with
 no DRC violation and meets setup and hold, but its antenna, slew and
 capacitance reports were not read, and tmb_rx_parse failed at 8 sessions by
 2.5 ps of hold at BC on the RTL before its descriptor queue counted
@@ -158,7 +160,7 @@ out.
 | tmb_timer | 26,529 / 27,300 | 5,083.2 / 5,194.7 | +98.8 ps | 64 sessions | +78.0 / +520.4 ps | +82.7 / +1.2 ps | f8d085d, layout f8d085d |
 | tmb_ctl_proto | 31,671 / 69,444 | 4,937.3 / 9,123.4 | +157.0 ps | 64 sessions, stopped in detailed routing | | | f8d085d, layout 7ec5430 |
 | tmb_rx_parse | 53,852 / 53,660 | 11,016.7 / 11,017.1 | +320.0 ps | 8 sessions, fails hold at BC | +474.6 / +712.4 ps | +10.3 / -2.5 ps | f8d085d, layout 40da236 |
-| tmb_tcp_rx | 61,030 / 54,548 | 13,252.7 / 12,971.0 | +249.6 ps | 8 sessions | +269.1 / +648.2 ps | +3.0 / +3.1 ps | f8d085d, layout b3a47ea |
+| tmb_tcp_rx | 61,030 / 54,548 | 13,252.7 / 12,971.0 | +249.6 ps | 8 sessions, fails hold at BC | +195.5 / +579.3 ps | +32.9 / -5.9 ps | f8d085d, layout 6a330cf |
 | tmb_host | 123,070 / 55,559 | 18,012.7 / 11,015.8 | +150.5 ps | 8 sessions | +102.6 / +296.8 ps | +17.1 / +1.5 ps | f8d085d, layout 7ec5430 |
 | tmb_retx_buf | 213,688 / 108,148 | 114,591.1 / 102,291.4 | +49.5 ps | 8 sessions, stopped in detailed routing | | | 39738c6, layout 7ec5430 |
 | tmb_spec_tx | 281,670 / 182,477 | 51,016.3 / 40,975.5 | -838.6 ps | not laid out, unit timing fails | | | 7ec5430 |
