@@ -45,6 +45,10 @@ package tmb_pkg;
   };
 
   localparam int SESSIONS = TMB_CFG.sessions;
+  // A per-session table takes the RAM macros of its depth at the full size
+  // in every build, so a reduced build is laid out with the macros of the
+  // full one rather than with its tables in flops
+  localparam int FULL_SESSIONS = 64;
   localparam int SESSION_W = $clog2(SESSIONS);
   localparam int TPL_W = 2;
   localparam int FIELD_W = 3;

@@ -94,8 +94,9 @@ module tmb_sess_ram
     assign hit = BYPASS[r] && wr_valid && (wr_session == rd_session[r]);
 
     tmb_ram_1r1w #(
-        .WIDTH(RAM_W),
-        .DEPTH(ENTRIES)
+        .WIDTH     (RAM_W),
+        .DEPTH     (ENTRIES),
+        .FULL_DEPTH(ENTRIES * FULL_SESSIONS / SESSIONS)
     ) u_ram (
         .clk  (clk),
         .re   (rd_valid[r] && !hit && !sweeping_q),

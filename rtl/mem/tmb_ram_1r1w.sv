@@ -3,9 +3,11 @@
 // =============================================================================
 
 module tmb_ram_1r1w #(
-    parameter  int WIDTH  = 64,
-    parameter  int DEPTH  = 64,
-    localparam int ADDR_W = $clog2(DEPTH)
+    parameter  int WIDTH      = 64,
+    parameter  int DEPTH      = 64,
+    // Depth of the table in the full-size build, which picks the macro
+    parameter  int FULL_DEPTH = DEPTH,
+    localparam int ADDR_W     = $clog2(DEPTH)
 ) (
     input  logic              clk,
     input  logic              re,
@@ -16,11 +18,12 @@ module tmb_ram_1r1w #(
     input  logic [ WIDTH-1:0] wdata
 );
 
-  localparam bit USE_128X64 = (WIDTH % 64 == 0) && (DEPTH % 128 == 0);
-  // A table shallower than one macro but too large for flops (the reduced
-  // build) takes one macro with its upper words unused.
-  localparam bit USE_64X64 = (WIDTH % 64 == 0) &&
-      ((DEPTH == 64) || ((DEPTH < 64) && (WIDTH * DEPTH > 4096)));
+  // A table shallower than one macro takes one macro with its upper words
+  // unused, when it is too large for flops or when its full-size depth takes
+  // a macro (a per-session table of the reduced build)
+  localparam bit USE_128X64 = (WIDTH % 64 == 0) && (FULL_DEPTH % 128 == 0);
+  localparam bit USE_64X64 = (WIDTH % 64 == 0) && !USE_128X64 &&
+      ((FULL_DEPTH == 64) || ((FULL_DEPTH < 64) && (WIDTH * FULL_DEPTH > 4096)));
   localparam int MACRO_DEPTH = USE_128X64 ? 128 : 64;
   localparam int MACRO_AW = $clog2(MACRO_DEPTH);
 
@@ -101,6 +104,9 @@ module tmb_ram_1r1w #(
   initial begin
     if (!USE_128X64 && !USE_64X64 && (WIDTH * DEPTH > 4096)) begin
       $error("tmb_ram_1r1w: %0d x %0d has no macro and is too large for flops", DEPTH, WIDTH);
+    end
+    if (DEPTH > FULL_DEPTH) begin
+      $error("tmb_ram_1r1w: depth %0d above its full-size depth %0d", DEPTH, FULL_DEPTH);
     end
   end
 

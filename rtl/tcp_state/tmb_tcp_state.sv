@@ -322,8 +322,9 @@ module tmb_tcp_state
   end
 
   tmb_ram_1r1w #(
-      .WIDTH(TCB_W),
-      .DEPTH(SESSIONS)
+      .WIDTH     (TCB_W),
+      .DEPTH     (SESSIONS),
+      .FULL_DEPTH(FULL_SESSIONS)
   ) u_tcb (
       .clk  (clk),
       .re   (issue),

@@ -132,8 +132,9 @@ module tmb_timer
 
   for (genvar k = 0; k < KINDS; k++) begin : g_deadline
     tmb_ram_1r1w #(
-        .WIDTH(RAM_W),
-        .DEPTH(SESSION_COUNT)
+        .WIDTH     (RAM_W),
+        .DEPTH     (SESSION_COUNT),
+        .FULL_DEPTH(SESSION_COUNT * FULL_SESSIONS / SESSIONS)
     ) u_deadline (
         .clk  (clk),
         .re   (hand_re && !arm_row[k]),
