@@ -139,7 +139,6 @@ model:
 
 # Flow runs at the reduced size (SESSIONS=8) build in their own folders
 SYN_BUILD := $(abspath $(BUILD))/syn$(if $(SESSIONS),_s$(SESSIONS))
-PNR_BUILD := $(abspath $(BUILD))/pnr$(if $(SESSIONS),_s$(SESSIONS))
 
 # Synthesis and the timing of every unit
 synth:
@@ -149,9 +148,10 @@ synth:
 synth-unit:
 	$(MAKE) -C syn timing BUILD=$(SYN_BUILD) UNIT=$(UNIT) CORES=$(JOBS) SESSIONS=$(SESSIONS)
 
-# Unit layouts, or one with UNIT=tmb_tag
+# Every unit's layout, or one with UNIT=tmb_tag. Each unit is laid out at
+# its size of syn/Makefile (build/pnr/u or build/pnr_s8/u), or at SESSIONS.
 pnr:
-	$(MAKE) -C syn $(if $(UNIT),pnr-unit UNIT=$(UNIT),pnr) BUILD=$(PNR_BUILD) CORES=$(JOBS) \
+	$(MAKE) -C syn $(if $(UNIT),pnr-unit UNIT=$(UNIT),pnr) BUILD=$(abspath $(BUILD)) CORES=$(JOBS) \
 	  SESSIONS=$(SESSIONS)
 
 # =============================================================================

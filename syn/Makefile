@@ -14,7 +14,18 @@ ROOT      := $(abspath $(CURDIR)/..)
 
 UNITS     := tmb_tag tmb_tx_sched tmb_ctl_proto tmb_mac tmb_tcp_rx tmb_host \
              tmb_timer tmb_rx_parse tmb_retx_buf tmb_spec_tx tmb_tcp_state
-PNR_UNITS ?= tmb_tag tmb_tx_sched tmb_mac tmb_timer
+
+# Layout sizes
+# Units of more than 40,000 cells at full size are laid out at the reduced
+# size, the others at full size. SESSIONS on the command line sets one size
+# for every unit.
+PNR_FULL    := tmb_tag tmb_tx_sched tmb_mac tmb_timer
+PNR_REDUCED := tmb_ctl_proto tmb_rx_parse tmb_tcp_rx tmb_host tmb_retx_buf tmb_spec_tx \
+               tmb_tcp_state
+REDUCED     := 8
+pnr_size     = $(if $(SESSIONS),$(SESSIONS),$(if $(filter $(1),$(PNR_REDUCED)),$(REDUCED)))
+PNR_SIZE    := $(call pnr_size,$(UNIT))
+PNR_HOME    := $(BUILD)/pnr$(if $(PNR_SIZE),_s$(PNR_SIZE))/$(UNIT)
 
 FLOW       = TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/config.mk \
              UNIT=$(UNIT) NUM_CORES=$(CORES)
@@ -76,12 +87,13 @@ glue:
 pnr: pnr-units
 
 pnr-unit:
-	$(FLOW) WORK_HOME=$(BUILD)/$(UNIT) finish
-	$(FLOW) WORK_HOME=$(BUILD)/$(UNIT) run RUN_SCRIPT=$(CURDIR)/pnr_timing.tcl \
-	  TIMING_REPORT=$(BUILD)/$(UNIT)/pnr.rpt RUN_LOG_NAME_STEM=pnr_timing
-	$(ROOT)/scripts/pnr_report.py $(BUILD)/$(UNIT)/pnr.rpt $(BUILD)/$(UNIT)/$(REPORTS) \
-	  $(BUILD)/$(UNIT)/$(LOGS)
+	$(FLOW) WORK_HOME=$(PNR_HOME) SESSIONS=$(PNR_SIZE) finish
+	$(FLOW) WORK_HOME=$(PNR_HOME) SESSIONS=$(PNR_SIZE) run RUN_SCRIPT=$(CURDIR)/pnr_timing.tcl \
+	  TIMING_REPORT=$(PNR_HOME)/pnr.rpt RUN_LOG_NAME_STEM=pnr_timing
+	$(ROOT)/scripts/pnr_report.py $(PNR_HOME)/pnr.rpt $(PNR_HOME)/$(REPORTS) $(PNR_HOME)/$(LOGS)
 
+# Every unit is laid out, smallest first, before the result is given
 pnr-units:
-	failed=""; for unit in $(PNR_UNITS); do $(MAKE) pnr-unit UNIT=$$unit || failed="$$failed $$unit"; done; \
+	failed=""; for unit in $(PNR_FULL) $(PNR_REDUCED); do \
+	  $(MAKE) pnr-unit UNIT=$$unit || failed="$$failed $$unit"; done; \
 	  if [ -n "$$failed" ]; then echo "pnr failed:$$failed"; exit 1; fi
