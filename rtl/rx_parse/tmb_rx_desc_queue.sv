@@ -35,6 +35,7 @@ module tmb_rx_desc_queue #(
 
   logic               pop;
   logic               body_empty;
+  logic               body_full;
   logic               to_body;
   logic               take_body;
   T                   body_head;
@@ -50,7 +51,8 @@ module tmb_rx_desc_queue #(
   assign to_body    = push && valid_q && !(pop && body_empty);
   assign body_head  = body_q[rd_ptr_q];
 
-  assign full       = valid_q && (body_count_q == COUNT_W'(unsigned'(BODY)));
+  assign body_full  = (body_count_q == COUNT_W'(unsigned'(BODY)));
+  assign full       = valid_q && body_full;
   assign count      = body_count_q + COUNT_W'(valid_q);
   assign valid      = valid_q;
   assign dout       = head_q;
@@ -68,11 +70,12 @@ module tmb_rx_desc_queue #(
     head_q <= head_d;
   end
 
-  // The pushed word is written at the write pointer in every push, and the
-  // pointer moves only when the word stays in the body
+  // din is written at the write pointer in every cycle the body has room, and
+  // the pointer moves only when a pushed word stays in the body. The enables
+  // are decoded from flops, because push arrives late and the body is wide.
   always_ff @(posedge clk) begin
     for (int i = 0; i < BODY; i++) begin
-      if (push && (wr_ptr_q == PTR_W'(unsigned'(i)))) body_q[i] <= din;
+      if (!body_full && (wr_ptr_q == PTR_W'(unsigned'(i)))) body_q[i] <= din;
     end
   end
 
@@ -97,8 +100,10 @@ module tmb_rx_desc_queue #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // A push into a full queue would need the body slot being read, so it is
+  // refused even with a pop
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> (!full || pop))
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !full)
   else $error("tmb_rx_desc_queue: push while full");
 
   a_count_range :
