@@ -63,6 +63,12 @@ export CTS_ARGS           = -sink_clustering_enable -repair_clock_nets -apply_nd
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL       = $(TMB_ROOT)/syn/cts_repair.tcl
 
+# Hold is repaired to 20 ps of slack after the clock tree and after global
+# routing, because the parasitics that OpenRCX extracts from the routed
+# layout leave a few ps less hold slack at BC than the estimates the repair
+# works with.
+export HOLD_SLACK_MARGIN  = 20
+
 # Pins
 # The small units carry wide inputs (session tables, beats and descriptors),
 # so pins are placed one track apart to fit on the die edge.
