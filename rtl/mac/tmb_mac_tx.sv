@@ -52,53 +52,116 @@ module tmb_mac_tx
   // State
   // ===========================================================================
 
-  tx_state_e              state_q;
-  logic                   lane4_q;
-  logic                   first_q;
-  logic      [      31:0] carry_q;
-  logic      [FLEN_W-1:0] rem_q;
-  logic      [      31:0] crc_q;
-  logic      [      31:0] fcs_q;
-  logic      [       2:0] tail_q;
-  logic                   spec_q;
-  logic      [ CTX_W-1:0] ctx_q;
+  tx_state_e                state_q;
+  logic                     lane4_q;
+  logic                     first_q;
+  logic      [        31:0] carry_q;
+  logic      [  FLEN_W-1:0] rem_q;
+  logic      [        31:0] crc_q;
+  logic      [        31:0] fcs_q;
+  logic      [         2:0] tail_q;
+  logic                     spec_q;
+  logic      [   CTX_W-1:0] ctx_q;
 
-  logic      [ GAP_W-1:0] gap_q;
-  logic                   lane4_ok_q;
-  logic                   lane4_grant_q;
-  logic      [       1:0] dic_q;
-  logic      [       1:0] dic_prev_q;
+  logic      [   GAP_W-1:0] gap_q;
+  logic                     lane4_ok_q;
+  logic                     lane4_grant_q;
+  logic      [         1:0] dic_q;
+  logic      [         1:0] dic_prev_q;
 
   logic      [CONTEXTS-1:0] abort_q;
   logic      [CONTEXTS-1:0] wire_sel_q;
 
-  logic      [      63:0] txd_q;
-  logic      [       7:0] txc_q;
+  logic      [        63:0] txd_q;
+  logic      [        63:0] fcs_txd_q;
+  logic      [         7:0] txc_q;
+  logic                     error_q;
 
   // ===========================================================================
   // Data alignment and CRC
   // ===========================================================================
 
-  logic                   first_half;
-  logic      [      63:0] out_data;
-  logic      [       3:0] data_start;
-  logic      [       3:0] data_avail;
-  logic                   last_data;
-  logic      [       3:0] data_count;
-  logic      [       3:0] end_lane;
-  logic      [      63:0] crc_data;
-  logic      [      31:0] crc_next;
-  logic      [      31:0] fcs_now;
-  logic                   consume;
-  logic                   last_in;
+  // Byte counts of a data cycle, from the frame registers
+  typedef struct packed {
+    logic       last;
+    logic [3:0] count;
+    logic [3:0] end_lane;
+  } cycle_t;
 
-  // A lane-4 frame carries four data bytes in its first data cycle
-  assign first_half = lane4_q && first_q;
-  assign data_start = first_half ? 4'd4 : 4'd0;
-  assign data_avail = first_half ? 4'd4 : 4'd8;
-  assign last_data  = (rem_q <= FLEN_W'(data_avail));
-  assign data_count = last_data ? rem_q[3:0] : data_avail;
-  assign end_lane   = data_start + data_count;
+  // Lane controls of a data cycle. They are registered from the next values
+  // of the frame registers, so the beat and the FCS meet flops only.
+  typedef struct packed {
+    logic [LANES:1]        beat_pos;
+    logic [LANES:1]        carry_pos;
+    logic [LANES-1:0]      data;
+    logic [LANES-1:0][3:0] fcs;
+    logic [LANES-1:0]      term;
+    logic [LANES-1:0]      ctl;
+  } lanes_t;
+
+  // A lane-4 frame carries four data bytes in its first data cycle, and the
+  // four carry bytes lead every later one
+  function automatic cycle_t cycle_of(logic [FLEN_W-1:0] rem, logic lane4, logic first);
+    cycle_t       cycle;
+    logic   [3:0] avail;
+    logic   [3:0] lead;
+    avail          = (lane4 && first) ? 4'd4 : 4'd8;
+    lead           = (lane4 && first) ? 4'd4 : 4'd0;
+    cycle.last     = (rem <= FLEN_W'(avail));
+    cycle.count    = cycle.last ? rem[3:0] : avail;
+    cycle.end_lane = lead + cycle.count;
+    return cycle;
+  endfunction
+
+  // Beat lane l enters the CRC word at position l + 8 - beat_count, and carry
+  // byte c at c + 8 - count. FCS byte k leaves in lane end_lane + k.
+  function automatic lanes_t lanes_of(tx_state_e state, logic [FLEN_W-1:0] rem, logic lane4,
+                                      logic first);
+    lanes_t       lanes;
+    cycle_t       cycle;
+    logic         carry_lead;
+    logic   [3:0] beat_count;
+    lanes      = '0;
+    cycle      = cycle_of(rem, lane4, first);
+    carry_lead = lane4 && !first;
+    beat_count = cycle.count;
+    if (carry_lead) begin
+      beat_count = (cycle.count > 4'd4) ? cycle.count - 4'd4 : 4'd0;
+    end
+
+    if (state == TX_DATA) begin
+      for (int n = 1; n <= LANES; n++) begin
+        lanes.beat_pos[n]  = (beat_count == 4'(unsigned'(n)));
+        lanes.carry_pos[n] = carry_lead && (cycle.count == 4'(unsigned'(n)));
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        lanes.data[lane] = (lane < int'(cycle.end_lane));
+        for (int k = 0; k < 4; k++) begin
+          lanes.fcs[lane][k] = cycle.last && (lane == int'(cycle.end_lane) + k);
+        end
+        lanes.term[lane] = cycle.last && (lane == int'(cycle.end_lane) + 4);
+        lanes.ctl[lane]  = cycle.last && (lane >= int'(cycle.end_lane) + 4);
+      end
+    end
+    return lanes;
+  endfunction
+
+  cycle_t        this_cycle;
+  logic          last_data;
+  logic   [ 3:0] data_count;
+  logic   [ 3:0] end_lane;
+  lanes_t        lanes_q;
+  logic   [63:0] out_data;
+  logic   [63:0] crc_data;
+  logic   [31:0] crc_next;
+  logic   [31:0] fcs_now;
+  logic          consume;
+  logic          last_in;
+
+  assign this_cycle = cycle_of(rem_q, lane4_q, first_q);
+  assign last_data  = this_cycle.last;
+  assign data_count = this_cycle.count;
+  assign end_lane   = this_cycle.end_lane;
 
   always_comb begin
     if (!lane4_q) begin
@@ -110,35 +173,17 @@ module tmb_mac_tx
     end
   end
 
-  // CRC input bytes, already moved to the top of the word by the count. The
-  // selects are decoded from flops, so the beat passes one AND-OR only.
-  logic [LANES-1:0][LANES-1:0] move_sel;
-  logic [     63:0]            move_fixed;
-
-  always_comb begin
-    int chunk;
-    move_sel   = '0;
-    move_fixed = '0;
-    for (int position = 0; position < LANES; position++) begin
-      chunk = position - LANES + int'(data_count);
-      if (chunk >= 0) begin
-        if (first_half || !lane4_q) begin
-          move_sel[position][chunk] = 1'b1;
-        end else if (chunk < 4) begin
-          move_fixed[8*position+:8] = carry_q[8*chunk+:8];
-        end else begin
-          move_sel[position][chunk-4] = 1'b1;
-        end
-      end
-    end
-  end
-
+  // CRC input bytes, moved to the top of the word behind zero bytes
   always_comb begin
     for (int position = 0; position < LANES; position++) begin
-      crc_data[8*position+:8] = move_fixed[8*position+:8];
-      for (int lane = 0; lane < LANES; lane++) begin
+      crc_data[8*position+:8] = '0;
+      for (int lane = 0; lane <= position; lane++) begin
         crc_data[8*position+:8] = crc_data[8*position+:8] |
-            ({8{move_sel[position][lane]}} & tx_beat.data[8*lane+:8]);
+            ({8{lanes_q.beat_pos[lane+LANES-position]}} & tx_beat.data[8*lane+:8]);
+      end
+      for (int chunk = 0; chunk < 4 && chunk <= position; chunk++) begin
+        crc_data[8*position+:8] = crc_data[8*position+:8] |
+            ({8{lanes_q.carry_pos[chunk+LANES-position]}} & carry_q[8*chunk+:8]);
       end
     end
   end
@@ -265,21 +310,23 @@ module tmb_mac_tx
   // Output beat
   // ===========================================================================
 
-  logic      [     63:0]      txd_d;
-  logic      [      7:0]      txc_d;
-  tx_state_e                  state_d;
-  logic      [     63:0]      base_txd;
-  logic      [LANES-1:0]      data_sel;
-  logic      [LANES-1:0][3:0] fcs_sel;
+  logic      [63:0] txd_d;
+  logic      [63:0] fcs_txd_d;
+  logic      [ 7:0] txc_d;
+  tx_state_e        state_d;
+  logic      [63:0] base_txd;
 
-  // Every lane select is decoded from flops. The beat and its FCS, which
-  // arrive late, meet them only in the AND-OR at the end.
+  // The CRC register stops at a kill, so the tail after /E/ takes it as the
+  // complement of the FCS of the bytes already sent
+  logic      [31:0] tail_fcs;
+
+  assign tail_fcs = error_q ? crc_q : fcs_q;
+
+  // Every lane but those of the beat and its FCS
   always_comb begin
     base_txd = {LANES{XGMII_IDLE}};
     txc_d    = '1;
     state_d  = state_q;
-    data_sel = '0;
-    fcs_sel  = '0;
 
     unique case (state_q)
       TX_IDLE: begin
@@ -297,17 +344,12 @@ module tmb_mac_tx
 
       TX_DATA: begin
         for (int lane = 0; lane < LANES; lane++) begin
-          if (lane < int'(end_lane)) begin
-            base_txd[8*lane+:8] = '0;
-            data_sel[lane]      = 1'b1;
-            txc_d[lane]         = 1'b0;
-          end else if (lane < int'(end_lane) + 4) begin
-            base_txd[8*lane+:8]                = '0;
-            fcs_sel[lane][lane-int'(end_lane)] = 1'b1;
-            txc_d[lane]                        = 1'b0;
-          end else if (lane == int'(end_lane) + 4) begin
+          if (lanes_q.term[lane]) begin
             base_txd[8*lane+:8] = XGMII_TERM;
+          end else if (!lanes_q.ctl[lane]) begin
+            base_txd[8*lane+:8] = '0;
           end
+          txc_d[lane] = lanes_q.ctl[lane];
         end
         if (last_data) begin
           if (end_lane == 4'd8) begin
@@ -323,7 +365,7 @@ module tmb_mac_tx
       TX_FCS, TX_TAIL: begin
         for (int lane = 0; lane < LANES; lane++) begin
           if (lane < int'(tail_q)) begin
-            base_txd[8*lane+:8] = fcs_q[8*(lane+4-int'(tail_q))+:8];
+            base_txd[8*lane+:8] = tail_fcs[8*(lane+4-int'(tail_q))+:8];
             txc_d[lane]         = 1'b0;
           end else if (lane == int'(tail_q)) begin
             base_txd[8*lane+:8] = XGMII_TERM;
@@ -335,22 +377,52 @@ module tmb_mac_tx
       default: ;
     endcase
 
-    // Data and FCS lanes, as a balanced AND-OR
-    for (int lane = 0; lane < LANES; lane++) begin
-      txd_d[8*lane+:8] = (base_txd[8*lane+:8] | ({8{data_sel[lane]}} & out_data[8*lane+:8])) |
-                         ((({8{fcs_sel[lane][0]}} & fcs_now[7:0]) |
-                           ({8{fcs_sel[lane][1]}} & fcs_now[15:8])) |
-                          (({8{fcs_sel[lane][2]}} & fcs_now[23:16]) |
-                           ({8{fcs_sel[lane][3]}} & fcs_now[31:24])));
-    end
-
-    // Abort or silence replaces the beat by /E/ and ends the frame next cycle
+    // Abort or silence ends the frame in the next cycle
     if (kill) begin
-      txd_d   = {LANES{XGMII_ERROR}};
-      txc_d   = '1;
       state_d = TX_TAIL;
     end
   end
+
+  // The FCS lanes are registered apart from the others, and the /E/ of an
+  // abort or silence is applied behind the registers. The FCS, which arrives
+  // last, then passes only its own lane select.
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      txd_d[8*lane+:8] = base_txd[8*lane+:8] | ({8{lanes_q.data[lane]}} & out_data[8*lane+:8]);
+      fcs_txd_d[8*lane+:8] = (({8{lanes_q.fcs[lane][0]}} & fcs_now[7:0]) |
+                              ({8{lanes_q.fcs[lane][1]}} & fcs_now[15:8])) |
+                             (({8{lanes_q.fcs[lane][2]}} & fcs_now[23:16]) |
+                              ({8{lanes_q.fcs[lane][3]}} & fcs_now[31:24]));
+    end
+  end
+
+  // Frame registers of the next cycle. The lane controls are zero outside
+  // data cycles, and a data cycle follows only a start or a data cycle that
+  // is neither the last nor killed.
+  logic                lane4_d;
+  logic                first_d;
+  logic   [FLEN_W-1:0] rem_d;
+  logic                lane4_next;
+  logic                first_next;
+  logic   [FLEN_W-1:0] rem_next;
+  lanes_t              lanes_d;
+
+  assign first_next = (state_q == TX_IDLE);
+  assign lane4_next = first_next ? lane4_grant_q : lane4_q;
+  assign rem_next   = first_next ? tx_start.wire_len : rem_q - FLEN_W'(data_count);
+
+  always_comb begin
+    lane4_d = lane4_q;
+    first_d = first_q;
+    rem_d   = rem_q;
+    if ((state_q == TX_IDLE && start) || (state_q == TX_DATA && !kill)) begin
+      lane4_d = lane4_next;
+      first_d = first_next;
+      rem_d   = rem_next;
+    end
+  end
+
+  assign lanes_d = (state_d == TX_DATA) ? lanes_of(TX_DATA, rem_next, lane4_next, first_next) : '0;
 
   // ===========================================================================
   // Frame registers
@@ -358,57 +430,63 @@ module tmb_mac_tx
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q     <= TX_IDLE;
-      txd_q       <= {LANES{XGMII_IDLE}};
-      txc_q       <= '1;
-      lane4_q     <= 1'b0;
-      first_q     <= 1'b0;
-      carry_q     <= '0;
-      rem_q       <= '0;
-      crc_q       <= CRC_INIT;
-      fcs_q       <= '0;
-      tail_q      <= '0;
-      spec_q      <= 1'b0;
-      ctx_q       <= '0;
-      abort_q     <= '0;
-      wire_sel_q  <= '0;
+      state_q    <= TX_IDLE;
+      lanes_q    <= '0;
+      txd_q      <= {LANES{XGMII_IDLE}};
+      fcs_txd_q  <= '0;
+      txc_q      <= '1;
+      error_q    <= 1'b0;
+      lane4_q    <= 1'b0;
+      first_q    <= 1'b0;
+      carry_q    <= '0;
+      rem_q      <= '0;
+      crc_q      <= CRC_INIT;
+      fcs_q      <= '0;
+      tail_q     <= '0;
+      spec_q     <= 1'b0;
+      ctx_q      <= '0;
+      abort_q    <= '0;
+      wire_sel_q <= '0;
     end else begin
-      state_q     <= state_d;
-      txd_q       <= txd_d;
-      txc_q       <= txc_d;
-      abort_q     <= spec_abort.select;
+      state_q <= state_d;
+      lanes_q <= lanes_d;
+      lane4_q <= lane4_d;
+      first_q <= first_d;
+      rem_q <= rem_d;
+      txd_q <= txd_d;
+      fcs_txd_q <= fcs_txd_d;
+      txc_q <= txc_d;
+      error_q <= kill;
+      abort_q <= spec_abort.select;
 
       if (state_q == TX_IDLE && start) begin
-        lane4_q <= lane4_grant_q;
-        first_q <= 1'b1;
-        rem_q   <= tx_start.wire_len;
-        crc_q   <= CRC_INIT;
-        spec_q  <= tx_start.desc.spec;
-        ctx_q   <= tx_start.desc.ctx;
+        crc_q <= CRC_INIT;
+        spec_q <= tx_start.desc.spec;
+        ctx_q <= tx_start.desc.ctx;
         wire_sel_q <= start_sel;
       end
 
       if (state_q == TX_DATA && !kill) begin
-        first_q <= 1'b0;
         carry_q <= tx_beat.data[63:32];
-        rem_q   <= rem_q - FLEN_W'(data_count);
         crc_q   <= crc_next;
         if (last_data) begin
-          fcs_q  <= fcs_now;
           tail_q <= (end_lane == 4'd8) ? 3'd4 : 3'(end_lane - 4'd4);
         end
       end
 
-      // The complement of the FCS of the bytes already sent
+      // Loaded in every last data cycle, and unused after a kill
+      if (state_q == TX_DATA && last_data) begin
+        fcs_q <= fcs_now;
+      end
+
       if (kill) begin
-        fcs_q  <= crc_q;
         tail_q <= 3'd4;
       end
     end
   end
 
-  assign xgmii_txd = txd_q;
-  assign xgmii_txc = txc_q;
+  assign xgmii_txd = error_q ? {LANES{XGMII_ERROR}} : txd_q | fcs_txd_q;
+  assign xgmii_txc = error_q ? '1 : txc_q;
 
   // ===========================================================================
   // Outcome and statistics
@@ -486,6 +564,12 @@ module tmb_mac_tx
   assert property (@(posedge clk) disable iff (!rst_n)
       run_q |-> start_ok == (gap_q <= GAP_W'(unsigned'(1))))
   else $error("tmb_mac_tx: start_ok differs from the gap count");
+
+  a_lanes_decoded :
+  assert property (@(posedge clk) disable iff (!rst_n) lanes_q == lanes_of(
+      state_q, rem_q, lane4_q, first_q
+  ))
+  else $error("tmb_mac_tx: lane controls differ from the frame registers");
 
   a_start_gap :
   assert property (@(posedge clk) disable iff (!rst_n) tx_start_valid |-> gap_q == '0)
