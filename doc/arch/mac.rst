@@ -39,7 +39,9 @@ specification. The sub-modules are listed below.
 2.1 Pipeline
 ------------
 
-tmb_mac_tx has one register stage, the XGMII output register. Its timing
+tmb_mac_tx has one register stage, the XGMII output register. It holds the
+frame lanes, the FCS lanes and an error flag. The pins carry the OR of the two
+lane registers, or /E/ in every lane while the flag is set. Its timing
 relative to the grant cycle S of tmb_tx_sched is shown below for a frame of L
 bytes (after tagging) that starts in lane 0.
 
@@ -72,18 +74,23 @@ The CRC register is updated over the frame bytes of each output cycle, not of
 each input beat, so it always covers exactly the bytes already on the wire.
 The byte count of a cycle comes from a down-counter of remaining bytes loaded
 with ``wire_len``, never from ``keep``. The transmit path moves the n bytes of
-the cycle to the top of a 64-bit word behind 8 - n zero bytes, with one AND-OR
-whose selects are decoded from flops. Leading zero bytes leave a zero register
-at zero, so tmb_crc32_step (with ``PRESHIFT`` set) takes the data term of
+the cycle to the top of a 64-bit word behind 8 - n zero bytes, with one
+AND-OR over the beat lanes and the carry bytes. Leading zero bytes leave a
+zero register at zero, so tmb_crc32_step (with ``PRESHIFT`` set) takes the data term of
 every count from the eight-byte table with one XOR tree, and the count selects
 only among the eight state terms, which are formed from the CRC register
 alone. The tables are computed at elaboration. The FCS is the complement of
 the result. On the last data cycle the FCS bytes follow the last frame byte in
 the same output word, and any FCS bytes that do not fit are held in a register
-for the next cycle. The lane selects of the output word are decoded from
-flops, and the beat and the FCS meet them in a final AND-OR. The path from the
-tmb_tag output register runs through the carry mux, the byte shift, the data
-tree, the FCS AND-OR and the abort mux to the output register.
+for the next cycle. The FCS lanes are loaded into a register of their own, so
+the FCS passes only its four-way lane select.
+
+Every select of the byte move and of the output word is registered. The lane
+controls of a data cycle are decoded in the cycle before from the next values
+of the byte counter and of the lane-4 and first-cycle flags, and are zero
+outside data cycles, so the beat and the FCS meet only flops. The longest path
+of the unit runs from ``tx_beat`` through the byte move, the data tree and the
+FCS lane select into the FCS lane register.
 
 2.3 Gap and start_ok
 --------------------
@@ -132,14 +139,14 @@ rule.
 2.4 Abort, silence and cancellation
 -----------------------------------
 
-``spec_abort`` and ``spec_commit`` enter the last mux in front of the output
-register directly. ``spec_abort`` holds one bit per context and is ANDed with
-a one-hot register of the frame's context, loaded at the start and qualified
-by the data and FCS states, so the select of /E/ comes from registers and the
-port passes one AND-OR. An abort that names the current order frame in a data
-cycle, or in the FCS cycle that holds all four FCS bytes, loads /E/ in every
-lane and a tail cycle that carries the CRC register (the complement of the
-FCS of the bytes sent) and /T/ in lane 4. In the cycle that loads the first
+``spec_abort`` holds one bit per context and is ANDed with a one-hot register
+of the frame's context, loaded at the start and qualified by the data and FCS
+states, so the port passes one AND-OR into the error flag of the output
+register. An abort that names the current order frame in a data cycle, or in
+the FCS cycle that holds all four FCS bytes, sets the flag, which puts /E/ in
+every lane for one cycle. The CRC register is not updated in the cycle of the
+abort, so the tail cycle that follows carries it (the complement of the FCS of
+the bytes sent) and /T/ in lane 4. In the cycle that loads the first
 FCS byte the MAC also tests ``spec_commit[ctx]``. A clear bit is handled as an
 abort and reported as silent. For a lane-0 start that cycle is the decision
 deadline D of the order port. For a lane-4 start it is D+1 when L mod 8 is 4
@@ -268,10 +275,10 @@ below.
 ========
 
 The transmit and receive paths each hold one register stage per step listed
-in sections 2 and 3. The longest paths of the unit, from a Yosys and OpenSTA
-run of the unit alone after ``repair_design`` without placement (ASAP7 slow
-corner, 2,560 ps clock, 50 ps uncertainty, 1,536 ps input and output delay on
-every port), are listed below.
+in sections 2 and 3. The longest paths of the unit, from the unit timing of
+``make synth-unit UNIT=tmb_mac`` (global placement and ``repair_design``,
+placement parasitics, ASAP7 slow corner, 2,560 ps clock, 50 ps uncertainty,
+1,536 ps input and output delay on every port), are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -279,23 +286,34 @@ every port), are listed below.
    * - Path
      - Logic
      - Delay
-   * - ``tx_beat`` to the XGMII output register
-     - Carry mux, CRC XOR trees (seven levels), count mux, FCS lane mux,
-       before the single data tree and the AND-OR lane select (the placed
-       figure after that change is in the timing document)
-     - 762 ps after the input delay
-   * - ``tx_start`` to the XGMII output register
-     - Context compare for cancellation, preamble select
-     - 435 ps after the input delay
-   * - ``spec_abort`` to the XGMII output register
-     - Context compare, /E/ override
-     - 420 ps after the input delay
+   * - ``tx_beat`` to the FCS lane register
+     - Byte move, CRC data tree and state term (seven levels), FCS lane
+       select
+     - 805 ps after the input delay
+   * - ``tx_beat`` to the CRC register
+     - Byte move, CRC data tree and state term, load enable
+     - 718 ps after the input delay
+   * - ``tx_start`` to the byte counter
+     - Cancellation, length select, load enable
+     - 589 ps after the input delay
+   * - ``tx_start`` to the frame lane register
+     - Cancellation, preamble select
+     - 467 ps after the input delay
+   * - ``spec_abort`` to the byte counter
+     - Context AND-OR, load enable
+     - 570 ps after the input delay
+   * - ``spec_abort`` to the error flag
+     - Context AND-OR
+     - 280 ps after the input delay
+   * - Error flag to ``xgmii_txd``
+     - Buffer tree of the flag, /E/ override
+     - 638 ps
    * - Receive CRC register to the delivered beat
      - CRC XOR trees, residue compare, checks
-     - 909 ps
+     - 1,199 ps
    * - ``gap_q`` to ``start_ok``
      - Compare with two, start and abort terms, into the register
-     - Not timed since the register was added
+     - 233 ps
 
 No path runs from an input to an output. ``tx_beat`` comes straight from the
 tmb_tag output register, so in the top level its own delay before the MAC is
@@ -319,8 +337,9 @@ transmitter is idle and for frames of at least 60 bytes, that every order
 frame's ``tx_start`` is answered by exactly one ``spec_done`` before the next
 order frame starts, that tmb_tag delivers
 exactly the beats the byte counter expects with matching ``first``, ``last``,
-``keep``, ``spec`` and ``ctx``, that no unapplied patch reaches the MAC, that
-two outcomes never meet in one cycle, that received starts are seen in only
+``keep``, ``spec`` and ``ctx``, that the registered lane controls equal
+their decode from the frame registers, that no unapplied patch reaches the
+MAC, that two outcomes never meet in one cycle, that received starts are seen in only
 one alignment, that the extra receive beat never collides, that ``keep`` is
 contiguous, that the pause source holds valid and beat 0 until ready and that
 802.3x pauses every priority together. The CRC tables are checked at
