@@ -28,22 +28,34 @@ The make targets are listed below.
      - Synthesis, floorplan, global placement and ``repair_design`` (flow
        step 3_4_place_resized) of one unit, then setup timing at the slow
        corner
-   * - ``make pnr``, ``make pnr UNIT=u``
-     - Stock flow to the final layout of one unit, or of tmb_tag,
-       tmb_tx_sched, tmb_mac and tmb_timer
+   * - ``make pnr``
+     - Stock flow to the final layout of every unit, smallest first, each at
+       its layout size (below). The target fails if any unit fails
+   * - ``make pnr UNIT=u``
+     - The same for one unit
    * - ``make gate``
      - Synthesis of tmb_top at 8 sessions, one top-level test of the C++
        testbench on its netlist in Verilator, and the reset from X in Icarus
 
-``SESSIONS=8`` on the command line of ``make synth``, ``make synth-unit`` or
-``make pnr`` builds at the reduced size. ``syn/config.mk`` then adds
-``-D TMB_SESSIONS=8`` to the flow's ``VERILOG_DEFINES``, so the run uses the
-same configuration and constraint file as the full size, in its own build
-folder (``build/syn_s8``, ``build/pnr_s8``). The per-session tables, the CAM
-and the session bitmaps of the timer wheel follow the define. A RAM whose
-depth follows it and whose reduced contents exceed the 4,096 bits the flow
-accepts in flops takes one macro with its upper words unused
-(``tmb_ram_sp``, ``tmb_ram_1r1w``).
+The design is far past the 40,000 cells that the requirements allow to be
+laid out whole, so ``make pnr`` lays out each unit on its own. The four units
+of fewer than 40,000 cells at full size (tmb_tag, tmb_tx_sched, tmb_mac and
+tmb_timer) are laid out at 64 sessions. The other seven (tmb_ctl_proto,
+tmb_rx_parse, tmb_tcp_rx, tmb_host, tmb_retx_buf, tmb_spec_tx and
+tmb_tcp_state) are laid out at the reduced size of 8 sessions, in
+``build/pnr_s8``. ``syn/Makefile`` lists the two groups.
+
+The reduced size is built from the same configuration and constraint file.
+``syn/config.mk`` adds ``-D TMB_SESSIONS=8`` to the flow's ``VERILOG_DEFINES``,
+and the per-session tables, the CAM and the session bitmaps of the timer
+wheel follow the define. A per-session table keeps the RAM macro of its
+full-size depth (``FULL_DEPTH`` of ``tmb_ram_1r1w``), with its upper words
+unused, so the reduced layouts carry the macros of the full design rather
+than their tables in flops. A RAM of ``tmb_ram_sp`` whose depth follows the
+define and whose reduced contents exceed the 4,096 bits the flow accepts in
+flops takes one macro with its upper words unused. ``SESSIONS=8`` on the command line of ``make
+synth``, ``make synth-unit`` or ``make pnr`` builds every unit at the reduced
+size, in its own build folder (``build/syn_s8``, ``build/pnr_s8``).
 
 Every target ends in a check script that reads the flow's reports. A missing
 report, a missing section or a line it cannot parse fails the target. So does
@@ -231,6 +243,15 @@ rule doubles the spacing of the net from the ``clk`` pin to the first clock
 buffer, and the pins are placed one track apart to fit the wide ports on the
 die edge, so the router cannot leave the pin without a spacing violation
 against the neighbouring pins.
+
+Hold is repaired to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in
+``syn/config.mk``), after the clock tree and again after global routing. The
+repair works on estimated parasitics, and the parasitics that OpenRCX
+extracts from the routed layout take a few ps of hold slack at BC from paths
+that the estimate left just positive. Without the margin, tmb_timer,
+tmb_rx_parse and tmb_tcp_rx failed hold at BC by 2.7, 2.5 and 5.9 ps. The
+margin only makes the repair insert more hold buffers. The checks are not
+changed and still pass at zero.
 
 The same run checks the port delays on the routed database. Each input is
 searched for a setup and a hold path starting at it, and each output for
