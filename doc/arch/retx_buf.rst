@@ -207,9 +207,11 @@ low and is loaded in every cycle with whether the builder will be idle in
 the next one, so it is high exactly while the builder is idle, except in the
 first cycle after reset. No reset reaches the port through logic. The
 request cycle (R0) registers the session and the start, and addresses the
-read ports. The end ``seq + len`` is registered as the sum of the low 12 bits
-and its carry, because the request port leaves too little of the cycle for a
-32-bit add. R1 increments the upper bits of the registered start while the
+read ports. These registers and the early range (section 3.3) load from the
+request port in every idle cycle and hold from the transfer, so
+``req_valid`` enables none of them. The end ``seq + len`` is registered as
+the sum of the low 12 bits and its carry, because the request port leaves
+too little of the cycle for a 32-bit add. R1 increments the upper bits of the registered start while the
 copies are read, and selects them with the carry. In R1 the connection copy of the
 session comes from its read port register and the range is
 clipped to ``[snd_una, snd_max)`` of that cycle. The four serial compares run
@@ -346,12 +348,16 @@ the timestamp option at bytes 54 to 65 with ``hdr_ts_opt``. The IP header
 sum starts from ``IP_FIXED_SUM`` of the same package. Both are wiring and constants only, so
 they add no logic to the header stages.
 
-The beat register holds beat 0 until ``retx_ready``. From then on the next
-beat is formed every cycle from the header bytes of the sampled values and
-from the FIFO window, rotated by a signed window pointer
-``start[4:0] - (H mod 8)``. Three byte counters (header left, payload left,
-frame left) give the header, payload and keep lanes of each beat. When the
-window pointer passes the end of the head word, the head word is popped. The
+Beat 0 carries header bytes only. It is formed apart from the counters and
+is loaded into the beat register in every cycle before the offer, and the
+descriptor register likewise, so the offer decision, which comes late from
+the reader, enables neither register. The beat register then holds beat 0
+until ``retx_ready``. From then on the next beat is formed every cycle from
+the header bytes of the sampled values and from the FIFO window, rotated by
+a signed window pointer ``start[4:0] - (H mod 8)``. Three byte counters
+(header left, payload left, frame left) give the header, payload and keep
+lanes of each beat from beat 1 on. When the window pointer passes the end of
+the head word, the head word is popped, which only a transfer can do. The
 pin is released and ``ST_RETX_FRAMES`` pulses in the cycle after the last
 beat transfers.
 

@@ -78,23 +78,23 @@ module tmb_retx_builder
 
   // Per-frame values sampled when the pin is set
   typedef struct packed {
-    logic [47:0]      peer_mac;
-    logic [31:0]      peer_ip;
-    logic [15:0]      peer_port;
-    tmb_tag_mode_e    tag_mode;
-    logic [11:0]      vid;
-    logic [11:0]      svid;
-    tmb_urgency_t     prio;
-    logic             dscp_en;
-    logic [15:0]      local_port;
-    logic             ts_ok;
-    logic [31:0]      ts_recent;
-    logic [31:0]      ts_offset;
-    logic [31:0]      rcv_nxt;
-    logic [31:0]      ts_now;
-    logic [47:0]      local_mac;
-    logic [31:0]      local_ip;
-    logic [15:0]      window;
+    logic [47:0]   peer_mac;
+    logic [31:0]   peer_ip;
+    logic [15:0]   peer_port;
+    tmb_tag_mode_e tag_mode;
+    logic [11:0]   vid;
+    logic [11:0]   svid;
+    tmb_urgency_t  prio;
+    logic          dscp_en;
+    logic [15:0]   local_port;
+    logic          ts_ok;
+    logic [31:0]   ts_recent;
+    logic [31:0]   ts_offset;
+    logic [31:0]   rcv_nxt;
+    logic [31:0]   ts_now;
+    logic [47:0]   local_mac;
+    logic [31:0]   local_ip;
+    logic [15:0]   window;
   } snap_t;
 
   // Clip tests of a request against one send window. The overlap is
@@ -134,13 +134,16 @@ module tmb_retx_builder
   endfunction
 
   state_e state;
+  logic   idle;
   logic   accept;
   logic   offer_go;
   logic   drop_late;
-  logic   load;
+  logic   advance;
   logic   last_out;
 
+  assign idle     = (state == ST_IDLE);
   assign accept   = req_valid && req_ready;
+  assign advance  = retx_valid && retx_ready && !retx_beat.last;
   assign last_out = retx_valid && retx_ready && retx_beat.last;
 
   // ===========================================================================
@@ -171,8 +174,10 @@ module tmb_retx_builder
   assign rq_seq_next = rq_seq[SEQ_W-1:RING_BITS] + 1'b1;
   assign rq_end      = {rq_end_carry ? rq_seq_next : rq_seq[SEQ_W-1:RING_BITS], rq_end_low};
 
+  // The request registers load in every idle cycle and hold from the
+  // transfer, so req_valid drives no enable of the request's fields.
   always_ff @(posedge clk) begin
-    if (accept) begin
+    if (idle) begin
       rq_session   <= req.session;
       rq_seq       <= req.seq;
       rq_end_low   <= end_low[RING_BITS-1:0];
@@ -339,7 +344,7 @@ module tmb_retx_builder
 
   // Range of the first pass, from the request or from the clip
   always_ff @(posedge clk) begin
-    if (accept) begin
+    if (idle) begin
       range.session    <= req.session;
       range.first_word <= req.seq[RING_BITS-1:OFF_W];
       range.words      <= span_early.words;
@@ -482,9 +487,10 @@ module tmb_retx_builder
     end
   end
 
-  // Descriptor
+  // Descriptor, loaded until the offer so that the late offer_ok enables
+  // no field
   always_ff @(posedge clk) begin
-    if (offer_go) begin
+    if (!retx_valid) begin
       retx_desc          <= '0;
       retx_desc.prio     <= snap.prio;
       retx_desc.dscp_en  <= snap.dscp_en;
@@ -530,7 +536,8 @@ module tmb_retx_builder
   // Beat builder
   // ===========================================================================
 
-  // Counters describe the beat to be built next
+  // Counters describe the beat to be built next, from beat 1 on. Beat 0
+  // holds header bytes only and is formed apart.
   logic [           7:0] beat_index;
   logic [     CNT_W-1:0] hdr_left;
   logic [     CNT_W-1:0] pay_left;
@@ -546,6 +553,7 @@ module tmb_retx_builder
   logic                  need_head;
   logic                  need_next;
   logic                  wrap_word;
+  TXB_T                  beat_zero;
   TXB_T                  beat_next;
 
   always_comb begin
@@ -572,38 +580,50 @@ module tmb_retx_builder
   end
 
   always_comb begin
-    beat_next       = '0;
-    beat_next.first = (beat_index == '0);
-    beat_next.last  = beat_last;
-    beat_next.keep  = lane_keep;
+    beat_zero       = '0;
+    beat_zero.first = 1'b1;
+    beat_zero.keep  = '1;
+    beat_zero.data  = hdr[7:0];
+  end
+
+  always_comb begin
+    beat_next      = '0;
+    beat_next.last = beat_last;
+    beat_next.keep = lane_keep;
     for (int l = 0; l < 8; l++) begin
       beat_next.data[8*l+:8] = lane_hdr[l] ? hdr_beat[8*l+:8] :
                                lane_pay[l] ? pay_beat[8*l+:8] : 8'h00;
     end
   end
 
-  // pop is formed from its own terms and not from load, whose buffer tree
-  // over the beat register would sit between retx_ready and the FIFO count.
-  assign load = offer_go || (retx_valid && retx_ready && !retx_beat.last);
-  assign pop  = (offer_go && wrap_word) || (retx_valid && retx_ready && !retx_beat.last && wrap_word);
+  // Beat 0 is loaded in every cycle before the offer, so offer_ok, which
+  // comes late from the reader, enables no beat bit and no counter. Beat 0
+  // takes no payload, so only a transfer can pop the FIFO. pop is formed
+  // from its own terms and not from advance, whose buffer tree over the
+  // beat register would sit between retx_ready and the FIFO count.
+  assign pop = retx_valid && retx_ready && !retx_beat.last && wrap_word;
 
   always_ff @(posedge clk) begin
     if (state == ST_PREP) begin
-      beat_index <= '0;
-    end else if (load) begin
+      beat_index <= 8'd1;
+    end else if (advance) begin
       beat_index <= beat_index + 1'b1;
     end
-    if (load) retx_beat <= beat_next;
+    if (!retx_valid) begin
+      retx_beat <= beat_zero;
+    end else if (retx_ready && !retx_beat.last) begin
+      retx_beat <= beat_next;
+    end
   end
 
   // The counters start one cycle after PREP, once hlen and clen are loaded
   always_ff @(posedge clk) begin
     if (prep_done) begin
-      hdr_left <= CNT_W'(hlen);
-      pay_left <= CNT_W'(hlen) + CNT_W'(clen);
-      len_left <= CNT_W'(flen);
+      hdr_left <= CNT_W'(hlen) - CNT_W'(8);
+      pay_left <= CNT_W'(hlen) + CNT_W'(clen) - CNT_W'(8);
+      len_left <= CNT_W'(flen) - CNT_W'(8);
       win_ptr  <= PTR_W'(pin.start[OFF_W-1:0]) - PTR_W'(hlen[2:0]);
-    end else if (load) begin
+    end else if (advance) begin
       hdr_left <= hdr_left - CNT_W'(8);
       pay_left <= pay_left - CNT_W'(8);
       len_left <= len_left - CNT_W'(8);
@@ -646,16 +666,16 @@ module tmb_retx_builder
   else $error("tmb_retx_builder: frame offered without a pin");
 
   a_no_underrun_head :
-  assert property (@(posedge clk) disable iff (!rst_n) load && need_head |-> fifo_count != '0)
+  assert property (@(posedge clk) disable iff (!rst_n) advance && need_head |-> fifo_count != '0)
   else $error("tmb_retx_builder: prefetch FIFO underrun");
 
   a_no_underrun_next :
-  assert property (@(posedge clk) disable iff (!rst_n) load && need_next |-> 32'(fifo_count) >= 2)
+  assert property (@(posedge clk) disable iff (!rst_n) advance && need_next |-> 32'(fifo_count) >= 2)
   else $error("tmb_retx_builder: prefetch FIFO underrun on the second word");
 
   a_checksum_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      load && (beat_index == 8'(unsigned'(CSUM_BEAT))) |-> sum_settled)
+      advance && (beat_index == 8'(unsigned'(CSUM_BEAT))) |-> sum_settled)
   else $error("tmb_retx_builder: checksum beat built before the payload sum settled");
 
   a_ready_low_in_reset :
