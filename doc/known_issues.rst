@@ -60,8 +60,8 @@ weakness of the design is listed below, with its reason or effect.
    * - Not measured
      - Unit figures of the earlier macro halo
      - Macros are now placed with a halo of 5 um (``doc/timing.rst`` section
-       7.2). tmb_retx_buf was timed with it on 39738c6 (``make synth-unit
-       UNIT=tmb_retx_buf``, +49.5 ps), tmb_spec_tx was timed with it on
+       7.2). tmb_retx_buf was timed with it on 86c36aa (``make synth-unit
+       UNIT=tmb_retx_buf``, +225.2 ps), tmb_spec_tx was timed with it on
        7ec5430, and tmb_tcp_rx and tmb_host were laid out with it. The unit
        timing of the other units with macros and the layout of tmb_rx_parse
        were run with a halo of 2 um and not run again.
@@ -287,8 +287,9 @@ weakness of the design is listed below, with its reason or effect.
      - Missing M4 to M5 vias along one macro edge of tmb_retx_buf
      - The power grid step reported 218 PDN-0110 warnings ("No via inserted
        between M4 and M5"), all on VDD along the pin edge of one macro
-       (``make synth-unit UNIT=tmb_retx_buf`` on 39738c6). The flow goes on,
-       and the effect on the supply of the cells there was not analysed.
+       (``make synth-unit UNIT=tmb_retx_buf`` on 39738c6 and 86c36aa). The
+       flow goes on, and the effect on the supply of the cells there was not
+       analysed.
    * - Weakness
      - Keepalive probe count saturates at 15
      - The count of unanswered probes is 4 bits, which is also the largest

@@ -362,8 +362,8 @@ a pass of ``make pnr`` on the current RTL.
      - 7ec5430 (8 sessions)
      - Yes
    * - tmb_retx_buf
-     - 39738c6
-     - 39738c6
+     - 86c36aa
+     - 86c36aa
      - Stopped in detailed routing on 7ec5430 (8 sessions)
      - No
    * - tmb_spec_tx
@@ -468,10 +468,10 @@ replies, which is not related to the tables.
    * - tmb_retx_buf
      - 213,688
      - 114,591.1
-     - 108,148
-     - 102,291.4
+     - 108,689
+     - 102,341.4
      - 38
-     - 39738c6
+     - 86c36aa
    * - tmb_spec_tx
      - 281,670
      - 51,016.3
@@ -496,8 +496,8 @@ replies, which is not related to the tables.
    * - Sum
      - 1,129,505
      - 263,302
-     - 704,906
-     - 220,186.8
+     - 705,447
+     - 220,236.8
      - 94
      -
 
@@ -605,14 +605,14 @@ UNIT=u`` at full size. The cell count is the count after ``repair_design``.
      - none
      - a30a5dc
    * - tmb_retx_buf
-     - 161,186
-     - +49.5
+     - 160,801
+     - +225.2
      - 0
-     - +196.0
-     - +49.5
-     - +582.8
+     - +229.2
+     - +225.2
+     - +510.5
      - none
-     - 39738c6
+     - 86c36aa
    * - tmb_spec_tx
      - 206,529
      - -838.6
@@ -627,13 +627,14 @@ Every run wrote its timing model after the summary, 30 seconds to 6
 minutes later in the three largest units. The whole runs of tmb_spec_tx took
 77 to 92 minutes on earlier RTL and 40 minutes on one core on 7ec5430, with a
 peak of 1.8 GB, and those of tmb_tcp_state and tmb_retx_buf 35 to 88
-minutes on a shared build machine. The run of tmb_retx_buf on 39738c6 took
-20 minutes, with a peak of 1.2 GB in the resizer step. Its worst path runs
-from ``req_valid`` through the accept of the builder and its buffer tree
-into the load select of ``range`` (+49.5 ps). Its worst register path runs
-from a word register of the reader (104 loads) through the reader's checks
-and the builder's handshake into the reader's FIFO count (+196.0 ps), and
-its worst output is ``pin`` (+582.8 ps).
+minutes on a shared build machine. The run of tmb_retx_buf on 86c36aa took
+61 minutes there, with a peak of 1.2 GB in the resizer
+step. Its worst path runs from ``rxm_wr`` into the rcv_nxt flops
+(+225.2 ps). Its worst register path runs from the read pointer of the
+prefetch FIFO through the window rotation into the beat register
+(+229.2 ps), the worst path from the reader's second-pass word register
+into the builder ends at ``retx_valid`` (+998.4 ps), and its worst output
+is ``retx_valid`` (+510.5 ps).
 
 Macros are placed with a halo of 5 um each (``MACRO_PLACE_HALO``), so two
 neighbours are about 10 um apart (9.96 um at the least in tmb_retx_buf). The
@@ -713,8 +714,23 @@ adds a cycle to a figure of the README.
        which have the same inputs, so one flop drove 145 record bits
      - -60.8
      - The compares run on the read and on the bypass record alike, and an
-       inverted hit flag picks their results (1962a2e). The unit passes on
-       39738c6 (section 7.2)
+       inverted hit flag picks their results (1962a2e)
+   * - tmb_retx_buf
+     - A word register of the reader's second pass (104 loads) through the
+       reader's checks into the offer of the builder, the load enables of
+       the beat register and the pop, and back into the reader's FIFO count
+       and read pointer in the same cycle (run on f8ad188)
+     - -319.9
+     - The beat register and the descriptor load beat 0 and its fields in
+       every cycle before the offer, the counters start at beat 1, and the
+       pop is formed from the transfer alone, so the offer reaches only the
+       state and ``retx_valid`` (86c36aa)
+   * - tmb_retx_buf
+     - ``req_valid`` through the accept of the builder into the load
+       select of ``range``
+     - -36.3
+     - The request registers and the early range load in every idle cycle
+       (86c36aa). The unit passes on 86c36aa (section 7.2)
    * - tmb_spec_tx
      - Frame lengths and beat positions formed after the start-order pick
      - -1,715.2 (unit)

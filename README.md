@@ -138,7 +138,7 @@ The last column names the commit whose RTL the figures of each unit were
 made on, the synthesis and placement figures first and then the layout, and
 `doc/timing.rst` section 7 gives the commit of every figure. A figure holds
 for that RTL only. The synthesis and placement figures of every unit but
-tmb_timer and tmb_spec_tx are of earlier RTL. On the current
+tmb_timer, tmb_retx_buf and tmb_spec_tx are of earlier RTL. On the current
 RTL, tmb_tag, tmb_tx_sched and tmb_mac pass `make pnr` at full size and
 tmb_host at 8 sessions. tmb_tcp_rx at 8 sessions routes with no DRC
 violation and meets setup, but fails hold at BC by 5.9 ps (its layout on
@@ -162,10 +162,10 @@ out.
 | tmb_rx_parse | 53,852 / 53,660 | 11,016.7 / 11,017.1 | +320.0 ps | 8 sessions, fails hold at BC | +474.6 / +712.4 ps | +10.3 / -2.5 ps | f8d085d, layout 40da236 |
 | tmb_tcp_rx | 61,030 / 54,548 | 13,252.7 / 12,971.0 | +249.6 ps | 8 sessions, fails hold at BC | +195.5 / +579.3 ps | +32.9 / -5.9 ps | f8d085d, layout 6a330cf |
 | tmb_host | 123,070 / 55,559 | 18,012.7 / 11,015.8 | +150.5 ps | 8 sessions | +102.6 / +296.8 ps | +17.1 / +1.5 ps | f8d085d, layout 7ec5430 |
-| tmb_retx_buf | 213,688 / 108,148 | 114,591.1 / 102,291.4 | +49.5 ps | 8 sessions, stopped in detailed routing | | | 39738c6, layout 7ec5430 |
+| tmb_retx_buf | 213,688 / 108,689 | 114,591.1 / 102,341.4 | +225.2 ps | 8 sessions, stopped in detailed routing | | | 86c36aa, layout 7ec5430 |
 | tmb_spec_tx | 281,670 / 182,477 | 51,016.3 / 40,975.5 | -838.6 ps | not laid out, unit timing fails | | | 7ec5430 |
 | tmb_tcp_state | 318,846 / 134,908 | 42,702.7 / 24,933.1 | +93.2 ps | 8 sessions, ended twice in detailed routing for lack of memory | | | a30a5dc, layout 7ec5430 |
-| Sum with the top-level glue | 1,129,505 / 704,906 | 263,302 / 220,186.8 | -999.8 ps between units | | | | glue f685416 |
+| Sum with the top-level glue | 1,129,505 / 705,447 | 263,302 / 220,236.8 | -999.8 ps between units | | | | glue f685416 |
 
 tmb_ctl_proto grew after 85236bc with the IP options of its echo replies.
 The paths between units are timed with the timing model of every unit
