@@ -157,8 +157,12 @@ the unit runs.
 Each unit is taken through synthesis, floorplan, global placement and the
 resizer's ``repair_design``, so that high-fanout nets are buffered before
 slack is read. The run leaves out the setup repair of the floorplan stage and
-uses placement that is neither timing- nor routability-driven, to save run
-time. Slack is read with placement parasitics and an ideal clock, at the slow
+routability-driven placement, to save run time. Global placement is
+timing-driven, as in the layout. Placement that ignores timing spread the
+high-fanout selects of tmb_tcp_rx over the die, so that repair_design put
+chains of up to 20 buffers on them, and the worst slack of the unit moved
+between -206.1 ps and -1,162.2 ps with small changes of its netlist. On the
+RTL that read -1,162.2 ps, timing-driven placement gives +263.7 ps. Slack is read with placement parasitics and an ideal clock, at the slow
 corner, and split into four path classes by where the path starts and ends
 (register or port). ``syn/unit_timing.tcl`` writes the summary and
 ``scripts/timing_report.py`` checks it. The summary is written before the

@@ -36,7 +36,10 @@ LOGS       = logs/asap7/$(UNIT)/base
 # Unit timing runs skip two steps that only cost run time. Setup repair at the
 # floorplan stage works on a netlist whose high-fanout nets are unbuffered,
 # and routability-driven placement does not change the timing estimate.
-TIMING_VARS = REMOVE_ABC_BUFFERS=1 GPL_ROUTABILITY_DRIVEN=0 GPL_TIMING_DRIVEN=0
+# Placement stays timing-driven, as in the layout, because without it the
+# high-fanout selects of a unit are spread over the die and their buffer
+# chains decide the slack.
+TIMING_VARS = REMOVE_ABC_BUFFERS=1 GPL_ROUTABILITY_DRIVEN=0
 
 .PHONY: synth synth-top timing timing-units glue pnr pnr-unit pnr-units
 

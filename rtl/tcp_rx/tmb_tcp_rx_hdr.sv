@@ -252,7 +252,8 @@ module tmb_tcp_rx_hdr
       d1_q     <= take_desc;
       s1_q     <= take_desc.session;
       ord1_q   <= issue_desc ? ord_q : aside_ord;
-      state1_q <= sess_state[take_desc.session];
+      // Both reads ahead of the late select
+      state1_q <= issue_desc ? sess_state[rxd.session] : sess_state[aside_desc.session];
     end
   end
 
@@ -338,8 +339,10 @@ module tmb_tcp_rx_hdr
   logic           [    SEQ_W-1:0] off2_q;
   logic           [    ORD_W-1:0] ord2_q;
 
+  // The H2 registers also load in a stop, which arrives late from rxd_valid,
+  // because the stop leaves H2 empty
   always_ff @(posedge clk) begin
-    if (h1_go) begin
+    if (stage_q[0] && !aside1) begin
       d2_q        <= d1_q;
       ord2_q      <= ord1_q;
       s2_q        <= s1_q;
