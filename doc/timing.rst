@@ -22,8 +22,10 @@ The make targets are listed below.
    * - Target
      - Run
    * - ``make synth``
-     - Full-size synthesis of tmb_top, ``synth-unit`` for every unit, then
-       the top-level run of section 4
+     - Full-size synthesis of tmb_top, ``synth-unit`` for every unit (as
+       many at once as ``JOBS``, one core each), then the top-level run of
+       section 4, which runs even when a unit fails. The target fails if any
+       unit or the top-level run fails
    * - ``make synth-unit UNIT=u``
      - Synthesis, floorplan, global placement and ``repair_design`` (flow
        step 3_4_place_resized) of one unit, then setup timing at the slow

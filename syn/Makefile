@@ -41,13 +41,17 @@ LOGS       = logs/asap7/$(UNIT)/base
 # chains decide the slack.
 TIMING_VARS = REMOVE_ABC_BUFFERS=1 GPL_ROUTABILITY_DRIVEN=0
 
-.PHONY: synth synth-top timing timing-units glue pnr pnr-unit pnr-units
+.PHONY: synth synth-top timing timing-units $(UNITS:%=timing-%) glue pnr pnr-unit pnr-units
 
 # =============================================================================
 # Full-size synthesis and unit timing
 # =============================================================================
 
-synth: synth-top timing-units glue
+# The paths between units are timed even when a unit fails, and the target
+# fails after both
+synth:
+	$(MAKE) synth-top
+	status=0; $(MAKE) timing-units || status=1; $(MAKE) glue || status=1; exit $$status
 
 synth-top:
 	$(FLOW) UNIT=tmb_top WORK_HOME=$(BUILD)/tmb_top synth
@@ -62,10 +66,17 @@ timing:
 	  RUN_LOG_NAME_STEM=timing
 	$(ROOT)/scripts/timing_report.py $(BUILD)/$(UNIT)/timing.rpt
 
-# Every unit is timed before the result is given
+# Every unit is timed before the result is given, CORES units at once with
+# one core each
 timing-units:
-	failed=""; for unit in $(UNITS); do $(MAKE) timing UNIT=$$unit || failed="$$failed $$unit"; done; \
-	  if [ -n "$$failed" ]; then echo "timing failed:$$failed"; exit 1; fi
+	$(MAKE) -k -j $(CORES) -O $(UNITS:%=timing-%) CORES=1 || { \
+	  echo "timing failed:$$(for unit in $(UNITS); do \
+	    test -e $(BUILD)/$$unit/timing.passed || printf ' %s' $$unit; done)"; exit 1; }
+
+$(UNITS:%=timing-%): timing-%:
+	rm -f $(BUILD)/$*/timing.passed
+	$(MAKE) timing UNIT=$*
+	touch $(BUILD)/$*/timing.passed
 
 # Paths between units: the top with every unit replaced by its timing model.
 # The units are emptied after elaboration (glue_blackbox.tcl), and their
