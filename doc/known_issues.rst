@@ -213,6 +213,17 @@ weakness of the design is listed below, with its reason or effect.
        testbench (tb_tcp_rx), and no top-level test measures a duplicate
        ACK that waits at a count of 6 or 7.
    * - Weakness
+     - Two take orders of tmb_tcp_rx that differ from interface section
+       12.5.3
+     - Found by reading the RTL of the header stage and not checked by a
+       test. A transfer of a held event in the cycle of a stop can raise the
+       count to 7, so the descriptor on ``rxd`` is not taken in the next
+       cycle, as the section states, but after a ready descriptor. In the
+       cycle of a transfer, a descriptor that was ready before it can be
+       taken ahead of older descriptors of the transferred session, so ready
+       descriptors are not always taken oldest first. The order of one
+       session's descriptors is kept in both cases.
+   * - Weakness
      - An acknowledgment that arrives before its commit enters is ignored
      - Interface section 10.4.5 lets a commit wait for the segments of its
        session and earlier commits, up to D + 847 under the load rule of
