@@ -57,9 +57,12 @@ module tmb_tcp_compare
     flags.win_scaled = {16'd0, seg.window} << tcb.snd_wscale;
     flags.wl_upd = seq_lt(tcb.snd_wl1, seg.seq) ||
         ((tcb.snd_wl1 == seg.seq) && seq_le(tcb.snd_wl2, seg.ack));
+    // The duplicate test feeds the fast retransmit, so it compares the
+    // operands for equality rather than waiting for the differences.
     flags.dup = seg.accepted && ack_flag && !seg.flags[TCP_SYN] && !seg.flags[TCP_FIN] &&
-             !seg.flags[TCP_RST] && (seg.payload_len == '0) && (d_una == '0) &&
-             (flags.win_scaled == tcb.snd_wnd) && (flags.flight != '0) && carries_data(mir.state);
+             !seg.flags[TCP_RST] && (seg.payload_len == '0) && (seg.ack == mir.snd_una) &&
+             (flags.win_scaled == tcb.snd_wnd) && (mir.snd_max != mir.snd_una) &&
+             carries_data(mir.state);
     flags.fast = flags.dup && (tcb.dupacks == 2'd2) && !tcb.in_recovery;
     flags.recov_cover = seq_le(tcb.recover, seg.ack);
 

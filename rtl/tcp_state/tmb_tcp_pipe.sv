@@ -56,12 +56,18 @@ module tmb_tcp_pipe
 
   // Fast retransmit leaves from stage A
   assign fast_valid = a_valid && (a_ctx.ev.kind == EV_SEG) && fa.fast;
+  // The flight is compared with the peer MSS and with the frame limit side
+  // by side, so the piece size is not formed ahead of the compare.
   always_comb begin
-    logic [15:0] piece;
-    piece            = retx_piece(a_ctx.mir.peer_mss, a_ctx.mir.ts_ok);
+    logic [PLEN_W-1:0] piece;
+    logic              short;
+    piece = PLEN_W'(retx_piece(a_ctx.mir.peer_mss, a_ctx.mir.ts_ok));
+    short = (fa.flight < 32'(a_ctx.mir.peer_mss)) &&
+        (a_ctx.mir.ts_ok ? (fa.flight < 32'(RETX_PAYLOAD_MAX_TS)) :
+                           (fa.flight < 32'(RETX_PAYLOAD_MAX)));
     fast_req.session = a_ctx.ev.session;
-    fast_req.seq     = a_ctx.mir.snd_una;
-    fast_req.len     = (fa.flight < 32'(piece)) ? PLEN_W'(fa.flight) : PLEN_W'(piece);
+    fast_req.seq = a_ctx.mir.snd_una;
+    fast_req.len = short ? PLEN_W'(fa.flight) : piece;
   end
 
   // The open of a closed session clears the congestion inputs. Its test is
@@ -140,11 +146,11 @@ module tmb_tcp_pipe
     // The open of a closed session starts the congestion state afresh. The
     // SMSS is the peer MSS that this event leaves in the mirror.
     if (b_open_q) begin
-      cc_in.srtt8     = '0;
-      cc_in.rttvar4   = '0;
-      cc_in.cwnd      = '0;
-      cc_in.ssthresh  = SSTHRESH_INIT;
-      cc_in.ca_acked  = '0;
+      cc_in.srtt8 = '0;
+      cc_in.rttvar4 = '0;
+      cc_in.cwnd = '0;
+      cc_in.ssthresh = SSTHRESH_INIT;
+      cc_in.ca_acked = '0;
       cc_in.rtt_valid = 1'b0;
       cc_in.smss      = (glb_cfg.mss < 16'(unsigned'(DEFAULT_MSS))) ? 32'(glb_cfg.mss) :
           32'(unsigned'(DEFAULT_MSS));
@@ -273,9 +279,9 @@ module tmb_tcp_pipe
                   cc_in.op           = CC_FAST;
                   x.tcb.in_recovery  = 1'b1;
                   x.tcb.rto_recovery = 1'b0;
-                  x.tcb.recover     = x.mir.snd_max;
-                  x.tcb.rtt_active  = 1'b0;
-                  act.retx_restart  = 1'b1;
+                  x.tcb.recover      = x.mir.snd_max;
+                  x.tcb.rtt_active   = 1'b0;
+                  act.retx_restart   = 1'b1;
                 end else if (x.tcb.in_recovery) begin
                   cc_in.op = CC_DUP;
                 end

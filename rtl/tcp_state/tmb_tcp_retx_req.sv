@@ -190,10 +190,12 @@ module tmb_tcp_retx_req
   // A piece picked before its session's restart reached the point table
   // read the point from before it, so it is dropped. A fast retransmit ends
   // timeout recovery, so it drops the pieces of its session from stage A on,
-  // ahead of its own restart at write-back.
+  // ahead of its own restart at write-back. In its own cycle no piece loads,
+  // because the fast request goes first or the register is full, and the
+  // clear of its piece bit below overrides the return of the piece. fast_valid
+  // is late, so it stays out of the load.
   assign r1_kill = !r1_head_q && ((restart_q && (restart_session_q == r1_session_q)) ||
                                   (wb_restart && (wb_session == r1_session_q)) ||
-                                  (fast_valid && (fast_req.session == r1_session_q)) ||
                                   (fast_q && (fast_session_q == r1_session_q)));
 
   // Both candidate starts are worked out in parallel and selected by the
@@ -286,14 +288,36 @@ module tmb_tcp_retx_req
     end
   end
 
-  // Range table. The restart of a write-back is the newest value, so it
-  // overrides the point of a request loaded on the same edge.
+  // Range table. The point of a load is written one edge later from a
+  // register, because the load is decided late (the fast request and the
+  // channel ready) and would otherwise drive the enables of the whole table.
+  // A pick in the cycle after the load takes the point from that register. A
+  // restart is the newest value, so it overrides the point of a load on the
+  // same edge, which is then never written, and a delayed point on the next.
+  logic                 point_wr_valid_q;
+  logic [SESSION_W-1:0] point_wr_session_q;
+  logic [    SEQ_W-1:0] point_wr_q;
+  logic                 point_wr_hit;
+
+  assign point_wr_hit = point_wr_valid_q && (point_wr_session_q == retx_pick[SESSION_W-1:0]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      point_wr_valid_q   <= 1'b0;
+      point_wr_session_q <= '0;
+    end else begin
+      point_wr_valid_q   <= r1_load && !(wb_restart && (wb_session == r1_session_q));
+      point_wr_session_q <= r1_session_q;
+    end
+  end
+
   always_ff @(posedge clk) begin
+    point_wr_q <= r1_next;
     if (!r1_valid_q && retx_pick[SESSION_W]) begin
-      r1_point_q <= point_q[retx_pick[SESSION_W-1:0]];
+      r1_point_q <= point_wr_hit ? point_wr_q : point_q[retx_pick[SESSION_W-1:0]];
       r1_end_q   <= range_end_q[retx_pick[SESSION_W-1:0]];
     end
-    if (r1_load) point_q[r1_session_q] <= r1_next;
+    if (point_wr_valid_q) point_q[point_wr_session_q] <= point_wr_q;
     if (wb_restart) point_q[wb_session] <= wb_snd_una;
     if (range_valid_q) range_end_q[range_session_q] <= range_end;
   end

@@ -80,33 +80,34 @@ module tmb_tcp_state
   logic           [ SESSIONS-1:0][31:0] key_peer_ip;
   logic           [ SESSIONS-1:0][15:0] key_peer_port;
   logic           [ SESSIONS-1:0][15:0] key_local_port;
-  tmb_rx_mirror_t [ SESSIONS-1:0] rx_mirror;
-  logic           [ SESSIONS-1:0] busy_q;
-  logic           [ SESSIONS-1:0] fin_sent_q;
-  logic           [ SESSIONS-1:0] close_pending_q;
-  logic           [ SESSIONS-1:0] refresh;
-  logic           [ SESSIONS-1:0] ctrl_pending;
-  logic           [ SESSIONS-1:0] ctrl_held;
-  logic           [ SESSIONS-1:0] retx_busy;
+  tmb_rx_mirror_t [ SESSIONS-1:0]       rx_mirror;
+  logic           [ SESSIONS-1:0]       busy_q;
+  logic           [ SESSIONS-1:0]       fin_sent_q;
+  logic           [ SESSIONS-1:0]       close_pending_q;
+  logic           [ SESSIONS-1:0]       refresh;
+  logic           [ SESSIONS-1:0]       ctrl_pending;
+  logic           [ SESSIONS-1:0]       ctrl_held;
+  logic           [ SESSIONS-1:0]       retx_busy;
 
   // ===========================================================================
   // Session tables
   // ===========================================================================
 
-  logic                           tables_ready;
-  logic                           issue;
-  tmb_tcp_ev_t                    issue_ev;
-  logic           [ SESSIONS-1:0] issue_hot;
-  logic                           issue_ts_en;
-  logic                           issue_ws_en;
-  tmb_mirror_t                    issue_mir;
-  logic           [    SEQ_W-1:0] issue_rcv_nxt;
-  logic                           ctrl_rd_valid;
-  logic           [SESSION_W-1:0] ctrl_rd_session;
-  logic           [ SESSIONS-1:0] ctrl_rd_hot;
-  tmb_sess_cfg_t                  ctrl_cfg;
-  tmb_mirror_t                    ctrl_mir;
-  tmb_rx_mirror_t                 ctrl_rxm;
+  logic                                 tables_ready;
+  logic                                 issue;
+  tmb_tcp_ev_t                          issue_ev;
+  logic           [ SESSIONS-1:0]       issue_hot;
+  logic                                 issue_ts_en;
+  logic                                 issue_ws_en;
+  tmb_mirror_t                          issue_mir;
+  logic           [    SEQ_W-1:0]       issue_rcv_nxt;
+  logic           [ SESSIONS-1:0]       a_hot_q;
+  logic                                 ctrl_rd_valid;
+  logic           [SESSION_W-1:0]       ctrl_rd_session;
+  logic           [ SESSIONS-1:0]       ctrl_rd_hot;
+  tmb_sess_cfg_t                        ctrl_cfg;
+  tmb_mirror_t                          ctrl_mir;
+  tmb_rx_mirror_t                       ctrl_rxm;
 
   tmb_tcp_tables u_tables (
       .clk            (clk),
@@ -125,7 +126,7 @@ module tmb_tcp_state
       .rx_mirror      (rx_mirror),
       .issue_valid    (issue),
       .issue_session  (issue_ev.session),
-      .issue_hot      (issue_hot),
+      .a_hot          (a_hot_q),
       .issue_ts_en    (issue_ts_en),
       .issue_ws_en    (issue_ws_en),
       .issue_mir      (issue_mir),
@@ -190,24 +191,24 @@ module tmb_tcp_state
   );
 
   tmb_tcp_open u_open (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .glb_cfg      (glb_q),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .glb_cfg       (glb_q),
       .sess_state    (sess_state),
       .key_peer_ip   (key_peer_ip),
       .key_peer_port (key_peer_port),
       .key_local_port(key_local_port),
-      .start        (open_start),
-      .start_session(open_start_session),
-      .idle         (open_idle),
-      .sample_req   (sample_req),
-      .sample_grant (sample_grant),
-      .sample       (sample),
-      .usec4        (usec4),
-      .ev_valid     (open_valid),
-      .ev_ready     (open_ready),
-      .ev_session   (open_session),
-      .ev_open      (open_data)
+      .start         (open_start),
+      .start_session (open_start_session),
+      .idle          (open_idle),
+      .sample_req    (sample_req),
+      .sample_grant  (sample_grant),
+      .sample        (sample),
+      .usec4         (usec4),
+      .ev_valid      (open_valid),
+      .ev_ready      (open_ready),
+      .ev_session    (open_session),
+      .ev_open       (open_data)
   );
 
   // ===========================================================================
@@ -292,6 +293,7 @@ module tmb_tcp_state
     if (!rst_n) begin
       a_valid_q         <= 1'b0;
       a_ev_q            <= '0;
+      a_hot_q           <= '0;
       a_ts_q            <= '0;
       a_fin_sent_q      <= 1'b0;
       a_close_pending_q <= 1'b0;
@@ -299,6 +301,7 @@ module tmb_tcp_state
       a_valid_q <= issue;
       if (issue) begin
         a_ev_q            <= issue_ev;
+        a_hot_q           <= issue_hot;
         a_ts_q            <= ts_now;
         a_fin_sent_q      <= fin_sent_q[issue_ev.session];
         a_close_pending_q <= close_pending_q[issue_ev.session];
@@ -519,23 +522,23 @@ module tmb_tcp_state
   tmb_tcp_retx_req #(
       .REQ_T(RETX_REQ_T)
   ) u_retx_req (
-      .clk           (clk),
-      .rst_n         (rst_n),
+      .clk            (clk),
+      .rst_n          (rst_n),
       .mirror_wr_valid(mirror_wr_valid),
-      .mirror_wr     (mirror_wr),
-      .fast_valid    (fast_valid),
-      .fast_req      (fast_req),
-      .wb_retx       (w_act.retx),
-      .wb_range      (w_act.retx_range),
-      .wb_restart    (w_act.retx_restart),
-      .wb_session    (w_session),
-      .wb_snd_una    (w_mir.snd_una),
-      .wb_cwnd       (w_cc.cwnd),
-      .wb_snd_wnd    (w_ctx.tcb.snd_wnd),
-      .wb_recover    (w_ctx.tcb.recover),
-      .retx_req_valid(retx_req_valid),
-      .retx_req_ready(retx_req_ready),
-      .retx_req      (retx_req)
+      .mirror_wr      (mirror_wr),
+      .fast_valid     (fast_valid),
+      .fast_req       (fast_req),
+      .wb_retx        (w_act.retx),
+      .wb_range       (w_act.retx_range),
+      .wb_restart     (w_act.retx_restart),
+      .wb_session     (w_session),
+      .wb_snd_una     (w_mir.snd_una),
+      .wb_cwnd        (w_cc.cwnd),
+      .wb_snd_wnd     (w_ctx.tcb.snd_wnd),
+      .wb_recover     (w_ctx.tcb.recover),
+      .retx_req_valid (retx_req_valid),
+      .retx_req_ready (retx_req_ready),
+      .retx_req       (retx_req)
   );
 
   // ===========================================================================

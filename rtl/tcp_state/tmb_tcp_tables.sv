@@ -5,40 +5,41 @@
 module tmb_tcp_tables
   import tmb_pkg::*;
 (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    output logic                                 ready,
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    output logic                                    ready,
     // Write broadcasts
-    input  logic                                 scfg_wr_valid,
-    input  tmb_sess_cfg_wr_t                     scfg_wr,
-    input  logic              [RXM_LANES-1:0]    rxm_wr_valid,
-    input  tmb_rx_mirror_wr_t [RXM_LANES-1:0]    rxm_wr,
-    input  logic                                 mirror_wr_valid,
-    input  tmb_mirror_wr_t                       mirror_wr,
+    input  logic                                    scfg_wr_valid,
+    input  tmb_sess_cfg_wr_t                        scfg_wr,
+    input  logic              [RXM_LANES-1:0]       rxm_wr_valid,
+    input  tmb_rx_mirror_wr_t [RXM_LANES-1:0]       rxm_wr,
+    input  logic                                    mirror_wr_valid,
+    input  tmb_mirror_wr_t                          mirror_wr,
     // Flops seen for every session
-    output tmb_tcp_state_e    [ SESSIONS-1:0]    sess_state,
+    output tmb_tcp_state_e    [ SESSIONS-1:0]       sess_state,
     output logic              [ SESSIONS-1:0][31:0] key_peer_ip,
     output logic              [ SESSIONS-1:0][15:0] key_peer_port,
     output logic              [ SESSIONS-1:0][15:0] key_local_port,
-    output tmb_rx_mirror_t    [ SESSIONS-1:0]    rx_mirror,
-    // Issue read, data in stage A
-    input  logic                                 issue_valid,
-    input  logic              [SESSION_W-1:0]    issue_session,
-    input  logic              [ SESSIONS-1:0]    issue_hot,
-    output logic                                 issue_ts_en,
-    output logic                                 issue_ws_en,
-    output tmb_mirror_t                          issue_mir,
-    output logic              [    SEQ_W-1:0]    issue_rcv_nxt,
+    output tmb_rx_mirror_t    [ SESSIONS-1:0]       rx_mirror,
+    // Issue read, data in stage A. The flop tables are read in stage A
+    // itself, at the registered one-hot session of the event.
+    input  logic                                    issue_valid,
+    input  logic              [SESSION_W-1:0]       issue_session,
+    input  logic              [ SESSIONS-1:0]       a_hot,
+    output logic                                    issue_ts_en,
+    output logic                                    issue_ws_en,
+    output tmb_mirror_t                             issue_mir,
+    output logic              [    SEQ_W-1:0]       issue_rcv_nxt,
     // Control read, data in the decision cycle
-    input  logic                                 ctrl_valid,
-    input  logic              [SESSION_W-1:0]    ctrl_session,
-    input  logic              [ SESSIONS-1:0]    ctrl_hot,
-    output tmb_sess_cfg_t                        ctrl_cfg,
-    output tmb_mirror_t                          ctrl_mir,
-    output tmb_rx_mirror_t                       ctrl_rxm,
+    input  logic                                    ctrl_valid,
+    input  logic              [SESSION_W-1:0]       ctrl_session,
+    input  logic              [ SESSIONS-1:0]       ctrl_hot,
+    output tmb_sess_cfg_t                           ctrl_cfg,
+    output tmb_mirror_t                             ctrl_mir,
+    output tmb_rx_mirror_t                          ctrl_rxm,
     // Host read, entry as it stood in the read cycle
-    input  logic              [SESSION_W-1:0]    mir_rd_session,
-    output tmb_mirror_t                          mir_rd
+    input  logic              [SESSION_W-1:0]       mir_rd_session,
+    output tmb_mirror_t                             mir_rd
 );
 
   localparam int OPT_W = 2;
@@ -98,11 +99,11 @@ module tmb_tcp_tables
   // Issue and control reads
   // ===========================================================================
 
-  logic                     mirror_ready;
-  logic                     cfg_ready;
-  logic                     host_ready;
-  logic        [OPT_W-1:0]  issue_opt;
-  tmb_mirror_t [      1:0]  mir_rdata;
+  logic                    mirror_ready;
+  logic                    cfg_ready;
+  logic                    host_ready;
+  logic        [OPT_W-1:0] issue_opt;
+  tmb_mirror_t [      1:0] mir_rdata;
 
   // The issue port has no bypass, because no write-back meets the issue of
   // its own session (a_read_no_write of tmb_sess_ram)
@@ -140,45 +141,24 @@ module tmb_tcp_tables
       .rd_data   (ctrl_cfg)
   );
 
-  tmb_tcp_table_read #(
-      .T    (logic [OPT_W-1:0]),
-      .RESET({SESS_CFG_RESET.ts_en, SESS_CFG_RESET.ws_en})
-  ) u_issue_opt (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .entries   (opt_q),
-      .wr_valid  (scfg_wr_valid),
-      .wr_session(scfg_wr.session),
-      .wr_data   ({scfg_wr.rec.ts_en, scfg_wr.rec.ws_en}),
-      .rd_hot    (issue_hot),
-      .rd_data   (issue_opt)
-  );
+  // Option enables and rcv_nxt of the event's session, the latter for the
+  // retransmitted FIN in TIME_WAIT. A flop read in stage A sees the writes of
+  // the issue cycle, as a registered read at issue would, and keeps the late
+  // issue select off these tables.
+  always_comb begin
+    logic [SESSIONS-1:0] column;
+    for (int b = 0; b < OPT_W; b++) begin
+      for (int s = 0; s < SESSIONS; s++) column[s] = opt_q[s][b];
+      issue_opt[b] = |(column & a_hot);
+    end
+    for (int b = 0; b < SEQ_W; b++) begin
+      for (int s = 0; s < SESSIONS; s++) column[s] = rx_mirror[s].rcv_nxt[b];
+      issue_rcv_nxt[b] = |(column & a_hot);
+    end
+  end
 
   assign issue_ts_en = issue_opt[1];
   assign issue_ws_en = issue_opt[0];
-
-  // rcv_nxt of the event's session, for the retransmitted FIN in TIME_WAIT
-  logic [SESSIONS-1:0][SEQ_W-1:0] rcv_nxt_entries;
-  logic [RXM_LANES-1:0][SEQ_W-1:0] rcv_nxt_wr;
-
-  always_comb begin
-    for (int s = 0; s < SESSIONS; s++) rcv_nxt_entries[s] = rx_mirror[s].rcv_nxt;
-    for (int l = 0; l < RXM_LANES; l++) rcv_nxt_wr[l] = rxm_wr_rec[l].rcv_nxt;
-  end
-
-  tmb_tcp_table_read #(
-      .T    (logic [SEQ_W-1:0]),
-      .LANES(RXM_LANES)
-  ) u_issue_rcv_nxt (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .entries   (rcv_nxt_entries),
-      .wr_valid  (rxm_wr_valid),
-      .wr_session(rxm_wr_session),
-      .wr_data   (rcv_nxt_wr),
-      .rd_hot    (issue_hot),
-      .rd_data   (issue_rcv_nxt)
-  );
 
   tmb_tcp_table_read #(
       .T    (tmb_rx_mirror_t),
@@ -241,10 +221,12 @@ module tmb_tcp_tables
                    mirror_ready == cfg_ready && cfg_ready == host_ready)
   else $error("tmb_tcp_tables: copies left the reset sweep in different cycles");
 
-  a_issue_index :
+  a_stage_a_index :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   issue_valid |-> issue_hot == (SESSIONS'(1'b1) << issue_session))
-  else $error("tmb_tcp_tables: issue index and one-hot select differ");
+                   issue_valid |=> a_hot == (SESSIONS'(1'b1) << $past(
+      issue_session
+  )))
+  else $error("tmb_tcp_tables: stage A one-hot select differs from the issue index");
 
   a_ctrl_index :
   assert property (@(posedge clk) disable iff (!rst_n)
