@@ -167,11 +167,14 @@ it had from the flop table. A write-back in the cycle before the read reaches
 these copies in the read cycle and is returned by the bypass.
 
 A register-file address is a handful of loads, so the late issue index drives
-the copies directly. The 2-bit option table and the rcv_nxt field of the
-receive mirror for stage A, and the receive mirror of the control builder,
-are still read through one-hot AND-OR ports (tmb_tcp_table_read), selected
-by ``issue_hot`` and by the one-hot copy of the pick. Like the copies, each
-port returns the entry after the writes of its read cycle.
+the copies directly. The receive mirror of the control builder is read
+through a registered one-hot AND-OR port (tmb_tcp_table_read), selected by
+the one-hot copy of the pick, and like the copies it returns the entry after
+the writes of its read cycle. The 2-bit option table and the rcv_nxt field
+of the receive mirror are read for stage A in stage A itself, by an AND-OR
+of the flops selected by ``issue_hot`` registered at issue. The flops then
+hold the writes of the issue cycle, so the read returns what a registered
+read at issue would, and the late issue select reaches one register only.
 
 2.3 Flop tables
 ---------------
@@ -459,7 +462,11 @@ side, and the selected sum is registered. In the next cycle the smaller of
 that sum and ``recover`` is written to E and the piece bit is set. The pick
 has two levels, a lowest-set-bit encoder on each bitmap and a select, so any
 whole-flight request is picked before any piece. The pick reads H and E of the picked session into registers,
-together with the copy read. The piece stage works out both candidate starts
+together with the copy read. The new H of a load is written to the table
+one edge after the load, from a register, because the load is decided late
+by the fast path and ``retx_req_ready``. A pick in the cycle after the load
+takes H from that register, and a restart on the edge of the load cancels
+the write. The piece stage works out both candidate starts
 in parallel (H and snd_una of the copy), with the room left to E and the next
 point of each, and selects one by the serial compare of H with snd_una, so a
 single 32-bit subtraction and a compare lie between the copy and the request
