@@ -5,14 +5,17 @@
 module tmb_sess_ram
   import tmb_pkg::*;
 #(
-    parameter  type T       = logic [63:0],
-    parameter  int  ENTRIES = SESSIONS,
-    parameter  int  READS   = 1,
-    parameter  T    RESET   = T'('0),
+    parameter  type T          = logic [63:0],
+    parameter  int  ENTRIES    = SESSIONS,
+    parameter  int  READS      = 1,
+    parameter  T    RESET      = T'('0),
     // A read port whose reads never meet a write of their session can leave
     // out the bypass, which takes its select off the read data path
     parameter  logic [READS-1:0] BYPASS = '1,
-    localparam int  INDEX_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1
+    // Copies of the bypass select flag, each driving its own slice of the
+    // read data, for a port whose data bits are spread over the die
+    parameter  int  HIT_COPIES = 1,
+    localparam int  INDEX_W    = (ENTRIES > 1) ? $clog2(ENTRIES) : 1
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -27,6 +30,10 @@ module tmb_sess_ram
 
   localparam int DATA_W = $bits(T);
   localparam int RAM_W = ((DATA_W + 63) / 64) * 64;
+
+  if (HIT_COPIES < 1 || HIT_COPIES > 4 || HIT_COPIES > DATA_W) begin : g_copies_check
+    $error("tmb_sess_ram: HIT_COPIES must be 1 to 4 and at most the record width");
+  end
 
   // ===========================================================================
   // Reset sweep
@@ -106,7 +113,7 @@ module tmb_sess_ram
         .wdata(ram_wdata)
     );
 
-    if (BYPASS[r]) begin : g_bypass
+    if (BYPASS[r] && HIT_COPIES == 1) begin : g_bypass
       logic hit_q;
 
       always_ff @(posedge clk or negedge rst_n) begin
@@ -115,6 +122,35 @@ module tmb_sess_ram
       end
 
       assign rd_data[r] = hit_q ? bypass_q : T'(ram_rdata[DATA_W-1:0]);
+    end else if (BYPASS[r]) begin : g_bypass_copies
+      // Synthesis merges flops with the same inputs, so each copy has its own
+      // reset value and polarity. The value after reset selects nothing that
+      // is used, because the data of a port is defined only after its first
+      // read.
+      logic [HIT_COPIES-1:0] hit_copy;
+      logic [    DATA_W-1:0] bypass_bits;
+      logic [    DATA_W-1:0] read_bits;
+
+      for (genvar c = 0; c < HIT_COPIES; c++) begin : g_copy
+        localparam logic INVERT = (c % 2) == 1;
+        localparam logic PRESET = c >= 2;
+        logic hit_q;
+
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) hit_q <= PRESET;
+          else if (rd_valid[r]) hit_q <= hit ^ INVERT;
+        end
+
+        assign hit_copy[c] = hit_q ^ INVERT;
+      end
+
+      assign bypass_bits = DATA_W'(bypass_q);
+
+      for (genvar b = 0; b < DATA_W; b++) begin : g_bit
+        assign read_bits[b] = hit_copy[b*HIT_COPIES/DATA_W] ? bypass_bits[b] : ram_rdata[b];
+      end
+
+      assign rd_data[r] = T'(read_bits);
     end else begin : g_direct
       assign rd_data[r] = T'(ram_rdata[DATA_W-1:0]);
     end

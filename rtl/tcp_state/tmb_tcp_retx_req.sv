@@ -160,6 +160,7 @@ module tmb_tcp_retx_req
   logic                 r1_head_q;
   logic [SESSION_W-1:0] r1_session_q;
   logic [    SEQ_W-1:0] r1_point_q;
+  logic [    SEQ_W-1:0] r1_point;
   logic [    SEQ_W-1:0] r1_end_q;
   logic [    SEQ_W-1:0] r1_una;
   logic [    SEQ_W-1:0] r1_max;
@@ -214,14 +215,14 @@ module tmb_tcp_retx_req
     logic             room_none;
     logic             piece_short;
     flight = r1_max - r1_una;
-    room_point = r1_end_q - r1_point_q;
+    room_point = r1_end_q - r1_point;
     room_una = r1_end_q - r1_una;
-    next_point = r1_point_q + r1_piece;
+    next_point = r1_point + r1_piece;
     next_una = r1_una + r1_piece;
     head_short = flight < r1_piece;
     point_short = room_point <= r1_piece;
     una_short = room_una <= r1_piece;
-    point_ahead = !seq_lt(r1_point_q, r1_una);
+    point_ahead = !seq_lt(r1_point, r1_una);
     room_none   = point_ahead ? (room_point[SEQ_W-1] || room_point == '0) :
         (room_una[SEQ_W-1] || room_una == '0);
     piece_short = point_ahead ? point_short : una_short;
@@ -232,7 +233,7 @@ module tmb_tcp_retx_req
       r1_more = 1'b0;
       r1_drop = r1_valid_q && (!r1_live || flight == '0);
     end else begin
-      r1_seq  = point_ahead ? r1_point_q : r1_una;
+      r1_seq  = point_ahead ? r1_point : r1_una;
       r1_len  = piece_short ? PLEN_W'(point_ahead ? room_point : room_una) : PLEN_W'(r1_piece);
       r1_next = piece_short ? r1_end_q : (point_ahead ? next_point : next_una);
       r1_more = !piece_short;
@@ -291,30 +292,38 @@ module tmb_tcp_retx_req
   // Range table. The point of a load is written one edge later from a
   // register, because the load is decided late (the fast request and the
   // channel ready) and would otherwise drive the enables of the whole table.
-  // A pick in the cycle after the load takes the point from that register. A
-  // restart is the newest value, so it overrides the point of a load on the
-  // same edge, which is then never written, and a delayed point on the next.
+  // A pick in the cycle after the load finds the table not yet written, so it
+  // sets a flag and its piece stage takes the point from that register, which
+  // holds it until the next piece stage. A restart is the newest value, so it
+  // overrides the point of a load on the same edge, which is then never
+  // written, and a delayed point on the next. The pick registers load in
+  // every cycle without a piece stage, so the late pick reaches only the
+  // table selects.
   logic                 point_wr_valid_q;
   logic [SESSION_W-1:0] point_wr_session_q;
   logic [    SEQ_W-1:0] point_wr_q;
-  logic                 point_wr_hit;
-
-  assign point_wr_hit = point_wr_valid_q && (point_wr_session_q == retx_pick[SESSION_W-1:0]);
+  logic                 r1_point_hit_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       point_wr_valid_q   <= 1'b0;
       point_wr_session_q <= '0;
+      r1_point_hit_q     <= 1'b0;
     end else begin
       point_wr_valid_q   <= r1_load && !(wb_restart && (wb_session == r1_session_q));
       point_wr_session_q <= r1_session_q;
+      if (!r1_valid_q) begin
+        r1_point_hit_q <= point_wr_valid_q && (point_wr_session_q == retx_pick[SESSION_W-1:0]);
+      end
     end
   end
 
+  assign r1_point = r1_point_hit_q ? point_wr_q : r1_point_q;
+
   always_ff @(posedge clk) begin
-    point_wr_q <= r1_next;
-    if (!r1_valid_q && retx_pick[SESSION_W]) begin
-      r1_point_q <= point_wr_hit ? point_wr_q : point_q[retx_pick[SESSION_W-1:0]];
+    if (r1_valid_q) point_wr_q <= r1_next;
+    if (!r1_valid_q) begin
+      r1_point_q <= point_q[retx_pick[SESSION_W-1:0]];
       r1_end_q   <= range_end_q[retx_pick[SESSION_W-1:0]];
     end
     if (point_wr_valid_q) point_q[point_wr_session_q] <= point_wr_q;

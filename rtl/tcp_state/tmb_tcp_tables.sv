@@ -194,8 +194,11 @@ module tmb_tcp_tables
     end
   end
 
+  // mir_rd leaves on ports spread along the die edge, so the bypass select
+  // is kept in four copies, each near its slice
   tmb_sess_ram #(
-      .T(tmb_mirror_t)
+      .T         (tmb_mirror_t),
+      .HIT_COPIES(4)
   ) u_host_mirror (
       .clk       (clk),
       .rst_n     (rst_n),
