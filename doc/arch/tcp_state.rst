@@ -164,7 +164,10 @@ cycle after ``mirror_wr``, so their read returns the entry as it stood in the
 read cycle, without the write-back of that cycle. The host read port is
 specified so (interface section 6.1), and the retransmit pick keeps the values
 it had from the flop table. A write-back in the cycle before the read reaches
-these copies in the read cycle and is returned by the bypass.
+these copies in the read cycle and is returned by the bypass. ``mir_rd``
+leaves on ports spread along the die edge, so the host copy keeps its bypass
+select in four flops (``HIT_COPIES``), each selecting a quarter of the
+record.
 
 A register-file address is a handful of loads, so the late issue index drives
 the copies directly. The receive mirror of the control builder is read
@@ -465,8 +468,9 @@ whole-flight request is picked before any piece. The pick reads H and E of the p
 together with the copy read. The new H of a load is written to the table
 one edge after the load, from a register, because the load is decided late
 by the fast path and ``retx_req_ready``. A pick in the cycle after the load
-takes H from that register, and a restart on the edge of the load cancels
-the write. The piece stage works out both candidate starts
+finds the table not yet written, so it sets a flag, and the piece stage takes
+H from that register instead. A restart on the edge of the load cancels the
+write. The piece stage works out both candidate starts
 in parallel (H and snd_una of the copy), with the room left to E and the next
 point of each, and selects one by the serial compare of H with snd_una, so a
 single 32-bit subtraction and a compare lie between the copy and the request
