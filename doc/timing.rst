@@ -681,6 +681,31 @@ adds a cycle to a figure of the README.
      - -25.7
      - The open of a closed session has a flop of its own for the
        congestion inputs
+   * - tmb_tcp_state
+     - Duplicate test of stage A (SEG.ACK - snd_una and the flight tested
+       for zero) through ``fast_valid`` into the piece drop, the request
+       register and the enables of the retransmit point table (2,048 flops).
+       The same enables are reached from ``retx_req_ready`` (-90.3 ps)
+     - -364.7
+     - The duplicate test compares the operands for equality, the fast
+       request stays out of the piece drop, and the point of a load is
+       written one edge later from a register
+   * - tmb_tcp_state
+     - Issue select through the one-hot rcv_nxt and option reads of stage A
+     - -268.1
+     - Both tables are read in stage A at the one-hot session registered
+       at issue
+   * - tmb_tcp_state
+     - Bypass select of the host copy of the mirror to ``mir_rd``, buffered
+       in a chain of 29 cells along the die edge on 5111df2 (+8.1 ps on
+       f8ad188, with another placement)
+     - -181.2
+     - Four select flops, each for a quarter of the record (``HIT_COPIES``)
+   * - tmb_tcp_state
+     - Pick of the pending bitmaps through the point bypass compare into
+       the point register of the piece stage, on 5111df2
+     - -57.5
+     - The compare sets a flag, and the piece stage selects the point
    * - tmb_retx_buf
      - Bypass select of the connection copy over its 145-bit record into
        the clip compares and the range register
@@ -720,6 +745,13 @@ adds a cycle to a figure of the README.
      - -1,715.2 (unit)
      - Formed for every load source ahead of the pick, which is one flat
        AND-OR (6187f79)
+
+The run of tmb_tcp_state on f8ad188 failed by 364.7 ps (188,661 cells). After the fixes above (bcacb14) it fails by 68.1 ps
+(189,210 cells, TNS -1,215.7 ps), with reg2reg at +65.7 ps and reg2out at
++173.4 ps. The failing paths run from ``ctrl_ready`` through the reload
+enable of the control builder's output register (``out_load``), which is
+buffered in a chain of 15 cells to the frame fields behind ``ctrl_desc``.
+The same paths passed by 92.2 ps on f8ad188, with another placement.
 
 The whole-unit run of tmb_spec_tx on cd2430f failed by 1,297.6 ps, worst
 on the bind of the next sequence number into the registered output beat.
