@@ -221,7 +221,9 @@ reader's read register took the statement of M021 into
 When ``rxd_ready`` of tmb_tcp_rx came to be formed from a run flop instead
 of ``rst_n``, the line of M006 was removed, so that row left the table, which
 now holds 31 rows. The timestamp echo and the ready of the control source of
-tmb_tcp_state moved M002 and M020, which were followed.
+tmb_tcp_state moved M002 and M020, which were followed. The timing changes
+of tmb_tcp_state on 1a9f607 moved M009, M010, M013, M016 and M030, which were
+followed, and ``scripts/run_mutants.sh`` on its tcp_state rows killed all ten.
 
 ``make mutants`` on the merged design printed
 ``mutants: 31 passed, 0 failed (1 waived, 0 not run)``. Every unchanged copy
