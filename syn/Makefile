@@ -73,9 +73,11 @@ timing-units:
 	  echo "timing failed:$$(for unit in $(UNITS); do \
 	    test -e $(BUILD)/$$unit/timing.passed || printf ' %s' $$unit; done)"; exit 1; }
 
+# The flow's own makefile is not safe for parallel steps, so each unit runs
+# its steps one at a time
 $(UNITS:%=timing-%): timing-%:
 	rm -f $(BUILD)/$*/timing.passed
-	$(MAKE) timing UNIT=$*
+	$(MAKE) -j1 timing UNIT=$*
 	touch $(BUILD)/$*/timing.passed
 
 # Paths between units: the top with every unit replaced by its timing model.
