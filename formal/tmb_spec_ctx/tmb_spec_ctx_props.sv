@@ -202,9 +202,19 @@ module tmb_spec_ctx_props
       end
     end
   end
+  // The builder holds its session from the load, so the session of a bind
+  // is also the one of the cycle before
+  logic [SESSION_W-1:0] bind_session_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bind_session_q <= '0;
+    else bind_session_q <= bind_session;
+  end
+
   assign rule_bind = !bind_valid || (ctx_state[bind_ctx] == STARTED &&
                                      ctx_pos[bind_ctx] == POS_W'(BIND_POS) &&
-                                     bind_session == ctx_session[bind_ctx]);
+                                     bind_session == ctx_session[bind_ctx] &&
+                                     bind_session == bind_session_q);
 
   always_comb begin
     rule_bind_due = 1'b1;

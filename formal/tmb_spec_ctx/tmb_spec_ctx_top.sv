@@ -50,55 +50,56 @@ module tmb_spec_ctx_top
 );
 
   // Outputs outside the properties
-  logic                                          ord_sts_tvalid;
-  tmb_ord_sts_t                                  ord_sts_tdata;
-  logic                                          adm_rd;
-  logic            [ TPL_ID_W-1:0]               adm_addr;
-  logic            [ CONTEXTS-1:0]               ctx_live;
-  logic            [ CONTEXTS-1:0][TPL_ID_W-1:0] ctx_tpl;
-  logic            [SESSION_W-1:0]               q_session;
-  logic            [  AVAIL_W-1:0]               q_avail_win;
-  logic            [  AVAIL_W-1:0]               q_avail_ring;
-  logic                                          q_valid;
-  logic [SESSIONS-1:0] q_sel;
-  logic                                          grant_valid;
-  logic            [    CTX_W-1:0]               grant_ctx;
-  logic                                          res_add_valid;
-  logic            [SESSION_W-1:0]               res_add_session;
-  logic signed     [          9:0]               res_add_delta;
-  logic                                          res_rel_valid;
-  logic            [SESSION_W-1:0]               res_rel_session;
-  logic            [    PLD_W-1:0]               res_rel_len;
-  logic                                          out_valid;
-  logic            [SESSION_W-1:0]               out_session;
-  logic            [    SEQ_W-1:0]               out_next_seq;
-  logic                                          bind_live;
-  logic            [    SEQ_W-1:0]               bind_seq;
-  logic            [ SESSIONS-1:0]               ocnt_nz;
-  logic            [ SESSIONS-1:0]               win_neg;
-  logic            [ CONTEXTS-1:0]               ctx_open;
-  logic            [ CONTEXTS-1:0][   TAG_W-1:0] ctx_tag;
-  logic            [ CONTEXTS-1:0]               ctx_started;
-  logic            [ CONTEXTS-1:0][   POS_W-1:0] ctx_pos;
-  logic                                          fld_load_valid;
-  logic            [    CTX_W-1:0]               fld_load_ctx;
-  tmb_spec_desc_t                                fld_load_desc;
-  tmb_spec_fsum_t                                fld_load_fsum;
-  logic                                          fld_load_ts;
-  logic                                          load_valid;
-  tmb_spec_load_t                                load;
-  logic                                          bld_hold;
-  tmb_spec_abort_t                               spec_abort;
-  logic            [ CONTEXTS-1:0]               spec_commit;
-  logic                                          commit_valid;
-  tmb_commit_t                                   commit;
-  logic            [ SESSIONS-1:0]               spec_busy;
-  tmb_stat_t                                     stat_out;
+  logic                                           ord_sts_tvalid;
+  tmb_ord_sts_t                                   ord_sts_tdata;
+  logic                                           adm_rd;
+  logic            [ TPL_ID_W-1:0]                adm_addr;
+  logic            [ CONTEXTS-1:0]                ctx_live;
+  logic            [ CONTEXTS-1:0][ TPL_ID_W-1:0] ctx_tpl;
+  logic            [SESSION_W-1:0]                q_session;
+  logic            [  AVAIL_W-1:0]                q_avail_win;
+  logic            [  AVAIL_W-1:0]                q_avail_ring;
+  logic                                           q_valid;
+  logic            [ SESSIONS-1:0]                q_sel;
+  logic                                           grant_valid;
+  logic            [    CTX_W-1:0]                grant_ctx;
+  logic                                           res_add_valid;
+  logic            [SESSION_W-1:0]                res_add_session;
+  logic signed     [          9:0]                res_add_delta;
+  logic                                           res_rel_valid;
+  logic            [SESSION_W-1:0]                res_rel_session;
+  logic            [    PLD_W-1:0]                res_rel_len;
+  logic                                           out_valid;
+  logic            [SESSION_W-1:0]                out_session;
+  logic            [    SEQ_W-1:0]                out_next_seq;
+  logic                                           bind_live;
+  logic            [    SEQ_W-1:0]                bind_seq;
+  logic            [ SESSIONS-1:0]                ocnt_nz;
+  logic            [ CONTEXTS-1:0]                win_neg;
+  logic            [ CONTEXTS-1:0][SESSION_W-1:0] ctx_session_next;
+  logic            [ CONTEXTS-1:0]                ctx_open;
+  logic            [ CONTEXTS-1:0][    TAG_W-1:0] ctx_tag;
+  logic            [ CONTEXTS-1:0]                ctx_started;
+  logic            [ CONTEXTS-1:0][    POS_W-1:0] ctx_pos;
+  logic                                           fld_load_valid;
+  logic            [    CTX_W-1:0]                fld_load_ctx;
+  tmb_spec_desc_t                                 fld_load_desc;
+  tmb_spec_fsum_t                                 fld_load_fsum;
+  logic                                           fld_load_ts;
+  logic                                           load_valid;
+  tmb_spec_load_t                                 load;
+  logic                                           bld_hold;
+  tmb_spec_abort_t                                spec_abort;
+  logic            [ CONTEXTS-1:0]                spec_commit;
+  logic                                           commit_valid;
+  tmb_commit_t                                    commit;
+  logic            [ SESSIONS-1:0]                spec_busy;
+  tmb_stat_t                                      stat_out;
 
   // Sessions beyond SESSION_COUNT hold their reset values. The session
   // fields of each context are free, as the copies they follow are.
-  tmb_spec_mir_t   [ SESSIONS-1:0]               mirror;
-  tmb_spec_cred_t  [ SESSIONS-1:0]               credit;
+  tmb_spec_mir_t   [ SESSIONS-1:0]                mirror;
+  tmb_spec_cred_t  [ SESSIONS-1:0]                credit;
 
   always_comb begin
     mirror = '0;
@@ -106,30 +107,40 @@ module tmb_spec_ctx_top
     for (int s = 0; s < SESSIONS; s++) credit[s] = spec_cred(mirror[s]);
   end
 
+  // The unit keeps a copy of the configuration one cycle behind the port
+  tmb_glb_cfg_t glb_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) glb_q <= GLB_CFG_RESET;
+    else glb_q <= glb_cfg;
+  end
+
   tmb_spec_sess u_sess (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .credit         (credit),
-      .retx_pin       (retx_pin),
-      .q_sel      (q_sel),
-      .q_avail_win    (q_avail_win),
-      .q_avail_ring   (q_avail_ring),
-      .res_add_valid  (res_add_valid),
-      .res_add_session(res_add_session),
-      .res_add_delta  (res_add_delta),
-      .res_rel_valid  (res_rel_valid),
-      .res_rel_session(res_rel_session),
-      .res_rel_len    (res_rel_len),
-      .commit_wb_valid(commit_wb_valid),
-      .commit_wb      (commit_wb),
-      .out_valid      (out_valid),
-      .out_session    (out_session),
-      .out_next_seq   (out_next_seq),
-      .bind_session   (bind_session),
-      .bind_live      (bind_live),
-      .bind_seq       (bind_seq),
-      .ocnt_nz        (ocnt_nz),
-      .win_neg        (win_neg)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .credit          (credit),
+      .retx_pin        (retx_pin),
+      .q_sel           (q_sel),
+      .q_avail_win     (q_avail_win),
+      .q_avail_ring    (q_avail_ring),
+      .res_add_valid   (res_add_valid),
+      .res_add_session (res_add_session),
+      .res_add_delta   (res_add_delta),
+      .res_rel_valid   (res_rel_valid),
+      .res_rel_session (res_rel_session),
+      .res_rel_len     (res_rel_len),
+      .commit_wb_valid (commit_wb_valid),
+      .commit_wb       (commit_wb),
+      .out_valid       (out_valid),
+      .out_session     (out_session),
+      .out_next_seq    (out_next_seq),
+      .bind_session    (bind_session),
+      .bind_live       (bind_live),
+      .bind_snd_max    (credit[bind_session].snd_max),
+      .bind_seq        (bind_seq),
+      .ocnt_nz         (ocnt_nz),
+      .ctx_session_next(ctx_session_next),
+      .ctx_win_neg     (win_neg)
   );
 
   tmb_spec_ctx u_ctx (
@@ -141,7 +152,8 @@ module tmb_spec_ctx_top
       .ord_dec_tdata   (ord_dec_tdata),
       .ord_sts_tvalid  (ord_sts_tvalid),
       .ord_sts_tdata   (ord_sts_tdata),
-      .glb_cfg         (glb_cfg),
+      .glb_cfg         (glb_q),
+      .glb_now         (glb_cfg),
       .new_hdr         (new_hdr),
       .ctx_hdr         (ctx_hdr),
       .adm_scfg        (adm_scfg),
@@ -156,7 +168,7 @@ module tmb_spec_ctx_top
       .ctx_tpl         (ctx_tpl),
       .q_valid         (q_valid),
       .q_session       (q_session),
-      .q_sel       (q_sel),
+      .q_sel           (q_sel),
       .q_avail_win     (q_avail_win),
       .q_avail_ring    (q_avail_ring),
       .res_add_valid   (res_add_valid),
@@ -170,6 +182,7 @@ module tmb_spec_ctx_top
       .out_next_seq    (out_next_seq),
       .bind_live       (bind_live),
       .ocnt_nz         (ocnt_nz),
+      .ctx_session_next(ctx_session_next),
       .win_neg         (win_neg),
       .ctx_open        (ctx_open),
       .ctx_tag         (ctx_tag),

@@ -42,12 +42,16 @@ module tmb_spec_build
     output logic                                              cap_end_valid,
     output logic           [     CTX_W-1:0]                   cap_end_ctx,
     // Field port, for the merge into the next beat
-    input  logic           [  CONTEXTS-1:0]                   port_hit,
+    input  logic                                              port_valid,
+    input  logic           [     TAG_W-1:0]                   port_tag,
     input  logic           [           2:0]                   port_index,
     input  logic           [          63:0]                   port_value,
-    // Late fields
+    // Late fields, stored and staged
     input  logic           [  CONTEXTS-1:0][FIELDS-1:0]       fld_arrived,
     input  logic           [  CONTEXTS-1:0][FIELDS-1:0][63:0] fld_value,
+    input  logic           [  CONTEXTS-1:0]                   byp_store,
+    input  logic           [           2:0]                   byp_index,
+    input  logic           [          63:0]                   byp_value,
     input  logic           [  CONTEXTS-1:0][      15:0]       delta_acc,
     input  logic                                              pend_valid,
     input  logic           [     CTX_W-1:0]                   pend_ctx,
@@ -91,6 +95,7 @@ module tmb_spec_build
   logic           [          1:0]             phase_q;
   logic           [    CTX_W-1:0]             ctx_q;
   logic           [ CONTEXTS-1:0]             ctx_sel_q;
+  logic           [    TAG_W-1:0]             tag_q;
   logic           [SESSION_W-1:0]             sess_q;
   logic           [    TPL_W-1:0]             tpl_q;
   logic                                       ts_q;
@@ -148,7 +153,7 @@ module tmb_spec_build
   // An offer whose class was paused in the cycle before its first offer
   // cycle is withdrawn in that cycle and never shown, because the scheduler
   // may have picked the order source ahead without seeing its class
-  logic first_q;
+  logic                                       first_q;
 
   assign spec_valid   = (state_q != B_IDLE) && !(first_q && offer_hold);
   assign transfer     = spec_valid && spec_ready;
@@ -285,20 +290,30 @@ module tmb_spec_build
   logic [15:0]      comp_patch;
 
   // Each field lane of the next beat takes the field on the port in this
-  // cycle, or the field register of the frame's context, or the template
+  // cycle, or the field staged in the last cycle, or the field register of
+  // the frame's context, or the template. The port is compared with the
+  // frame's own tag register, so it meets no context state here. A field for
+  // a frame whose context is no longer open is merged, because the frame is
+  // then aborted or past its last beat.
   logic             port_take;
+  logic             byp_take;
   logic [ 7:0]      port_lane;
+  logic [ 7:0]      byp_lane;
   logic [ 7:0]      stored_lane;
   logic [ 7:0][7:0] merged;
 
-  assign port_take = |(port_hit & ctx_sel_q);
+  assign port_take = port_valid && (port_tag == tag_q);
+  assign byp_take  = |(byp_store & ctx_sel_q);
 
   always_comb begin
     for (int j = 0; j < 8; j++) begin
       port_lane[j]   = port_take && fsel_valid_q[j] && (port_index == fsel_field_q[j]);
+      byp_lane[j]    = byp_take && fsel_valid_q[j] && (byp_index == fsel_field_q[j]);
       stored_lane[j] = fsel_valid_q[j] && fld_arrived[ctx_q][fsel_field_q[j]];
       if (port_lane[j]) begin
         merged[j] = port_value[fsel_byte_q[j]*8+:8];
+      end else if (byp_lane[j]) begin
+        merged[j] = byp_value[fsel_byte_q[j]*8+:8];
       end else if (stored_lane[j]) begin
         merged[j] = fld_value[ctx_q][fsel_field_q[j]][fsel_byte_q[j]*8+:8];
       end else begin
@@ -423,6 +438,7 @@ module tmb_spec_build
       phase_q   <= '0;
       ctx_q     <= '0;
       ctx_sel_q <= '0;
+      tag_q     <= '0;
       first_q   <= 1'b0;
       rd_pend_q <= 1'b0;
       rd_slot_q <= 1'b0;
@@ -442,10 +458,11 @@ module tmb_spec_build
 
       if (load_valid) begin
         state_q <= B_OFFER;
-        cnt_q   <= '0;
+        cnt_q <= '0;
         phase_q <= 2'd1;
-        ctx_q   <= load.ctx;
+        ctx_q <= load.ctx;
         ctx_sel_q <= CONTEXTS'(1'b1) << load.ctx;
+        tag_q <= load.tag;
       end
     end
   end
@@ -531,30 +548,30 @@ module tmb_spec_build
     base_q <= base_next;
 
     if (free_now) begin
-      sess_q      <= load.session;
-      tpl_q       <= load.tpl;
-      ts_q        <= load.ts;
-      desc_q      <= load.desc;
-      hlen_q      <= load.geom.hlen;
-      last_beat_q <= load.geom.last_beat;
-      last_keep_q <= load.geom.last_keep;
-      first_pld_q <= load.geom.first_pld;
-      last_pld_q  <= load.geom.last_pld;
-      comp_beat_q <= load.geom.comp_beat;
-      comp_lane_q <= load.geom.comp_lane;
-      comp_off_q  <= load.desc.comp_off[5:0];
-      last_word_q <= load.geom.last_word;
-      read_at_q   <= load.geom.read_at;
-      peer_mac_q  <= load.hdr.peer_mac;
-      local_mac_q <= glb_now.local_mac;
-      local_ip_q  <= glb_now.local_ip;
-      peer_ip_q   <= load.hdr.peer_ip;
-      sport_q     <= load.hdr.local_port;
-      dport_q     <= load.hdr.peer_port;
-      ack_q       <= load.hdr.rcv_nxt;
-      window_q    <= glb_now.rcv_window;
-      tsecr_q     <= load.hdr.ts_recent;
-      tsoff_q     <= load.hdr.ts_offset;
+      sess_q         <= load.session;
+      tpl_q          <= load.tpl;
+      ts_q           <= load.ts;
+      desc_q         <= load.desc;
+      hlen_q         <= load.geom.hlen;
+      last_beat_q    <= load.geom.last_beat;
+      last_keep_q    <= load.geom.last_keep;
+      first_pld_q    <= load.geom.first_pld;
+      last_pld_q     <= load.geom.last_pld;
+      comp_beat_q    <= load.geom.comp_beat;
+      comp_lane_q    <= load.geom.comp_lane;
+      comp_off_q     <= load.desc.comp_off[5:0];
+      last_word_q    <= load.geom.last_word;
+      read_at_q      <= load.geom.read_at;
+      peer_mac_q     <= load.hdr.peer_mac;
+      local_mac_q    <= glb_now.local_mac;
+      local_ip_q     <= glb_now.local_ip;
+      peer_ip_q      <= load.hdr.peer_ip;
+      sport_q        <= load.hdr.local_port;
+      dport_q        <= load.hdr.peer_port;
+      ack_q          <= load.hdr.rcv_nxt;
+      window_q       <= glb_now.rcv_window;
+      tsecr_q        <= load.hdr.ts_recent;
+      tsoff_q        <= load.hdr.ts_offset;
       beat_q         <= load_beat0;
       fsel_valid_q   <= '0;
       patch_en_q     <= '0;

@@ -12,98 +12,100 @@ module tmb_spec_ctx
     parameter type sts_t = tmb_ord_sts_t,
     localparam int TEMPLATES = 1 << TPL_ID_W
 ) (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
+    input  logic                                           clk,
+    input  logic                                           rst_n,
     // Order channels
-    input  logic                                          ord_req_tvalid,
-    input  req_t                                          ord_req_tdata,
-    input  logic                                          ord_dec_tvalid,
-    input  dec_t                                          ord_dec_tdata,
-    output logic                                          ord_sts_tvalid,
-    output sts_t                                          ord_sts_tdata,
+    input  logic                                           ord_req_tvalid,
+    input  req_t                                           ord_req_tdata,
+    input  logic                                           ord_dec_tvalid,
+    input  dec_t                                           ord_dec_tdata,
+    output logic                                           ord_sts_tvalid,
+    output sts_t                                           ord_sts_tdata,
     // Configuration and state, shared structs carry fields for other units
     // verilator lint_off UNUSEDSIGNAL
-    input  tmb_glb_cfg_t                                  glb_cfg,
+    input  tmb_glb_cfg_t                                   glb_cfg,
+    input  tmb_glb_cfg_t                                   glb_now,
     // verilator lint_on UNUSEDSIGNAL
-    input  tmb_spec_hdr_t                                 new_hdr,
-    input  tmb_spec_hdr_t   [ CONTEXTS-1:0]               ctx_hdr,
+    input  tmb_spec_hdr_t                                  new_hdr,
+    input  tmb_spec_hdr_t   [ CONTEXTS-1:0]                ctx_hdr,
     // Registered reads of the session named in cycle 0
     // verilator lint_off UNUSEDSIGNAL
-    input  tmb_spec_scfg_t                                adm_scfg,
+    input  tmb_spec_scfg_t                                 adm_scfg,
     // verilator lint_on UNUSEDSIGNAL
-    input  tmb_spec_mrec_t                                adm_mir,
-    input  logic            [          7:0]               pause_prio,
+    input  tmb_spec_mrec_t                                 adm_mir,
+    input  logic            [          7:0]                pause_prio,
     // Template store
-    output logic                                          adm_rd,
-    output logic            [ TPL_ID_W-1:0]               adm_addr,
-    input  tmb_spec_desc_t                                adm_desc,
-    input  tmb_spec_fsum_t                                adm_fsum,
-    input  logic            [TEMPLATES-1:0]               tpl_valid,
-    output logic            [ CONTEXTS-1:0]               ctx_live,
-    output logic            [ CONTEXTS-1:0][TPL_ID_W-1:0] ctx_tpl,
+    output logic                                           adm_rd,
+    output logic            [ TPL_ID_W-1:0]                adm_addr,
+    input  tmb_spec_desc_t                                 adm_desc,
+    input  tmb_spec_fsum_t                                 adm_fsum,
+    input  logic            [TEMPLATES-1:0]                tpl_valid,
+    output logic            [ CONTEXTS-1:0]                ctx_live,
+    output logic            [ CONTEXTS-1:0][ TPL_ID_W-1:0] ctx_tpl,
     // Session tables
-    output logic                                          q_valid,
-    output logic            [SESSION_W-1:0]               q_session,
-    output logic            [ SESSIONS-1:0]               q_sel,
-    input  logic            [  AVAIL_W-1:0]               q_avail_win,
-    input  logic            [  AVAIL_W-1:0]               q_avail_ring,
-    output logic                                          res_add_valid,
-    output logic            [SESSION_W-1:0]               res_add_session,
-    output logic signed     [          9:0]               res_add_delta,
-    output logic                                          res_rel_valid,
-    output logic            [SESSION_W-1:0]               res_rel_session,
-    output logic            [    PLD_W-1:0]               res_rel_len,
-    output logic                                          out_valid,
-    output logic            [SESSION_W-1:0]               out_session,
-    output logic            [    SEQ_W-1:0]               out_next_seq,
-    output logic                                          bind_live,
-    input  logic            [ SESSIONS-1:0]               ocnt_nz,
-    input  logic            [ SESSIONS-1:0]               win_neg,
+    output logic                                           q_valid,
+    output logic            [SESSION_W-1:0]                q_session,
+    output logic            [ SESSIONS-1:0]                q_sel,
+    input  logic            [  AVAIL_W-1:0]                q_avail_win,
+    input  logic            [  AVAIL_W-1:0]                q_avail_ring,
+    output logic                                           res_add_valid,
+    output logic            [SESSION_W-1:0]                res_add_session,
+    output logic signed     [          9:0]                res_add_delta,
+    output logic                                           res_rel_valid,
+    output logic            [SESSION_W-1:0]                res_rel_session,
+    output logic            [    PLD_W-1:0]                res_rel_len,
+    output logic                                           out_valid,
+    output logic            [SESSION_W-1:0]                out_session,
+    output logic            [    SEQ_W-1:0]                out_next_seq,
+    output logic                                           bind_live,
+    input  logic            [ SESSIONS-1:0]                ocnt_nz,
+    output logic            [ CONTEXTS-1:0][SESSION_W-1:0] ctx_session_next,
+    input  logic            [ CONTEXTS-1:0]                win_neg,
     // Field unit
-    output logic            [ CONTEXTS-1:0]               ctx_open,
-    output logic            [ CONTEXTS-1:0][   TAG_W-1:0] ctx_tag,
-    output logic            [ CONTEXTS-1:0]               ctx_started,
-    output logic            [ CONTEXTS-1:0][   POS_W-1:0] ctx_pos,
-    output logic                                          fld_load_valid,
-    output logic                                          fld_load_chg,
-    output logic            [    CTX_W-1:0]               fld_load_ctx,
-    output tmb_spec_desc_t                                fld_load_desc,
-    output tmb_spec_fsum_t                                fld_load_fsum,
-    output logic                                          fld_load_ts,
-    input  logic            [ CONTEXTS-1:0]               late_hit,
-    input  logic            [ CONTEXTS-1:0]               fld_hit,
+    output logic            [ CONTEXTS-1:0]                ctx_open,
+    output logic            [ CONTEXTS-1:0][    TAG_W-1:0] ctx_tag,
+    output logic            [ CONTEXTS-1:0]                ctx_started,
+    output logic            [ CONTEXTS-1:0][    POS_W-1:0] ctx_pos,
+    output logic                                           fld_load_valid,
+    output logic                                           fld_load_chg,
+    output logic            [    CTX_W-1:0]                fld_load_ctx,
+    output tmb_spec_desc_t                                 fld_load_desc,
+    output tmb_spec_fsum_t                                 fld_load_fsum,
+    output logic                                           fld_load_ts,
+    input  logic            [ CONTEXTS-1:0]                late_hit,
+    input  logic            [ CONTEXTS-1:0]                fld_hit,
     // Builder state, and the load and grant formed from it
-    input  logic                                          bld_idle,
-    input  logic                                          bld_last,
-    input  logic                                          bld_offer,
-    input  logic                                          bld_first,
-    output logic                                          bld_hold,
-    input  logic            [    CTX_W-1:0]               bld_ctx,
-    input  logic            [          2:0]               bld_pcp,
-    input  logic                                          spec_ready,
-    output logic                                          load_valid,
-    output tmb_spec_load_t                                load,
-    output logic                                          grant_valid,
-    output logic            [    CTX_W-1:0]               grant_ctx,
-    input  logic                                          bind_valid,
-    input  logic            [    CTX_W-1:0]               bind_ctx,
-    input  logic            [    SEQ_W-1:0]               bind_seq,
-    input  logic                                          cap_end_valid,
-    input  logic            [    CTX_W-1:0]               cap_end_ctx,
+    input  logic                                           bld_idle,
+    input  logic                                           bld_last,
+    input  logic                                           bld_offer,
+    input  logic                                           bld_first,
+    output logic                                           bld_hold,
+    input  logic            [    CTX_W-1:0]                bld_ctx,
+    input  logic            [          2:0]                bld_pcp,
+    input  logic                                           spec_ready,
+    output logic                                           load_valid,
+    output tmb_spec_load_t                                 load,
+    output logic                                           grant_valid,
+    output logic            [    CTX_W-1:0]                grant_ctx,
+    input  logic                                           bind_valid,
+    input  logic            [    CTX_W-1:0]                bind_ctx,
+    input  logic            [    SEQ_W-1:0]                bind_seq,
+    input  logic                                           cap_end_valid,
+    input  logic            [    CTX_W-1:0]                cap_end_ctx,
     // Wire control and outcomes
-    output tmb_spec_abort_t                               spec_abort,
-    output logic            [ CONTEXTS-1:0]               spec_commit,
-    input  logic                                          spec_done_valid,
+    output tmb_spec_abort_t                                spec_abort,
+    output logic            [ CONTEXTS-1:0]                spec_commit,
+    input  logic                                           spec_done_valid,
     // verilator lint_off UNUSEDSIGNAL
-    input  tmb_spec_done_t                                spec_done,
+    input  tmb_spec_done_t                                 spec_done,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                                          cap_done_valid,
-    input  tmb_cap_done_t                                 cap_done,
-    output logic                                          commit_valid,
-    input  logic                                          commit_ready,
-    output tmb_commit_t                                   commit,
-    output logic            [ SESSIONS-1:0]               spec_busy,
-    output tmb_stat_t                                     stat_out
+    input  logic                                           cap_done_valid,
+    input  tmb_cap_done_t                                  cap_done,
+    output logic                                           commit_valid,
+    input  logic                                           commit_ready,
+    output tmb_commit_t                                    commit,
+    output logic            [ SESSIONS-1:0]                spec_busy,
+    output tmb_stat_t                                      stat_out
 );
 
   typedef enum logic [2:0] {
@@ -120,6 +122,7 @@ module tmb_spec_ctx
 
   ctx_state_e     [CONTEXTS-1:0]                state_q;
   logic           [CONTEXTS-1:0][    TAG_W-1:0] tag_q;
+  logic           [CONTEXTS-1:0][    TAG_W-1:0] tag_n_q;
   logic           [CONTEXTS-1:0][SESSION_W-1:0] session_q;
   logic           [CONTEXTS-1:0][    TPL_W-1:0] tpl_q;
   logic           [CONTEXTS-1:0][    URG_W-1:0] urg_q;
@@ -202,24 +205,25 @@ module tmb_spec_ctx
   tmb_spec_dec #(
       .dec_t(dec_t)
   ) u_dec (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .ord_dec_tvalid  (ord_dec_tvalid),
-      .ord_dec_tdata   (ord_dec_tdata),
-      .ctx_live        (ctx_live),
-      .ctx_open        (open),
-      .ctx_on_wire     (on_wire),
-      .ctx_tag         (tag_q),
-      .ctx_commit      (commit_q),
-      .ctx_aborted     (aborted_q),
-      .late_hit        (late_hit),
-      .offer_abort     (offer_abort),
-      .pause_wd        (pause_wd),
-      .dec_hit         (dec_hit),
-      .late_wire       (late_wire),
-      .abort_sel       (abort_sel),
-      .spec_abort      (spec_abort),
-      .spec_commit     (spec_commit)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ord_dec_tvalid(ord_dec_tvalid),
+      .ord_dec_tdata (ord_dec_tdata),
+      .ctx_live      (ctx_live),
+      .ctx_open      (open),
+      .ctx_on_wire   (on_wire),
+      .ctx_tag       (tag_q),
+      .ctx_tag_n     (tag_n_q),
+      .ctx_commit    (commit_q),
+      .ctx_aborted   (aborted_q),
+      .late_hit      (late_hit),
+      .offer_abort   (offer_abort),
+      .pause_wd      (pause_wd),
+      .dec_hit       (dec_hit),
+      .late_wire     (late_wire),
+      .abort_sel     (abort_sel),
+      .spec_abort    (spec_abort),
+      .spec_commit   (spec_commit)
   );
 
   // A change of template is taken until the cycle after the grant. On an
@@ -339,6 +343,15 @@ module tmb_spec_ctx
       .fld_load_ts    (fld_load_ts)
   );
 
+  // Session of each context after this cycle's allocation, for the window
+  // sign of tmb_spec_sess
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      ctx_session_next[c] = (a1_fill && (a1_alloc == CTX_W'(unsigned'(c)))) ? a1_q.session :
+                            session_q[c];
+    end
+  end
+
   // ===========================================================================
   // Start order and internal aborts
   // ===========================================================================
@@ -373,6 +386,7 @@ module tmb_spec_ctx
       .clk         (clk),
       .rst_n       (rst_n),
       .glb_cfg     (glb_cfg),
+      .glb_now     (glb_now),
       .adm_scfg    (adm_scfg),
       .adm_mir     (adm_mir),
       .new_hdr     (new_hdr),
@@ -383,6 +397,7 @@ module tmb_spec_ctx
       .ctx_offered (offered),
       .ctx_aborted (aborted_q),
       .ctx_older   (older_q),
+      .ctx_tag     (tag_q),
       .ctx_session (session_q),
       .ctx_tpl     (tpl_q),
       .ctx_urgency (urg_q),
@@ -514,6 +529,7 @@ module tmb_spec_ctx
     if (!rst_n) begin
       state_q          <= '{default: CX_FREE};
       tag_q            <= '0;
+      tag_n_q          <= '1;
       session_q        <= '0;
       tpl_q            <= '0;
       urg_q            <= '0;
@@ -651,6 +667,7 @@ module tmb_spec_ctx
       // checks give, and only the control state waits for the accept.
       if (a1_fill) begin
         tag_q[a1_alloc]     <= a1_q.tag;
+        tag_n_q[a1_alloc]   <= ~a1_q.tag;
         session_q[a1_alloc] <= a1_q.session;
         tpl_q[a1_alloc]     <= a1_q.tpl;
         urg_q[a1_alloc]     <= a1_q.urgency;
@@ -764,8 +781,7 @@ module tmb_spec_ctx
   else $error("tmb_spec_ctx: MAC committed a frame that was not committed here");
 
   a_withdraw_before_beat2 :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (withdraw & ~spec_abort.select) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) (withdraw & ~spec_abort.select) == '0)
   else $error("tmb_spec_ctx: change of template without its withdrawal");
 
   a_pause_no_grant :

@@ -21,6 +21,7 @@ module tmb_spec_dec
     input  logic            [CONTEXTS-1:0]            ctx_open,
     input  logic            [CONTEXTS-1:0]            ctx_on_wire,
     input  logic            [CONTEXTS-1:0][TAG_W-1:0] ctx_tag,
+    input  logic            [CONTEXTS-1:0][TAG_W-1:0] ctx_tag_n,
     input  logic            [CONTEXTS-1:0]            ctx_commit,
     input  logic            [CONTEXTS-1:0]            ctx_aborted,
     // Aborts from the field unit and the context state
@@ -42,11 +43,17 @@ module tmb_spec_dec
   // ===========================================================================
 
   // The armed and commit terms are decoded from the context registers, so the
-  // port meets the tag compare, the operation decode and one AND per context
+  // port meets the tag compare, the operation decode and one AND per context.
+  // The wire outputs compare the port with an inverted copy of each tag, so
+  // synthesis keeps that compare apart from the one that feeds the context
+  // state and the admission, and its only loads are spec_abort and
+  // spec_commit.
   logic [CONTEXTS-1:0] tag_equal;
+  logic [CONTEXTS-1:0] wire_equal;
   logic [CONTEXTS-1:0] armed;
   logic [CONTEXTS-1:0] commit_held;
   logic [CONTEXTS-1:0] dec_wire;
+  logic [CONTEXTS-1:0] out_abort;
   logic                op_abort;
   logic                op_commit;
 
@@ -56,10 +63,12 @@ module tmb_spec_dec
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
       tag_equal[c]   = (ctx_tag[c] == ord_dec_tdata.tag);
+      wire_equal[c]  = &(ctx_tag_n[c] ^ ord_dec_tdata.tag);
       armed[c]       = ctx_open[c] && ctx_on_wire[c];
       commit_held[c] = ctx_commit[c] && !ctx_aborted[c] && ctx_live[c];
       dec_hit[c]     = ord_dec_tvalid && ctx_open[c] && tag_equal[c];
       dec_wire[c]    = op_abort && armed[c] && tag_equal[c];
+      out_abort[c]   = op_abort && armed[c] && wire_equal[c];
       late_wire[c]   = late_hit[c] && !dec_wire[c];
     end
   end
@@ -79,12 +88,12 @@ module tmb_spec_dec
     else internal_q <= late_wire | offer_abort;
   end
 
-  assign spec_abort.select = dec_wire | internal_q | pause_wd;
-  assign abort_sel         = spec_abort.select;
+  assign spec_abort.select = out_abort | internal_q | pause_wd;
+  assign abort_sel         = dec_wire | internal_q | pause_wd;
 
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
-      spec_commit[c] = commit_held[c] || (op_commit && ctx_open[c] && tag_equal[c]);
+      spec_commit[c] = commit_held[c] || (op_commit && ctx_open[c] && wire_equal[c]);
     end
   end
 
@@ -101,14 +110,25 @@ module tmb_spec_dec
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pause_wd))
   else $error("tmb_spec_dec: two offers withdrawn for a pause");
 
+  a_tag_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) (ctx_tag_n ^ ctx_tag) == '1)
+  else $error("tmb_spec_dec: inverted tag copy differs from the tag");
+
+  a_abort_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_sel == spec_abort.select)
+  else $error("tmb_spec_dec: wire abort differs from the internal abort");
+
   a_tags_unique :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(dec_hit))
   else $error("tmb_spec_dec: decision tag matches two contexts");
 
   a_internal_next_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (late_wire | offer_abort) != '0 |=> (spec_abort.select & $past(late_wire | offer_abort)) ==
-                   $past(late_wire | offer_abort))
+                   (late_wire | offer_abort) != '0 |=> (spec_abort.select & $past(
+      late_wire | offer_abort
+  )) == $past(
+      late_wire | offer_abort
+  ))
   else $error("tmb_spec_dec: internal abort not sent in the next cycle");
 `endif
 

@@ -31,9 +31,13 @@ module tmb_spec_fld
     // Late field abort
     output logic           [CONTEXTS-1:0]                   late_hit,
     output logic           [CONTEXTS-1:0]                   fld_hit,
-    // Merge sources
+    // Merge sources, written one cycle after the field is taken
     output logic           [CONTEXTS-1:0][FIELDS-1:0]       fld_arrived,
     output logic           [CONTEXTS-1:0][FIELDS-1:0][63:0] fld_value,
+    // Field taken in the previous cycle, not yet in the field registers
+    output logic           [CONTEXTS-1:0]                   byp_store,
+    output logic           [         2:0]                   byp_index,
+    output logic           [        63:0]                   byp_value,
     // Checksum deltas
     output logic           [CONTEXTS-1:0][      15:0]       delta_acc,
     output logic                                            pend_valid,
@@ -66,48 +70,18 @@ module tmb_spec_fld
   // Port: tag match and deadline
   // ===========================================================================
 
-  logic [CONTEXTS-1:0] tag_hit;
-  logic [CONTEXTS-1:0][FIELDS-1:0] mask_now;
+  // The port meets only the tag compare, the late select by the field index
+  // and the byte enables of each context's map. The field itself is taken
+  // into a stage register and written into the field registers one cycle
+  // later, so the 2,048 field flops and the pending field load from
+  // registers.
+  logic [CONTEXTS-1:0]             tag_hit;
   logic [CONTEXTS-1:0][FIELDS-1:0] late_ready;
-  logic [CONTEXTS-1:0] late;
-  logic [CONTEXTS-1:0] store;
-  logic [FIELDS-1:0] port_field;
-  logic [7:0] port_bytes;
-  logic port_swap;
+  logic [CONTEXTS-1:0]             late;
 
-  assign port_field = FIELDS'(1'b1) << ord_fld_tdata.index;
-
-  // A field in cycle 1 of a change meets the new field map. The map is chosen
-  // by the change alone and not by its checks, which come late through
-  // pause_prio: a change that fails them ends its order in this cycle, and
-  // the context of a new order is not open, so no field meets either case.
-  logic [CONTEXTS-1:0] map_new;
-
-  always_comb begin
-    for (int c = 0; c < CONTEXTS; c++) map_new[c] = load_chg && (load_ctx == CTX_W'(unsigned'(c)));
-  end
-
-  // Byte enables and word order of the stored field, taken with the value
-  always_comb begin
-    tmb_spec_field_t map_sel;
-    map_sel = '0;
-    for (int c = 0; c < CONTEXTS; c++) begin
-      if (store[c]) begin
-        if (map_new[c]) begin
-          map_sel = load_desc.field[ord_fld_tdata.index];
-        end else begin
-          map_sel = map_q[c][ord_fld_tdata.index];
-        end
-      end
-    end
-    for (int j = 0; j < 8; j++) port_bytes[j] = (3'(unsigned'(j)) <= map_sel.len_m1);
-    port_swap = map_sel.offset[0];
-  end
-
-  // Deadline of every field of every context, from registers only, so the
-  // port meets the tag compare and one select by the field index on its way
-  // to spec_abort. A map is loaded only into a free or queued context, so a
-  // started context is checked against its own map register.
+  // Deadline of every field of every context, from registers only. A map is
+  // loaded only into a free or queued context, so a started context is
+  // checked against its own map register.
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
       for (int i = 0; i < FIELDS; i++) begin
@@ -117,99 +91,145 @@ module tmb_spec_fld
     end
   end
 
-  // The field register takes every field of its tag that is not late. The
-  // field map decides later, in the builder's lane selects and in the enable
-  // of the pending field, whether the index is used, so no admission result
-  // reaches a write enable.
-  logic pend_en;
-
   always_comb begin
-    pend_en = 1'b0;
     for (int c = 0; c < CONTEXTS; c++) begin
       tag_hit[c] = ord_fld_tvalid && ctx_open[c] && (ctx_tag[c] == ord_fld_tdata.tag);
-      mask_now[c] = map_new[c] ? load_desc.mask : mask_q[c];
-      late[c] = tag_hit[c] && late_ready[c][ord_fld_tdata.index];
-      store[c] = tag_hit[c] && !late[c];
-      if (store[c]) pend_en = mask_now[c][ord_fld_tdata.index];
+      late[c]    = tag_hit[c] && late_ready[c][ord_fld_tdata.index];
     end
   end
 
   assign late_hit = late;
 
+  // Any field for the tag, enabled in a map or not
+  assign fld_hit  = tag_hit;
+
+  // Byte enables and word order of the field under each context's map. A
+  // field in cycle 1 of a change meets the new field map. The map is chosen
+  // by the change alone and not by its checks: a change that fails them ends
+  // its order in this cycle, and the context of a new order is not open, so
+  // no field meets either case.
+  logic [CONTEXTS-1:0][7:0] port_bytes;
+  logic [CONTEXTS-1:0]      port_swap;
+  logic [CONTEXTS-1:0]      port_en;
+
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      tmb_spec_field_t map_sel;
+      logic            new_map;
+      new_map = load_chg && (load_ctx == CTX_W'(unsigned'(c)));
+      map_sel = new_map ? load_desc.field[ord_fld_tdata.index] : map_q[c][ord_fld_tdata.index];
+      for (int j = 0; j < 8; j++) port_bytes[c][j] = (3'(unsigned'(j)) <= map_sel.len_m1);
+      port_swap[c] = map_sel.offset[0];
+      port_en[c]   = new_map ? load_desc.mask[ord_fld_tdata.index] : mask_q[c][ord_fld_tdata.index];
+    end
+  end
+
+  // ===========================================================================
+  // Field stage
+  // ===========================================================================
+
+  logic [CONTEXTS-1:0]      hit_q;
+  logic [CONTEXTS-1:0]      late_q;
+  logic [CONTEXTS-1:0][7:0] bytes_q;
+  logic [CONTEXTS-1:0]      swap_q;
+  logic [CONTEXTS-1:0]      en_q;
+  logic [         2:0]      index_q;
+  logic [        63:0]      value_q;
+  logic [CONTEXTS-1:0]      store;
+  logic [  FIELDS-1:0]      stage_field;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hit_q   <= '0;
+      late_q  <= '0;
+      bytes_q <= '0;
+      swap_q  <= '0;
+      en_q    <= '0;
+    end else begin
+      hit_q   <= tag_hit;
+      late_q  <= late;
+      bytes_q <= port_bytes;
+      swap_q  <= port_swap;
+      en_q    <= port_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    index_q <= ord_fld_tdata.index;
+    value_q <= ord_fld_tdata.value;
+  end
+
+  assign store       = hit_q & ~late_q;
+  assign stage_field = FIELDS'(1'b1) << index_q;
+  assign byp_store   = store;
+  assign byp_index   = index_q;
+  assign byp_value   = value_q;
+
   // ===========================================================================
   // Pending field: delta against the previous value of the field
   // ===========================================================================
 
-  // The pending field is kept as its four words, so each consumer reduces
-  // them with its other terms in one carry-save tree. A field at an odd
-  // offset sums byte-swapped, and swapping each word gives the same sum.
-  logic                   pend_q;
-  logic [CTX_W-1:0]       pend_ctx_q;
-  logic [      2:0]       pend_index_q;
-  logic [     63:0]       pend_value_q;
-  logic [      7:0]       pend_bytes_q;
-  logic                   pend_swap_q;
+  // The stage is the pending field. It is kept as its four words, so each
+  // consumer reduces them with its other terms in one carry-save tree. A
+  // field at an odd offset sums byte-swapped, and swapping each word gives
+  // the same sum.
+  logic [CTX_W-1:0]       stage_ctx;
+  logic [      7:0]       stage_bytes;
+  logic                   stage_swap;
+  logic                   stage_en;
   logic [      3:0][15:0] words;
   logic [     15:0]       pend_sum;
   logic [     15:0]       acc_next;
 
   always_comb begin
     logic [63:0] masked;
-    for (int j = 0; j < 8; j++) masked[j*8+:8] = pend_bytes_q[j] ? pend_value_q[j*8+:8] : 8'd0;
+    stage_ctx   = '0;
+    stage_bytes = '0;
+    stage_swap  = 1'b0;
+    stage_en    = 1'b0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (store[c]) stage_ctx = stage_ctx | CTX_W'(unsigned'(c));
+      stage_bytes = stage_bytes | (bytes_q[c] & {8{store[c]}});
+      stage_swap  = stage_swap | (swap_q[c] && store[c]);
+      stage_en    = stage_en | (en_q[c] && store[c]);
+    end
+    for (int j = 0; j < 8; j++) masked[j*8+:8] = stage_bytes[j] ? value_q[j*8+:8] : 8'd0;
     for (int w = 0; w < 4; w++) begin
       words[w] = {masked[16*w+:8], masked[16*w+8+:8]};
-      if (pend_swap_q) words[w] = swap16(words[w]);
+      if (stage_swap) words[w] = swap16(words[w]);
     end
   end
 
-  // Any field for the tag, enabled in a map or not
-  assign fld_hit = tag_hit;
-
-  assign pend_valid = pend_q;
-  assign pend_ctx = pend_ctx_q;
+  assign pend_valid = stage_en;
+  assign pend_ctx   = stage_ctx;
   assign pend_words = words;
-  assign pend_old = old_sum_q[pend_ctx_q][pend_index_q];
-  assign pend_sum = oc_sum4(words);
-  assign acc_next = oc_sum6({delta_acc[pend_ctx_q], ~pend_old, words});
+  assign pend_old   = old_sum_q[stage_ctx][index_q];
+  assign pend_sum   = oc_sum4(words);
+  assign acc_next   = oc_sum6({delta_acc[stage_ctx], ~pend_old, words});
 
   // ===========================================================================
   // Registers
   // ===========================================================================
 
+  // A map loaded in the cycle of the stage belongs to a change that entered
+  // in the cycle of the staged field, and that field is discarded.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      map_q        <= '0;
-      mask_q       <= '0;
-      due_q        <= '0;
-      old_sum_q    <= '0;
-      fld_arrived  <= '0;
-      delta_acc    <= '0;
-      pend_q       <= 1'b0;
-      pend_ctx_q   <= '0;
-      pend_index_q <= '0;
-      pend_value_q <= '0;
-      pend_bytes_q <= '0;
-      pend_swap_q  <= 1'b0;
+      map_q       <= '0;
+      mask_q      <= '0;
+      due_q       <= '0;
+      old_sum_q   <= '0;
+      fld_arrived <= '0;
+      delta_acc   <= '0;
     end else begin
-      pend_q <= 1'b0;
-
       // Fold the pending field
-      if (pend_q) begin
-        delta_acc[pend_ctx_q] <= acc_next;
-        old_sum_q[pend_ctx_q][pend_index_q] <= pend_sum;
+      if (stage_en) begin
+        delta_acc[stage_ctx] <= acc_next;
+        old_sum_q[stage_ctx][index_q] <= pend_sum;
       end
 
-      // Accept a field
       for (int c = 0; c < CONTEXTS; c++) begin
-        if (store[c]) begin
-          fld_arrived[c] <= fld_arrived[c] | port_field;
-          pend_q         <= pend_en;
-          pend_ctx_q     <= CTX_W'(unsigned'(c));
-          pend_index_q   <= ord_fld_tdata.index;
-          pend_value_q   <= ord_fld_tdata.value;
-          pend_bytes_q   <= port_bytes;
-          pend_swap_q    <= port_swap;
-        end
+        if (store[c]) fld_arrived[c] <= fld_arrived[c] | stage_field;
       end
 
       // Load a new field map
@@ -218,7 +238,7 @@ module tmb_spec_fld
         mask_q[load_ctx]      <= load_desc.mask;
         due_q[load_ctx]       <= load_due;
         old_sum_q[load_ctx]   <= load_fsum;
-        fld_arrived[load_ctx] <= store[load_ctx] ? port_field : '0;
+        fld_arrived[load_ctx] <= '0;
         delta_acc[load_ctx]   <= '0;
       end
     end
@@ -226,7 +246,7 @@ module tmb_spec_fld
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < CONTEXTS; c++) begin
-      if (store[c]) fld_value[c][ord_fld_tdata.index] <= ord_fld_tdata.value;
+      if (store[c]) fld_value[c][index_q] <= value_q;
     end
   end
 
@@ -244,6 +264,10 @@ module tmb_spec_fld
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(tag_hit))
   else $error("tmb_spec_fld: field tag matches two contexts");
 
+  a_stage_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hit_q))
+  else $error("tmb_spec_fld: staged field for two contexts");
+
   a_load_not_started :
   assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> !ctx_started[load_ctx])
   else $error("tmb_spec_fld: field map loaded into a started context");
@@ -253,7 +277,7 @@ module tmb_spec_fld
   else $error("tmb_spec_fld: late field for two contexts");
 
   a_no_late_store :
-  assert property (@(posedge clk) disable iff (!rst_n) (late != '0) |-> !(|store))
+  assert property (@(posedge clk) disable iff (!rst_n) (late != '0) |=> !(|store))
   else $error("tmb_spec_fld: late field stored");
 `endif
 

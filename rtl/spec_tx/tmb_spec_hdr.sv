@@ -26,6 +26,9 @@ module tmb_spec_hdr
     output tmb_spec_mrec_t                                rd_mrec,
     // Credit part of the mirror, every session
     output tmb_spec_cred_t [ SESSIONS-1:0]                credit,
+    // snd_max of the builder's session, selected one cycle ahead
+    input  logic           [SESSION_W-1:0]                bind_session,
+    output logic           [    SEQ_W-1:0]                bind_snd_max,
     // Contexts
     input  logic           [ CONTEXTS-1:0]                ctx_live,
     input  logic           [ CONTEXTS-1:0][SESSION_W-1:0] ctx_session,
@@ -121,6 +124,17 @@ module tmb_spec_hdr
   end
 
   assign credit = credit_q;
+
+  // The entry of the next cycle, with the write of this one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bind_snd_max <= '0;
+    end else if (mirror_wr_valid && (mirror_wr_session == bind_session)) begin
+      bind_snd_max <= mirror_wr_data.snd_max;
+    end else begin
+      bind_snd_max <= credit_q[bind_session].snd_max;
+    end
+  end
 
   // ===========================================================================
   // Record of the session read in cycle 0

@@ -14,18 +14,20 @@ module tmb_spec_pick
     // Configuration and state, shared structs carry fields for other units
     // verilator lint_off UNUSEDSIGNAL
     input  tmb_glb_cfg_t                                 glb_cfg,
+    input  tmb_glb_cfg_t                                 glb_now,
     input  tmb_spec_scfg_t                               adm_scfg,
     input  tmb_spec_mrec_t                               adm_mir,
     input  tmb_spec_hdr_t                                new_hdr,
     input  tmb_spec_hdr_t  [CONTEXTS-1:0]                ctx_hdr,
     // verilator lint_on UNUSEDSIGNAL
     input  logic           [         7:0]                pause_prio,
-    input  logic           [SESSIONS-1:0]                win_neg,
+    input  logic           [CONTEXTS-1:0]                win_neg,
     // Contexts
     input  logic           [CONTEXTS-1:0]                ctx_queued,
     input  logic           [CONTEXTS-1:0]                ctx_offered,
     input  logic           [CONTEXTS-1:0]                ctx_aborted,
     input  logic           [CONTEXTS-1:0][ CONTEXTS-1:0] ctx_older,
+    input  logic           [CONTEXTS-1:0][    TAG_W-1:0] ctx_tag,
     input  logic           [CONTEXTS-1:0][SESSION_W-1:0] ctx_session,
     input  logic           [CONTEXTS-1:0][    TPL_W-1:0] ctx_tpl,
     input  logic           [CONTEXTS-1:0][    URG_W-1:0] ctx_urgency,
@@ -39,10 +41,7 @@ module tmb_spec_pick
     // New order in admission cycle 1
     input  logic                                         a1_accept,
     input  logic           [   CTX_W-1:0]                a1_alloc,
-    // The tag of the new order is not needed here
-    // verilator lint_off UNUSEDSIGNAL
     input  req_t                                         a1,
-    // verilator lint_on UNUSEDSIGNAL
     input  tmb_spec_desc_t                               adm_desc,
     // Internal aborts
     output logic           [CONTEXTS-1:0]                stale_now,
@@ -61,17 +60,37 @@ module tmb_spec_pick
   // Internal aborts of queued and offered contexts
   // ===========================================================================
 
-  // The window counts as lost only in two cycles in a row
+  // The window counts as lost only in two cycles in a row. win_neg is the
+  // sign of each context's own session, one flop per context.
   logic [CONTEXTS-1:0] win_seen_q;
   logic [CONTEXTS-1:0] waiting;
+
+  // The stale compare is registered one cycle ahead, from the age the
+  // context will hold and the configuration that glb_cfg holds in the next
+  // cycle, which the port shows now. An order allocated in this cycle starts
+  // at age 0, which never reaches a bound other than 0.
+  logic [CONTEXTS-1:0] stale_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_q <= '0;
+    end else begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        logic [AGE_W-1:0] age_next;
+        age_next = ctx_age[c];
+        if ((ctx_queued[c] || ctx_offered[c]) && (ctx_age[c] != '1)) age_next = ctx_age[c] + 1'b1;
+        stale_q[c] <= !(a1_accept && (a1_alloc == CTX_W'(unsigned'(c)))) &&
+                      (glb_now.stale_cycles != '0) && (age_next >= AGE_W'(glb_now.stale_cycles));
+      end
+    end
+  end
 
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
       waiting[c] = ctx_queued[c] || ctx_offered[c];
-      stale_now[c]  = waiting[c] && (glb_cfg.stale_cycles != '0) &&
-                      (ctx_age[c] >= AGE_W'(glb_cfg.stale_cycles));
+      stale_now[c] = waiting[c] && stale_q[c];
       closed_now[c] = waiting[c] && !ctx_hdr[c].est;
-      window_now[c] = ctx_offered[c] && win_neg[ctx_session[c]] && win_seen_q[c];
+      window_now[c] = ctx_offered[c] && win_neg[c] && win_seen_q[c];
     end
   end
 
@@ -79,9 +98,7 @@ module tmb_spec_pick
     if (!rst_n) begin
       win_seen_q <= '0;
     end else begin
-      for (int c = 0; c < CONTEXTS; c++) begin
-        win_seen_q[c] <= waiting[c] && win_neg[ctx_session[c]];
-      end
+      win_seen_q <= waiting & win_neg;
     end
   end
 
@@ -116,7 +133,7 @@ module tmb_spec_pick
         end
       end
       prio_oh[c] = 8'd1 << glb_cfg.urgency[ctx_urgency[c]].pcp;
-      win_now[c] = win_neg[ctx_session[c]];
+      win_now[c] = win_neg[c];
       ready[c] = ctx_queued[c] && !older_same && !ctx_aborted[c] && !ctx_chg_wait[c] &&
                  !stale_now[c] && !closed_now[c] && (ctx_spec_en[c] || ctx_commit[c]);
     end
@@ -162,9 +179,9 @@ module tmb_spec_pick
   localparam int SRC = CONTEXTS + 1;
   localparam logic [SRC-1:0] SEL_NEW = SRC'(1) << CONTEXTS;
 
-  logic [SRC-1:0]                    sel_next;
-  logic [ LOAD_SLICES-1:0][SRC-1:0] sel_q;
-  logic [ LOAD_SLICES-1:0][SRC-1:0] sel;
+  logic [        SRC-1:0]          sel_next;
+  logic [LOAD_SLICES-1:0][SRC-1:0] sel_q;
+  logic [LOAD_SLICES-1:0][SRC-1:0] sel;
 
   always_comb begin
     if (pick_any) sel_next = {1'b0, pick_oh};
@@ -219,6 +236,7 @@ module tmb_spec_pick
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
       ctx_load[c].ctx     = CTX_W'(unsigned'(c));
+      ctx_load[c].tag     = ctx_tag[c];
       ctx_load[c].session = ctx_session[c];
       ctx_load[c].tpl     = ctx_tpl[c];
       ctx_load[c].urgency = ctx_urgency[c];
@@ -229,6 +247,7 @@ module tmb_spec_pick
       ctx_dec_pos[c]      = dec_pos(ctx_ts[c], ctx_desc[c].plen, ctx_hdr[c].tag_mode);
     end
     new_load.ctx     = a1_alloc;
+    new_load.tag     = a1.tag;
     new_load.session = a1.session;
     new_load.tpl     = a1.tpl;
     new_load.urgency = a1.urgency;

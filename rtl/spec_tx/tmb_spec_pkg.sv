@@ -188,6 +188,7 @@ package tmb_spec_pkg;
 
   typedef struct packed {
     logic [CTX_W-1:0]     ctx;
+    logic [TAG_W-1:0]     tag;
     logic [SESSION_W-1:0] session;
     logic [TPL_W-1:0]     tpl;
     logic [URG_W-1:0]     urgency;

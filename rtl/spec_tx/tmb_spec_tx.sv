@@ -91,73 +91,78 @@ module tmb_spec_tx
   // Internal nets
   // ===========================================================================
 
-  logic                                                adm_rd;
-  logic           [  TPL_ID_W-1:0]                     adm_addr;
-  tmb_spec_desc_t                                      adm_desc;
-  tmb_spec_fsum_t                                      adm_fsum;
-  logic                                                bld_rd;
-  logic           [TPL_ADDR_W-1:0]                     bld_addr;
-  logic           [         255:0]                     bld_data;
-  logic           [ TEMPLATES-1:0]                     tpl_valid;
-  logic           [  CONTEXTS-1:0]                     ctx_live;
-  logic           [  CONTEXTS-1:0][TPL_ID_W-1:0]       ctx_tpl;
+  logic                                                 adm_rd;
+  logic           [  TPL_ID_W-1:0]                      adm_addr;
+  tmb_spec_desc_t                                       adm_desc;
+  tmb_spec_fsum_t                                       adm_fsum;
+  logic                                                 bld_rd;
+  logic           [TPL_ADDR_W-1:0]                      bld_addr;
+  logic           [         255:0]                      bld_data;
+  logic           [ TEMPLATES-1:0]                      tpl_valid;
+  logic           [  CONTEXTS-1:0]                      ctx_live;
+  logic           [  CONTEXTS-1:0][ TPL_ID_W-1:0]       ctx_tpl;
 
-  logic           [ SESSION_W-1:0]                     q_session;
-  logic           [   AVAIL_W-1:0]                     q_avail_win;
-  logic           [   AVAIL_W-1:0]                     q_avail_ring;
-  logic           [  SESSIONS-1:0]                     q_sel;
-  logic                                                res_add_valid;
-  logic           [ SESSION_W-1:0]                     res_add_session;
-  logic signed    [           9:0]                     res_add_delta;
-  logic                                                res_rel_valid;
-  logic           [ SESSION_W-1:0]                     res_rel_session;
-  logic           [     PLD_W-1:0]                     res_rel_len;
-  logic                                                out_valid;
-  logic           [ SESSION_W-1:0]                     out_session;
-  logic           [     SEQ_W-1:0]                     out_next_seq;
-  logic                                                bind_live;
-  logic           [     SEQ_W-1:0]                     bind_seq;
-  logic           [  SESSIONS-1:0]                     ocnt_nz;
-  logic           [  SESSIONS-1:0]                     win_neg;
+  logic           [ SESSION_W-1:0]                      q_session;
+  logic           [   AVAIL_W-1:0]                      q_avail_win;
+  logic           [   AVAIL_W-1:0]                      q_avail_ring;
+  logic           [  SESSIONS-1:0]                      q_sel;
+  logic                                                 res_add_valid;
+  logic           [ SESSION_W-1:0]                      res_add_session;
+  logic signed    [           9:0]                      res_add_delta;
+  logic                                                 res_rel_valid;
+  logic           [ SESSION_W-1:0]                      res_rel_session;
+  logic           [     PLD_W-1:0]                      res_rel_len;
+  logic                                                 out_valid;
+  logic           [ SESSION_W-1:0]                      out_session;
+  logic           [     SEQ_W-1:0]                      out_next_seq;
+  logic                                                 bind_live;
+  logic           [     SEQ_W-1:0]                      bind_seq;
+  logic           [     SEQ_W-1:0]                      bind_snd_max;
+  logic           [  SESSIONS-1:0]                      ocnt_nz;
+  logic           [  CONTEXTS-1:0]                      win_neg;
+  logic           [  CONTEXTS-1:0][SESSION_W-1:0]       ctx_session_next;
 
-  logic           [  CONTEXTS-1:0]                     ctx_open;
-  logic           [  CONTEXTS-1:0][   TAG_W-1:0]       ctx_tag;
-  logic           [  CONTEXTS-1:0]                     ctx_started;
-  logic           [  CONTEXTS-1:0][   POS_W-1:0]       ctx_pos;
-  logic                                                fld_load_valid;
-  logic                                                fld_load_chg;
-  logic           [     CTX_W-1:0]                     fld_load_ctx;
-  tmb_spec_desc_t                                      fld_load_desc;
-  tmb_spec_fsum_t                                      fld_load_fsum;
-  logic                                                fld_load_ts;
-  logic           [  CONTEXTS-1:0]                     late_hit;
-  logic           [  CONTEXTS-1:0]                     fld_hit;
-  logic           [  CONTEXTS-1:0][  FIELDS-1:0]       fld_arrived;
-  logic           [  CONTEXTS-1:0][  FIELDS-1:0][63:0] fld_value;
-  logic           [  CONTEXTS-1:0][        15:0]       delta_acc;
-  logic                                                pend_valid;
-  logic           [     CTX_W-1:0]                     pend_ctx;
-  logic           [           3:0][        15:0]       pend_words;
-  logic           [          15:0]                     pend_old;
+  logic           [  CONTEXTS-1:0]                      ctx_open;
+  logic           [  CONTEXTS-1:0][    TAG_W-1:0]       ctx_tag;
+  logic           [  CONTEXTS-1:0]                      ctx_started;
+  logic           [  CONTEXTS-1:0][    POS_W-1:0]       ctx_pos;
+  logic                                                 fld_load_valid;
+  logic                                                 fld_load_chg;
+  logic           [     CTX_W-1:0]                      fld_load_ctx;
+  tmb_spec_desc_t                                       fld_load_desc;
+  tmb_spec_fsum_t                                       fld_load_fsum;
+  logic                                                 fld_load_ts;
+  logic           [  CONTEXTS-1:0]                      late_hit;
+  logic           [  CONTEXTS-1:0]                      fld_hit;
+  logic           [  CONTEXTS-1:0][   FIELDS-1:0]       fld_arrived;
+  logic           [  CONTEXTS-1:0][   FIELDS-1:0][63:0] fld_value;
+  logic           [  CONTEXTS-1:0]                      byp_store;
+  logic           [           2:0]                      byp_index;
+  logic           [          63:0]                      byp_value;
+  logic           [  CONTEXTS-1:0][         15:0]       delta_acc;
+  logic                                                 pend_valid;
+  logic           [     CTX_W-1:0]                      pend_ctx;
+  logic           [           3:0][         15:0]       pend_words;
+  logic           [          15:0]                      pend_old;
 
-  logic                                                bld_idle;
-  logic                                                bld_last;
-  logic                                                bld_offer;
-  logic                                                bld_first;
-  logic                                                bld_hold;
-  logic           [     CTX_W-1:0]                     bld_ctx;
-  logic                                                load_valid;
-  tmb_spec_load_t                                      load;
+  logic                                                 bld_idle;
+  logic                                                 bld_last;
+  logic                                                 bld_offer;
+  logic                                                 bld_first;
+  logic                                                 bld_hold;
+  logic           [     CTX_W-1:0]                      bld_ctx;
+  logic                                                 load_valid;
+  tmb_spec_load_t                                       load;
   // The grant is read by the bound properties only
   // verilator lint_off UNUSEDSIGNAL
-  logic                                                grant_valid;
-  logic           [     CTX_W-1:0]                     grant_ctx;
+  logic                                                 grant_valid;
+  logic           [     CTX_W-1:0]                      grant_ctx;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                                bind_valid;
-  logic           [     CTX_W-1:0]                     bind_ctx;
-  logic           [ SESSION_W-1:0]                     bind_session;
-  logic                                                cap_end_valid;
-  logic           [     CTX_W-1:0]                     cap_end_ctx;
+  logic                                                 bind_valid;
+  logic           [     CTX_W-1:0]                      bind_ctx;
+  logic           [ SESSION_W-1:0]                      bind_session;
+  logic                                                 cap_end_valid;
+  logic           [     CTX_W-1:0]                      cap_end_ctx;
 
   // ===========================================================================
   // Global configuration
@@ -168,7 +173,7 @@ module tmb_spec_tx
   // are removed by synthesis. The builder reads the port instead, because an
   // order takes the configuration in force in its load cycle, and the copy
   // shows it one cycle late.
-  tmb_glb_cfg_t                                        glb_q;
+  tmb_glb_cfg_t                                         glb_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) glb_q <= GLB_CFG_RESET;
@@ -215,6 +220,8 @@ module tmb_spec_tx
       .rd_scfg          (adm_scfg),
       .rd_mrec          (adm_mir),
       .credit           (credit),
+      .bind_session     (bind_session),
+      .bind_snd_max     (bind_snd_max),
       .ctx_live         (ctx_live),
       .ctx_session      (ctx_session),
       .new_hdr          (new_hdr),
@@ -253,29 +260,31 @@ module tmb_spec_tx
   tmb_spec_sess #(
       .CFG(CFG)
   ) u_sess (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .credit         (credit),
-      .retx_pin       (retx_pin),
-      .q_sel          (q_sel),
-      .q_avail_win    (q_avail_win),
-      .q_avail_ring   (q_avail_ring),
-      .res_add_valid  (res_add_valid),
-      .res_add_session(res_add_session),
-      .res_add_delta  (res_add_delta),
-      .res_rel_valid  (res_rel_valid),
-      .res_rel_session(res_rel_session),
-      .res_rel_len    (res_rel_len),
-      .commit_wb_valid(commit_wb_valid),
-      .commit_wb      (commit_wb),
-      .out_valid      (out_valid),
-      .out_session    (out_session),
-      .out_next_seq   (out_next_seq),
-      .bind_session   (bind_session),
-      .bind_live      (bind_live),
-      .bind_seq       (bind_seq),
-      .ocnt_nz        (ocnt_nz),
-      .win_neg        (win_neg)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .credit          (credit),
+      .retx_pin        (retx_pin),
+      .q_sel           (q_sel),
+      .q_avail_win     (q_avail_win),
+      .q_avail_ring    (q_avail_ring),
+      .res_add_valid   (res_add_valid),
+      .res_add_session (res_add_session),
+      .res_add_delta   (res_add_delta),
+      .res_rel_valid   (res_rel_valid),
+      .res_rel_session (res_rel_session),
+      .res_rel_len     (res_rel_len),
+      .commit_wb_valid (commit_wb_valid),
+      .commit_wb       (commit_wb),
+      .out_valid       (out_valid),
+      .out_session     (out_session),
+      .out_next_seq    (out_next_seq),
+      .bind_session    (bind_session),
+      .bind_live       (bind_live),
+      .bind_snd_max    (bind_snd_max),
+      .bind_seq        (bind_seq),
+      .ocnt_nz         (ocnt_nz),
+      .ctx_session_next(ctx_session_next),
+      .ctx_win_neg     (win_neg)
   );
 
   // ===========================================================================
@@ -297,6 +306,7 @@ module tmb_spec_tx
       .ord_sts_tvalid  (ord_sts_tvalid),
       .ord_sts_tdata   (ord_sts_tdata),
       .glb_cfg         (glb_q),
+      .glb_now         (glb_cfg),
       .new_hdr         (new_hdr),
       .ctx_hdr         (ctx_hdr),
       .adm_scfg        (adm_scfg),
@@ -325,6 +335,7 @@ module tmb_spec_tx
       .out_next_seq    (out_next_seq),
       .bind_live       (bind_live),
       .ocnt_nz         (ocnt_nz),
+      .ctx_session_next(ctx_session_next),
       .win_neg         (win_neg),
       .ctx_open        (ctx_open),
       .ctx_tag         (ctx_tag),
@@ -394,6 +405,9 @@ module tmb_spec_tx
       .fld_hit       (fld_hit),
       .fld_arrived   (fld_arrived),
       .fld_value     (fld_value),
+      .byp_store     (byp_store),
+      .byp_index     (byp_index),
+      .byp_value     (byp_value),
       .delta_acc     (delta_acc),
       .pend_valid    (pend_valid),
       .pend_ctx      (pend_ctx),
@@ -434,11 +448,15 @@ module tmb_spec_tx
       .bind_seq     (bind_seq),
       .cap_end_valid(cap_end_valid),
       .cap_end_ctx  (cap_end_ctx),
-      .port_hit     (fld_hit),
+      .port_valid   (ord_fld_tvalid && ord_fld_tready),
+      .port_tag     (ord_fld_tdata.tag),
       .port_index   (ord_fld_tdata.index),
       .port_value   (ord_fld_tdata.value),
       .fld_arrived  (fld_arrived),
       .fld_value    (fld_value),
+      .byp_store    (byp_store),
+      .byp_index    (byp_index),
+      .byp_value    (byp_value),
       .delta_acc    (delta_acc),
       .pend_valid   (pend_valid),
       .pend_ctx     (pend_ctx),
