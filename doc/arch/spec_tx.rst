@@ -94,7 +94,7 @@ held in tmb_spec_hdr and listed below.
    * - mirror credit
      - snd_max, win_credit saturated to 12 bits, ring_credit
      - 57
-     - flops (3,648 bits)
+     - flops (3,648 bits), write registered
      - 0
    * - rx_mirror
      - rcv_nxt
@@ -106,8 +106,13 @@ The ESTABLISHED compare and the window saturation are formed from the
 broadcast record before the copy, which keeps them off the admission and
 credit paths. The mirror is split by its readers. The credit table of
 tmb_spec_sess reads win_clip and ring_credit of every session in every cycle,
-and the sequence bind reads snd_max by the builder's session register without
-a stage, so those fields stay in flops. rcv_nxt has two write lanes, which a
+and the sequence bind reads snd_max of the builder's session in every cycle,
+so those fields stay in flops. A write to them is registered at the port
+(session, one-hot select and record) and enters its entry on the next edge.
+Every reader sees the entry with the registered write laid over it, which is
+the entry after the write, so the copy takes the write on the same edge as
+before and no enable or data bit of the 64 entries is driven from the port.
+rcv_nxt has two write lanes, which a
 register file with one write port cannot take in one cycle, and stays in
 flops. No per-session flop table of the unit is larger than 4,096 bits. The
 template RAM and the two descriptor copies, indexed by session and template,
@@ -302,18 +307,17 @@ tmb_tcp_state holds commit_ready low for more than four commits in a row.
 An admission (or a change of template that passes its checks) is registered
 in cycle 1 into the reservation stage: valid, the signed change in length,
 the session and a copy of the one-hot query register. In cycle 2 the stage
-updates reserved_q. reserved_q of each session is an AND-OR of four sums
-formed ahead of it, written so that synthesis does not share them into one
-adder: the entry less a released length, the same with the stage's length
-added, with the write-back's length taken off, and with both. The stage and
-the release come from registers, and only the session compare of commit_wb
-comes from a port.
+updates reserved_q. reserved_q of each session takes the release, the stage
+and the registered write-back of its session, all from registers.
 
 The credit table holds, per session, the mirrored window and ring credit less
 reserved_q, saturated to 1,023. It is recomputed from registered values in
 every cycle, and the admission query reads a copy of it one cycle old (1,280
 flops), selected by the registered one-hot session of a1, so the answer is
-the entry of cycle 0. An admission decided in cycle t is in the reservation
+the entry of cycle 0. The table itself keeps partial entries (12 bits, signed,
+clamped to -2,048 and 1,023) that leave out the write-back of the cycle in
+which they are formed, and the copy adds that write-back from its register
+before it saturates. An admission decided in cycle t is in the reservation
 stage in t+1, in reserved_q from t+2, in the table from t+3 and in its copy
 from t+4. A query in cycle 1 therefore takes off the admissions of its
 session decided in cycles 0, -1 and -2, which the reservation stage and two
@@ -331,12 +335,14 @@ transferred one cycle earlier does not.
 
 A commit leaves the reservations and enters the mirrored credits in the same
 table update. The copy of the mirror shows the new snd_max, with the commit's
-bytes in flight, in the cycle in which commit_wb is presented, and reserved_q
-drops at the end of that cycle. In that cycle the table adds commit_wb.len to
-the session's window and ring credit less reserved_q before it saturates
-them, so every entry counts the committed bytes exactly once. Both
-differences are formed from flops, and commit_wb passes only that adder and
-the saturation, with the session compare beside the adder.
+bytes in flight, in the cycle c in which commit_wb is presented. commit_wb is
+registered at the port (valid, one-hot session and length), and reserved_q
+drops at the end of c+1 from that register. The committed bytes are therefore
+counted twice in c and c+1, and added back in both: the copy of the entry
+formed in c adds the registered write-back in c+1, and the entry formed in
+c+1 adds it itself. Every answer counts the committed bytes exactly once, as
+when reserved_q dropped at the end of c, and no sum of the table meets the
+port.
 
 The ring entry is the mirrored ring credit less the same reservations.
 tmb_tcp_state forms that credit from the retransmit pin and from every
@@ -346,12 +352,15 @@ bytes that a pin holds or is about to hold, and the table has no pin term of
 its own. A pin that is set or moved changes no entry. CFG.ring_bytes must be
 2^(RING_W-1) bytes, which an elaboration check enforces.
 
-win_neg of a session is set when its window credit less reserved_q is
-negative, one cycle after the values it is formed from, so it counts the
-bytes of an order from cycle 4 of its request. An admission never reserves
-beyond the credit, so its own bytes never set win_neg, and a write-back that
-lowers the window is seen in win_neg one cycle after the table copy of the
-mirror takes it.
+win_neg is kept per context, for the session that the context holds in the
+next cycle (the allocated session of a1 for the context that cycle 1 fills).
+It is set when that session's window credit less reserved_q is negative, one
+cycle after the values it is formed from, so it counts the bytes of an order
+from cycle 4 of its request. The difference of the session is selected from
+the 64 differences and only then meets the length of commit_wb on the port,
+in one adder per context. An admission never reserves beyond the credit, so
+its own bytes never set win_neg, and a write-back that lowers the window is
+seen in win_neg one cycle after the table copy of the mirror takes it.
 
 2.4 Path budgets
 ----------------
@@ -369,9 +378,10 @@ less 50 ps of setup uncertainty.
      - Budget
      - Logic
    * - ord_req to the RAM and register file addresses, the a1 register and
-       the query register
+       the decode registers of the query
      - 40%, 1,024 ps
-     - 2:1 address mux (select from registers and tvalid), 6-to-64 decode
+     - 2:1 address mux (select from registers and tvalid), a1 select with
+       tvalid last, 6-to-64 decode into flops that load in every cycle
    * - pause_prio to pause_q
      - 40%, 1,024 ps
      - none
@@ -379,9 +389,14 @@ less 50 ps of setup uncertainty.
      - 40%, 1,024 ps
      - tag compare against four contexts, AND-OR of their sessions, address
        mux
-   * - commit_wb to the credit table and reserved_q
+   * - commit_wb to its register, the outstanding counts and the window
+       sign of the contexts
      - 40%, 1,024 ps
-     - session compare, one 14-bit adder and the saturation, AND-OR select
+     - session decode for the counts, session compare and one 15-bit adder
+       per context after the select of its difference
+   * - mirror_wr to the registered write of the credit entries
+     - 40%, 1,024 ps
+     - 6-to-64 decode
    * - glb_cfg to its register
      - 80%, 2,048 ps
      - none
@@ -393,12 +408,18 @@ less 50 ps of setup uncertainty.
      - 2,510 ps
      - 218 ps output, 13-bit compare, code priority, accept and its fanout
        of about 40 flops
-   * - Query register through the credit select and the limit adder
+   * - Query registers through the credit select and the limit adder
      - 2,510 ps
-     - 64:1 AND-OR of 10 bits, five-term adder, in parallel with the RAM
-   * - Reservation stage and release into reserved_q
+     - 2:1 select of the two decodes, 64:1 AND-OR of 10 bits, five-term
+       adder, in parallel with the RAM
+   * - Reservation stage, release and registered write-back into reserved_q
      - 2,510 ps
-     - four sums per session and the AND-OR
+     - three terms per session
+   * - Credit entries, reserved_q and the registered write-back into the
+       partial entries, the copy and the window sign
+     - 2,510 ps
+     - overlay of the registered write, 14-bit difference, write-back add,
+       clamp or saturation, 64:1 select for the window sign
    * - RAM and register file outputs into the field map and the data
        registers of the allocated context
      - 2,510 ps
@@ -425,8 +446,13 @@ two consecutive cycles while it is offered (WINDOW). A queued context whose
 turn comes in a single negative cycle is not offered in that cycle. Its turn
 is a cycle in which the builder can load and the pick of that cycle names it.
 The age counts from the allocation while the context is queued or offered,
-and a change of template does not clear it. Each condition is formed from
-registers and sets the abort flag at the next edge. For an offered context
+and a change of template does not clear it. The stale compare is registered
+one cycle ahead, from the age the context holds in the next cycle and the
+glb_cfg port, which the local copy shows in the next cycle. Each condition is
+then a flop of its own (the stale compare, the ESTABLISHED flag of the header
+copy, win_neg and its filter) and sets the abort flag at the next edge, so
+the pause withdrawal that these conditions take precedence over reaches
+spec_abort and spec_valid from flops in a few gates. For an offered context
 the same edge sets its bit in the internal abort register of tmb_spec_dec, so
 spec_abort names the context one cycle after the condition. A grant in the
 cycle of the condition or later therefore meets spec_abort in S or S+1, and
@@ -622,25 +648,37 @@ The paths of the start order and their share of the period are listed below.
 The builder loads the frame registers (header fields from the context's
 session fields and the glb_cfg port, and the descriptor) in every cycle in which it is
 free, and only the state, beat count, header sum phase and context registers
-take load_valid. Beat 0 is written into the output beat register in the load
-cycle O, and the frame is offered from O+1. Beat k transfers in cycle S+k.
+take load_valid. Beat 0 is written into a beat 0 register in the load cycle
+O, and the frame is offered from O+1. Beat k transfers in cycle S+k.
 
-spec_beat is a register. In the cycle in which beat k transfers, beat k+1 is
-written into it, one byte lane at a time, from one of three sources:
+spec_beat carries the beat 0 register while the frame is offered and the beat
+register once it has started, a 2:1 select by the state register. The beat
+register is written in every cycle. While the frame is offered it takes beat
+1, which has no field lanes and does not change, and once the frame has
+started it takes beat k+1 in the cycle in which beat k transfers, because a
+started frame is never stalled. spec_ready therefore reaches only the state
+and the beat count. Each lane of beat k+1 comes from one of four sources:
 
 1. the field on ord_fld in this cycle, when its tag equals the frame's tag
    register and its index equals the lane's registered field select,
-2. the field register of the frame's context, when the lane's field has
+2. the field taken in the previous cycle, from the stage register of
+   tmb_spec_fld, when it is for the frame's context and its index equals
+   the lane's field select,
+3. the field register of the frame's context, when the lane's field has
    arrived,
-3. the header byte or template byte of the lane.
+4. the header byte or template byte of the lane.
 
 The lane selects of beat k+1 (field present, field index, byte of the field)
 are registered in the cycle in which beat k-1 transfers, from the beat count
 plus two, H and the field map of the frame. They are cleared at the load,
 because beats 0 and 1 carry no payload. A field taken in S+k-1 for beat k is
-therefore merged from the port, and its bytes in later beats come from its
-register. No output of the unit is driven by an adder or by a select of the
-field registers.
+therefore merged from the port, its bytes in beat k+1 from the stage and
+those in later beats from its register. The port is compared with the tag
+register of the frame and not with the context state, so a field is merged
+into a frame whose context is no longer open. Such a frame is aborted or past
+its last beat, because the context closes to fields at D and the last beat is
+built by D-3. No output of the unit is driven by an adder or by a select of
+the field registers.
 
 The per-frame pipeline is listed below, relative to the load cycle O and the
 grant cycle S.
@@ -652,7 +690,7 @@ grant cycle S.
    * - Cycle
      - Action
    * - O
-     - Frame registers from the load bundle, beat 0 into spec_beat, lane
+     - Frame registers from the load bundle, beat 0 into its register, lane
        selects cleared
    * - O+1
      - IP header checksum (six terms), TCP sums of the addresses, ports and
@@ -663,8 +701,11 @@ grant cycle S.
    * - O+3
      - Both TCP sums, template sum and TSval added (six terms)
    * - S+k, k >= 0
-     - Beat k on spec_beat. Beat k+1 merged into spec_beat, lane selects of
-       beat k+2 registered
+     - Beat k on spec_beat. Beat k+1 merged into the beat register, lane
+       selects of beat k+2 registered
+   * - S+2
+     - Next sequence number, outstanding count and snd_max of the frame's
+       session selected and registered
    * - S+3
      - Sequence number bound and written into beat 4
    * - S+4
@@ -685,14 +726,19 @@ grant cycle S.
 Every sum of the table is a carry-save tree modulo 2^16 - 1 followed by one
 end-around-carry adder, formed from registers only. The tree gives 0 only
 when every term is 0, as the chained additions it replaces. The sequence
-number reaches beat 4 through the bind select and the header mux only, and
-its sum waits one cycle in seq_q. The TCP sum is complete in S+5, when the
+number reaches beat 4 through a 2:1 select of registers and the header mux
+only, and its sum waits one cycle in seq_q. The TCP sum is complete in S+5, when the
 base register for the in-time patch is loaded.
 
 The sequence number is the session's next sequence number, or mirror snd_max
 when the session has no bound frame without an outcome and no commit waiting
-for write-back. An assertion checks that no other frame of the session is
-still before its outcome when a frame binds.
+for write-back. The builder's session register holds from the load to the end
+of the frame, so the next sequence number, the outstanding count and snd_max
+of that session are selected in every cycle and registered with the updates
+of the cycle (an outcome, a write-back and a mirror write of the session),
+which gives in S+3 the values of S+3. An assertion checks these registers
+against the tables in every cycle, and another that no other frame of the
+session is still before its outcome when a frame binds.
 
 4.2 Header bytes
 ----------------
@@ -740,18 +786,23 @@ two addresses from the session copy and the glb_cfg port.
 ----------------------------
 
 A context takes fields from its admission until D-1, where D is its decision
-deadline (section 5). A field whose tag matches such a context and which is
-not late is written into the context's field register for its index, and its
-arrived bit is set. The write enable is the tag compare and the late select
-only. The field map decides later, in the lane selects and in the pending
-field, whether the index is used, so no admission result reaches an enable.
+deadline (section 5). The port ends in a stage register. It takes the value
+and the index in every cycle, and per context the tag match, the late flag
+and the byte enables, word order and enable bit of the index under the
+context's field map, or under the new map in cycle 1 of a change of template.
+The port therefore meets the tag compare, the late select and an 8:1 select
+of each map by the index. In the next cycle a field whose tag matched and
+which was not late is written from the stage into the context's field
+register for its index, and its arrived bit is set. The field map decides
+later, in the lane selects and in the pending field, whether the index is
+used, so no admission result reaches an enable. A map loaded in the cycle of
+the write belongs to a change that entered in the cycle of the field, and
+the load clears the field.
 
-The pending register takes the value with its byte enables, word order and
-the enable bit of its index, from the field map of the context, or from the
-new map in cycle 1 of a change of template. In the next cycle the pending
-field's four words, masked and swapped, and the inverse of the field's
-previous sum (the template's field sum at first) are added to the context's
-delta accumulator in one six-term tree, and the field's new sum replaces the
+The stage is the pending field. In the cycle after the field is taken, its
+four words, masked and swapped, and the inverse of the field's previous sum
+(the template's field sum at first) are added to the context's delta
+accumulator in one six-term tree, and the field's new sum replaces the
 previous one, when the enable bit is set.
 
 The builder keeps a base register loaded every cycle for the next cycle. In
@@ -833,10 +884,15 @@ another.
 
 The armed bits are decoded from the context registers, so the decision port
 meets the eight-bit tag compare, the operation decode and one AND per
-context. A CHANGE takes the same path as an ABORT because every change of an
-armed context leaves the wire: up to S+1 it withdraws the frame, later it
+context. The wire outputs have a tag compare of their own, against an
+inverted copy of each context's tag that is written with the tag, so
+synthesis does not merge it with the compare that feeds the context state,
+the start order and the admission, and spec_abort and spec_commit are its
+only loads. A CHANGE takes the same path as an ABORT because every change of
+an armed context leaves the wire: up to S+1 it withdraws the frame, later it
 ends it with TEMPLATE. What the change does to the context is decided from
-the same compare inside the unit.
+the other compare inside the unit, and an assertion checks that both give the
+same abort.
 
 spec_commit[c] is set while the context's commit flag is set and its abort
 flag is clear, or in the cycle of a COMMIT on ord_dec whose tag equals the
@@ -985,18 +1041,24 @@ receiving unit.
      - 80%
      - Register
      - Tag compare, commit and abort flags, end code, builder state
-   * - ord_fld to the field registers, the pending field and the late flag
+   * - ord_fld to the field stage and the late flag
      - 60%
      - 40%
      - Register
-     - Tag compare, late select by the index, write enables
+     - Tag compare, late select by the index, 8:1 select of each map
    * - ord_fld to spec_beat (port merge)
      - 60%
      - 40%
      - Register
      - Tag compare with the frame's tag register, index compare with the
        lane select, byte select by the registered byte index
-   * - Field registers, lane selects and template to spec_beat
+   * - Field stage to the field registers and the pending field sums
+     - Register
+     - 100%
+     - Register
+     - Write enables, six-term tree and one adder
+   * - Field registers, field stage, lane selects and template to the beat
+       register
      - Register
      - 100%
      - Register
@@ -1010,7 +1072,8 @@ receiving unit.
      - Register
      - 40%
      - 60%
-     - None in tmb_spec_tx
+     - 2:1 select of the beat registers by the state (spec_beat), none for
+       the others
    * - spec_patch to the output register of tmb_tag
      - Register
      - 40% in tmb_tag
@@ -1349,11 +1412,13 @@ below.
        precomputed deadline bits by field index, into the registered late
        flag and the context's abort flag
    * - tmb_spec_fld to tmb_spec_build
-     - fld_arrived, fld_value, delta_acc, pending field
-     - Registered in tmb_spec_fld. The previous sum of the pending field is
-       a 32:1 select of registers
+     - fld_arrived, fld_value, delta_acc, field stage (byp_store, byp_index,
+       byp_value), pending field
+     - Registered in tmb_spec_fld. The pending field is the field stage
+       under its registered byte enables, and its previous sum is a 32:1
+       select of registers
    * - ord_fld to tmb_spec_build
-     - Port field merged into spec_beat
+     - Port field merged into the beat register
      - Tag compare against the frame's tag register, index compare against
        the registered lane select, byte select by the registered byte index
    * - tmb_spec_build to tmb_tx_sched and tmb_tag
@@ -1362,11 +1427,16 @@ below.
    * - tmb_spec_build to tmb_spec_ctx
      - bind, end of capture
      - Builder registers
-   * - tmb_spec_build to tmb_spec_sess and back
-     - bind_session, bind_seq
+   * - tmb_spec_build to tmb_spec_sess and tmb_spec_hdr and back
+     - bind_session, bind_snd_max, bind_seq
      - From the builder's session register through the 64:1 selects of the
-       next sequence number and snd_max (flops) to the header of beat 4 and
-       seq_q, a register-to-register path
+       next sequence number, the outstanding count and snd_max into
+       registers in every cycle. bind_seq is a 2:1 select of those
+       registers into the header of beat 4 and seq_q
+   * - tmb_spec_ctx to tmb_spec_sess and back
+     - ctx_session_next, win_neg
+     - Context and a1 registers through the 64:1 select of the window
+       difference and the write-back adder into the window sign flops
    * - tmb_spec_adm to tmb_spec_tpl and back
      - adm_addr, adm_desc, adm_fsum
      - The address comes from the request port, or for a change of template
@@ -1380,8 +1450,8 @@ below.
        of cycle 1
    * - tmb_spec_adm to tmb_spec_sess and back
      - q_sel, q_avail_win, q_avail_ring
-     - Registered one-hot session through the AND-OR of the delayed credit
-       copy into the limits and compares of cycle 1
+     - 2:1 select of the two registered decodes through the AND-OR of the
+       delayed credit copy into the limits and compares of cycle 1
    * - tmb_spec_adm to tmb_spec_sess
      - res_add_valid, res_add_session, res_add_delta
      - Into the reservation stage register, which updates reserved_q in the

@@ -83,7 +83,9 @@ module tmb_spec_adm
   // ===========================================================================
 
   logic                port_req;
-  logic [SESSIONS-1:0] a1_sel_q;
+  logic [SESSIONS-1:0] a1_port_sel_q;
+  logic [SESSIONS-1:0] a1_chg_sel_q;
+  logic                a1_sel_chg_q;
   logic [SESSIONS-1:0] port_sel;
   logic [SESSIONS-1:0] chg_sel_dec;
 
@@ -92,7 +94,7 @@ module tmb_spec_adm
   logic [    TPL_W-1:0] chg_tpl_sel;
   logic [SESSION_W-1:0] chg_session;
   logic [ CONTEXTS-1:0] chg_wait;
-  logic                 chg_lost;
+  logic                 chg_any_wait;
   logic                 chg_sel;
 
   // A change from the decision port goes at once when no request or waiting
@@ -114,16 +116,16 @@ module tmb_spec_adm
         chg_session = ctx_session[c];
       end
     end
-    chg_now_go = chg_now && !port_req && !(|chg_wait);
-    chg_lost   = port_req && chg_go;
+    chg_any_wait = |chg_wait;
+    chg_now_go   = chg_now && !port_req && !chg_any_wait;
   end
 
   // The address select leaves the decision port out. Without a request or a
   // waiting change it takes the change side, which is read only when the
   // change goes. The session of a change on the port is an AND-OR over the
   // open contexts by their tag compare, so the port meets no encoder.
-  assign chg_sel = (|chg_wait) || !port_req;
-  assign adm_rd = port_req || chg_go;
+  assign chg_sel = chg_any_wait || !port_req;
+  assign adm_rd = port_req || chg_now || chg_any_wait;
   assign adm_addr = chg_sel ? {chg_session, chg_tpl_sel} : {ord_req_tdata.session, ord_req_tdata.tpl};
 
   // The session copies are read for the request only. A change takes its
@@ -134,7 +136,9 @@ module tmb_spec_adm
 
   // The credit query is answered in cycle 1 by the session of a1, held
   // decoded, so the request port meets only the decode. The session of a
-  // change comes from the context registers.
+  // change comes from the context registers. Both decodes are registered in
+  // every cycle and the select of cycle 1 picks one, so the request valid
+  // meets none of the 64 flops of either.
   always_comb begin
     port_sel = '0;
     port_sel[ord_req_tdata.session] = 1'b1;
@@ -142,7 +146,7 @@ module tmb_spec_adm
     chg_sel_dec[ctx_session[chg_ctx]] = 1'b1;
   end
 
-  assign q_sel = a1_sel_q;
+  assign q_sel = a1_sel_chg_q ? a1_chg_sel_q : a1_port_sel_q;
 
   // ===========================================================================
   // Cycle 1: checks
@@ -241,34 +245,43 @@ module tmb_spec_adm
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      a1_req       <= 1'b0;
-      a1_chg       <= 1'b0;
-      a1_ctx       <= '0;
-      a1           <= '0;
-      a1_sel_q     <= '0;
-      b1_valid_q   <= 1'b0;
-      b1_session_q <= '0;
-      b1_delta_q   <= '0;
-      b2_valid_q   <= 1'b0;
-      b2_session_q <= '0;
-      b2_delta_q   <= '0;
-      b3_valid_q   <= 1'b0;
-      b3_session_q <= '0;
-      b3_delta_q   <= '0;
+      a1_req        <= 1'b0;
+      a1_chg        <= 1'b0;
+      a1_ctx        <= '0;
+      a1            <= '0;
+      a1_port_sel_q <= '0;
+      a1_chg_sel_q  <= '0;
+      a1_sel_chg_q  <= 1'b0;
+      b1_valid_q    <= 1'b0;
+      b1_session_q  <= '0;
+      b1_delta_q    <= '0;
+      b2_valid_q    <= 1'b0;
+      b2_session_q  <= '0;
+      b2_delta_q    <= '0;
+      b3_valid_q    <= 1'b0;
+      b3_session_q  <= '0;
+      b3_delta_q    <= '0;
     end else begin
       a1_req <= port_req;
       a1_chg <= chg_go;
       a1_ctx <= chg_ctx;
-      if (chg_go) a1_sel_q <= chg_sel_dec;
-      else if (port_req) a1_sel_q <= port_sel;
-      // A request refused for a change keeps its tag for the answer
-      if (chg_go) begin
-        a1.tag     <= chg_lost ? ord_req_tdata.tag : ctx_tag[chg_ctx];
+      a1_port_sel_q <= port_sel;
+      a1_chg_sel_q <= chg_sel_dec;
+      a1_sel_chg_q <= chg_go;
+      // A request refused for a change keeps its tag for the answer. The
+      // request valid is the last select.
+      if (chg_any_wait) begin
+        a1.tag     <= port_req ? ord_req_tdata.tag : ctx_tag[chg_ctx];
         a1.session <= ctx_session[chg_ctx];
         a1.tpl     <= chg_tpl_sel;
         a1.urgency <= ctx_urgency[chg_ctx];
       end else if (port_req) begin
         a1 <= ord_req_tdata;
+      end else if (chg_now) begin
+        a1.tag     <= ctx_tag[chg_ctx];
+        a1.session <= ctx_session[chg_ctx];
+        a1.tpl     <= chg_tpl_sel;
+        a1.urgency <= ctx_urgency[chg_ctx];
       end
       b1_valid_q   <= res_add_valid;
       b1_session_q <= a1.session;
@@ -326,7 +339,7 @@ module tmb_spec_adm
   else $error("tmb_spec_adm: session of a change differs from its context");
 
   a_query_session :
-  assert property (@(posedge clk) disable iff (!rst_n) a1_req || a1_chg |-> a1_sel_q[a1.session])
+  assert property (@(posedge clk) disable iff (!rst_n) a1_req || a1_chg |-> q_sel[a1.session])
   else $error("tmb_spec_adm: credit query for a session other than the order's");
 
   a_alloc_free :

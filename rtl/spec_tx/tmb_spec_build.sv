@@ -139,6 +139,7 @@ module tmb_spec_build
   logic                                       rd_slot_q;
 
   // Output beat, the lane selects of the next beat and the patch
+  logic           [          7:0][       7:0] beat0_q;
   logic           [          7:0][       7:0] beat_q;
   logic           [          7:0]             fsel_valid_q;
   logic           [          7:0][       2:0] fsel_field_q;
@@ -388,7 +389,7 @@ module tmb_spec_build
   end
 
   always_ff @(posedge clk) begin
-    if (transfer && (patch_en_q != '0)) begin
+    if ((state_q == B_STREAM) && (patch_en_q != '0)) begin
       patch_q <= desc_q.comp_mode ? swap16(comp_patch) : swap16(csum_patch);
     end
   end
@@ -397,7 +398,7 @@ module tmb_spec_build
 
   always_comb begin
     spec_beat          = '0;
-    spec_beat.data     = beat_q;
+    spec_beat.data     = (state_q == B_OFFER) ? beat0_q : beat_q;
     spec_beat.keep     = last_now ? last_keep_q : 8'hFF;
     spec_beat.first    = (state_q == B_OFFER);
     spec_beat.last     = last_now;
@@ -474,13 +475,15 @@ module tmb_spec_build
   always_ff @(posedge clk) begin
     if (rd_pend_q) slot_q[rd_slot_q] <= bld_data;
 
-    if (transfer) begin
-      beat_q       <= merged;
-      fsel_valid_q <= sel_valid;
-      fsel_field_q <= sel_field;
-      fsel_byte_q  <= sel_byte;
-      patch_en_q   <= patch_en_next;
-    end
+    // The next beat is built in every cycle. A started frame is never
+    // stalled, and an offered frame shows beat 0 from a register of its own
+    // while beat 1, which carries no field, is built again in every cycle, so
+    // spec_ready reaches only the state and the beat count.
+    beat_q       <= merged;
+    fsel_valid_q <= sel_valid;
+    fsel_field_q <= sel_field;
+    fsel_byte_q  <= sel_byte;
+    patch_en_q   <= patch_en_next;
 
     // Header sums after the load, then the sequence number one cycle after
     // it is bound, so the bind select feeds no adder
@@ -572,7 +575,7 @@ module tmb_spec_build
       window_q       <= glb_now.rcv_window;
       tsecr_q        <= load.hdr.ts_recent;
       tsoff_q        <= load.hdr.ts_offset;
-      beat_q         <= load_beat0;
+      beat0_q        <= load_beat0;
       fsel_valid_q   <= '0;
       patch_en_q     <= '0;
       txd_q          <= '0;
@@ -623,7 +626,8 @@ module tmb_spec_build
       stage_q       <= 1'b0;
       cap_valid     <= stage_q;
       cap_end_valid <= stage_q && stage.last;
-      if (transfer && !abort_cur && (cnt_q >= first_pld_q) && (cnt_q <= last_pld_q)) begin
+      if ((state_q == B_STREAM) && !abort_cur && (cnt_q >= first_pld_q) &&
+          (cnt_q <= last_pld_q)) begin
         stage_q        <= 1'b1;
         stage.session  <= sess_q;
         stage.seq      <= seq_q + SEQ_W'({cnt_q, 3'd0}) - SEQ_W'(hlen_q);

@@ -110,20 +110,54 @@ module tmb_spec_hdr
     end
   end
 
+  // The decode and the session are taken in every cycle, so the request
+  // valid reaches only the register file reads. They are used only in the
+  // cycle after a read.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) rd_sel_q <= '0;
-    else if (rd_valid) rd_sel_q <= rd_sel;
+    else rd_sel_q <= rd_sel;
   end
 
-  // The credit table reads these fields of every session in every cycle
-  tmb_spec_cred_t [SESSIONS-1:0] credit_q;
+  // The credit table reads these fields of every session in every cycle. A
+  // write is registered at the port and enters its entry one cycle later,
+  // and the entry is shown with the registered write laid over it, so every
+  // reader sees the write on the edge after the broadcast, while the 57
+  // enables of each entry and the 64 loads of each data bit come from flops.
+  tmb_spec_cred_t [ SESSIONS-1:0] credit_q;
+  logic                           cred_wr_q;
+  logic           [SESSION_W-1:0] cred_session_q;
+  logic           [ SESSIONS-1:0] cred_sel_q;
+  tmb_spec_cred_t                 cred_data_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) credit_q <= '0;
-    else if (mirror_wr_valid) credit_q[mirror_wr_session] <= spec_cred(mirror_wr_data);
+    if (!rst_n) begin
+      cred_wr_q      <= 1'b0;
+      cred_session_q <= '0;
+      cred_sel_q     <= '0;
+      cred_data_q    <= '0;
+    end else begin
+      cred_wr_q      <= mirror_wr_valid;
+      cred_session_q <= mirror_wr_session;
+      cred_data_q    <= spec_cred(mirror_wr_data);
+      for (int s = 0; s < SESSIONS; s++) begin
+        cred_sel_q[s] <= mirror_wr_valid && (mirror_wr_session == SESSION_W'(unsigned'(s)));
+      end
+    end
   end
 
-  assign credit = credit_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_q <= '0;
+    end else begin
+      for (int s = 0; s < SESSIONS; s++) begin
+        if (cred_sel_q[s]) credit_q[s] <= cred_data_q;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < SESSIONS; s++) credit[s] = cred_sel_q[s] ? cred_data_q : credit_q[s];
+  end
 
   // The entry of the next cycle, with the write of this one
   always_ff @(posedge clk or negedge rst_n) begin
@@ -131,6 +165,8 @@ module tmb_spec_hdr
       bind_snd_max <= '0;
     end else if (mirror_wr_valid && (mirror_wr_session == bind_session)) begin
       bind_snd_max <= mirror_wr_data.snd_max;
+    end else if (cred_wr_q && (cred_session_q == bind_session)) begin
+      bind_snd_max <= cred_data_q.snd_max;
     end else begin
       bind_snd_max <= credit_q[bind_session].snd_max;
     end
@@ -208,7 +244,7 @@ module tmb_spec_hdr
       hdr_q         <= '0;
     end else begin
       rd_valid_q <= rd_valid;
-      if (rd_valid) new_session_q <= rd_session;
+      new_session_q <= rd_session;
       hdr_q <= hdr_next;
     end
   end
