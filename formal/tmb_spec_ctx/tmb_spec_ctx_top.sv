@@ -77,6 +77,7 @@ module tmb_spec_ctx_top
   logic            [ SESSIONS-1:0]                ocnt_nz;
   logic            [ CONTEXTS-1:0]                win_neg;
   logic            [ CONTEXTS-1:0][SESSION_W-1:0] ctx_session_next;
+  logic            [ CONTEXTS-1:0][ SESSIONS-1:0] ctx_sel_next;
   logic            [ CONTEXTS-1:0]                ctx_open;
   logic            [ CONTEXTS-1:0][    TAG_W-1:0] ctx_tag;
   logic            [ CONTEXTS-1:0]                ctx_started;
@@ -135,11 +136,13 @@ module tmb_spec_ctx_top
       .out_session     (out_session),
       .out_next_seq    (out_next_seq),
       .bind_session    (bind_session),
+      .bind_sel        (SESSIONS'(1'b1) << bind_session),
       .bind_live       (bind_live),
       .bind_snd_max    (credit[bind_session].snd_max),
       .bind_seq        (bind_seq),
       .ocnt_nz         (ocnt_nz),
       .ctx_session_next(ctx_session_next),
+      .ctx_sel_next    (ctx_sel_next),
       .ctx_win_neg     (win_neg)
   );
 
@@ -183,6 +186,7 @@ module tmb_spec_ctx_top
       .bind_live       (bind_live),
       .ocnt_nz         (ocnt_nz),
       .ctx_session_next(ctx_session_next),
+      .ctx_sel_next    (ctx_sel_next),
       .win_neg         (win_neg),
       .ctx_open        (ctx_open),
       .ctx_tag         (ctx_tag),
@@ -201,6 +205,7 @@ module tmb_spec_ctx_top
       .bld_first       (bld_first),
       .bld_hold        (bld_hold),
       .bld_ctx         (bld_ctx),
+      .bld_sel         (CONTEXTS'(1'b1) << bld_ctx),
       .bld_pcp         (bld_pcp),
       .spec_ready      (spec_ready),
       .load_valid      (load_valid),

@@ -125,7 +125,9 @@ module tmb_spec_adm
   // change goes. The session of a change on the port is an AND-OR over the
   // open contexts by their tag compare, so the port meets no encoder.
   assign chg_sel = chg_any_wait || !port_req;
-  assign adm_rd = port_req || chg_now || chg_any_wait;
+  // The descriptor RAM is read in every cycle, so the request valid meets
+  // no RAM enable
+  assign adm_rd = 1'b1;
   assign adm_addr = chg_sel ? {chg_session, chg_tpl_sel} : {ord_req_tdata.session, ord_req_tdata.tpl};
 
   // The session copies are read for the request only. A change takes its

@@ -24,6 +24,7 @@ module tmb_spec_build
     output logic                                              state_first,
     input  logic                                              offer_hold,
     output logic           [     CTX_W-1:0]                   frame_ctx,
+    output logic           [  CONTEXTS-1:0]                   frame_sel,
     input  logic                                              load_valid,
     input  tmb_spec_load_t                                    load,
     // Abort of the frame in the builder
@@ -38,6 +39,7 @@ module tmb_spec_build
     output logic                                              bind_valid,
     output logic           [     CTX_W-1:0]                   bind_ctx,
     output logic           [ SESSION_W-1:0]                   bind_session,
+    output logic           [  SESSIONS-1:0]                   bind_sel,
     input  logic           [     SEQ_W-1:0]                   bind_seq,
     output logic                                              cap_end_valid,
     output logic           [     CTX_W-1:0]                   cap_end_ctx,
@@ -95,8 +97,10 @@ module tmb_spec_build
   logic           [          1:0]             phase_q;
   logic           [    CTX_W-1:0]             ctx_q;
   logic           [ CONTEXTS-1:0]             ctx_sel_q;
+  logic           [ CONTEXTS-1:0]             frame_sel_q;
   logic           [    TAG_W-1:0]             tag_q;
   logic           [SESSION_W-1:0]             sess_q;
+  logic           [ SESSIONS-1:0]             sess_sel_q;
   logic           [    TPL_W-1:0]             tpl_q;
   logic                                       ts_q;
   // verilator lint_off UNUSEDSIGNAL
@@ -172,9 +176,11 @@ module tmb_spec_build
   assign state_offer  = (state_q == B_OFFER);
   assign state_first  = first_q;
   assign frame_ctx    = ctx_q;
+  assign frame_sel    = frame_sel_q;
   assign bind_valid   = (state_q == B_STREAM) && (cnt_q == BEAT_W'(3'd3));
   assign bind_ctx     = ctx_q;
   assign bind_session = sess_q;
+  assign bind_sel     = sess_sel_q;
 
   // ===========================================================================
   // Load-time values
@@ -434,15 +440,18 @@ module tmb_spec_build
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q   <= B_IDLE;
-      cnt_q     <= '0;
-      phase_q   <= '0;
-      ctx_q     <= '0;
-      ctx_sel_q <= '0;
-      tag_q     <= '0;
-      first_q   <= 1'b0;
-      rd_pend_q <= 1'b0;
-      rd_slot_q <= 1'b0;
+      state_q     <= B_IDLE;
+      cnt_q       <= '0;
+      phase_q     <= '0;
+      ctx_q       <= '0;
+      ctx_sel_q   <= '0;
+      // The copy for tmb_spec_ctx resets to another value, so synthesis keeps
+      // it apart from ctx_sel_q. Nothing reads it before the first load.
+      frame_sel_q <= '1;
+      tag_q       <= '0;
+      first_q     <= 1'b0;
+      rd_pend_q   <= 1'b0;
+      rd_slot_q   <= 1'b0;
     end else begin
       rd_pend_q <= bld_rd;
       first_q   <= load_valid;
@@ -463,6 +472,7 @@ module tmb_spec_build
         phase_q <= 2'd1;
         ctx_q <= load.ctx;
         ctx_sel_q <= CONTEXTS'(1'b1) << load.ctx;
+        frame_sel_q <= CONTEXTS'(1'b1) << load.ctx;
         tag_q <= load.tag;
       end
     end
@@ -552,6 +562,7 @@ module tmb_spec_build
 
     if (free_now) begin
       sess_q         <= load.session;
+      sess_sel_q     <= SESSIONS'(1'b1) << load.session;
       tpl_q          <= load.tpl;
       ts_q           <= load.ts;
       desc_q         <= load.desc;
@@ -654,6 +665,10 @@ module tmb_spec_build
   initial begin
     if (CFG.template_bytes > 128) $error("tmb_spec_build: templates longer than 128 bytes");
   end
+
+  a_frame_sel :
+  assert property (@(posedge clk) disable iff (!rst_n) (state_q != B_IDLE) |-> frame_sel_q == ctx_sel_q)
+  else $error("tmb_spec_build: copy of the frame context differs");
 
   a_hold_offer :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -60,6 +60,7 @@ module tmb_spec_ctx
     output logic                                           bind_live,
     input  logic            [ SESSIONS-1:0]                ocnt_nz,
     output logic            [ CONTEXTS-1:0][SESSION_W-1:0] ctx_session_next,
+    output logic            [ CONTEXTS-1:0][ SESSIONS-1:0] ctx_sel_next,
     input  logic            [ CONTEXTS-1:0]                win_neg,
     // Field unit
     output logic            [ CONTEXTS-1:0]                ctx_open,
@@ -81,6 +82,7 @@ module tmb_spec_ctx
     input  logic                                           bld_first,
     output logic                                           bld_hold,
     input  logic            [    CTX_W-1:0]                bld_ctx,
+    input  logic            [ CONTEXTS-1:0]                bld_sel,
     input  logic            [          2:0]                bld_pcp,
     input  logic                                           spec_ready,
     output logic                                           load_valid,
@@ -130,6 +132,8 @@ module tmb_spec_ctx
   logic           [CONTEXTS-1:0]                spec_en_q;
   logic           [CONTEXTS-1:0][         15:0] epoch_q;
   tmb_spec_desc_t [CONTEXTS-1:0]                desc_q;
+  logic           [CONTEXTS-1:0][    PLD_W-1:0] plen_q;
+  tmb_spec_desc_t [CONTEXTS-1:0]                desc_view;
   logic           [CONTEXTS-1:0]                commit_q;
   logic           [CONTEXTS-1:0]                aborted_q;
   tmb_end_code_e  [CONTEXTS-1:0]                code_q;
@@ -171,6 +175,8 @@ module tmb_spec_ctx
       ctx_tag[c] = tag_q[c];
       ctx_started[c] = started[c];
       ctx_pos[c] = pos_q[c];
+      desc_view[c] = desc_q[c];
+      desc_view[c].plen = plen_q[c];
     end
   end
 
@@ -273,7 +279,7 @@ module tmb_spec_ctx
     chg_now     = 1'b0;
     chg_now_ctx = '0;
     for (int c = 0; c < CONTEXTS; c++) begin
-      ctx_plen[c] = desc_q[c].plen;
+      ctx_plen[c] = plen_q[c];
       if (chg_here[c]) begin
         chg_now     = 1'b1;
         chg_now_ctx = CTX_W'(unsigned'(c));
@@ -343,13 +349,27 @@ module tmb_spec_ctx
       .fld_load_ts    (fld_load_ts)
   );
 
-  // Session of each context after this cycle's allocation, for the window
-  // sign of tmb_spec_sess
+  // Session of each context after this cycle's allocation, binary and
+  // one-hot, for the window sign of tmb_spec_sess. The one-hot copy is kept
+  // per context and taken from the decode register of the request, so the
+  // selects of the 64 window differences have a load of 14 per bit.
+  logic [CONTEXTS-1:0][SESSIONS-1:0] sel_q;
+
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
-      ctx_session_next[c] = (a1_fill && (a1_alloc == CTX_W'(unsigned'(c)))) ? a1_q.session :
-                            session_q[c];
+      if (a1_fill && (a1_alloc == CTX_W'(unsigned'(c)))) begin
+        ctx_session_next[c] = a1_q.session;
+        ctx_sel_next[c]     = q_sel;
+      end else begin
+        ctx_session_next[c] = session_q[c];
+        ctx_sel_next[c]     = sel_q[c];
+      end
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sel_q <= '0;
+    else sel_q <= ctx_sel_next;
   end
 
   // ===========================================================================
@@ -368,8 +388,7 @@ module tmb_spec_ctx
   // started frame is never stalled. The abort is compared one-hot against
   // the decoded context register, so spec_abort meets one AND-OR here.
   always_comb begin
-    bld_ctx_oh = '0;
-    bld_ctx_oh[bld_ctx] = 1'b1;
+    bld_ctx_oh = bld_sel;
     for (int c = 0; c < CONTEXTS; c++) ctx_est[c] = ctx_hdr[c].est;
   end
 
@@ -406,7 +425,7 @@ module tmb_spec_ctx
       .ctx_commit  (commit_q),
       .ctx_age     (age_q),
       .ctx_chg_wait(chg_pend_q | chg_busy_q),
-      .ctx_desc    (desc_q),
+      .ctx_desc    (desc_view),
       .dec_hit     (dec_hit),
       .a1_accept   (a1_accept),
       .a1_alloc    (a1_alloc),
@@ -462,7 +481,7 @@ module tmb_spec_ctx
       if (resolve[c] && commit_q[c]) begin
         out_valid    = 1'b1;
         out_session  = session_q[c];
-        out_next_seq = seq_q[c] + SEQ_W'(desc_q[c].plen);
+        out_next_seq = seq_q[c] + SEQ_W'(plen_q[c]);
       end
     end
   end
@@ -537,6 +556,7 @@ module tmb_spec_ctx
       spec_en_q        <= '0;
       epoch_q          <= '0;
       desc_q           <= '0;
+      plen_q           <= '0;
       commit_q         <= '0;
       aborted_q        <= '0;
       code_q           <= '{default: END_COMMITTED};
@@ -652,9 +672,15 @@ module tmb_spec_ctx
       // Change of template in cycle 1
       if (a1_chg_q) chg_busy_q[a1_ctx_q] <= 1'b0;
       if (chg_go) chg_busy_q[chg_ctx] <= 1'b1;
+      // The descriptor of a change is written whatever its checks give, as
+      // its field map is, because a change that fails aborts its order in
+      // this cycle and the order is never offered again. Only the template
+      // and the payload length, which the in-use count and the release of
+      // the reservation read, wait for the checks.
+      if (a1_chg_q && queued[a1_ctx_q] && !aborted_q[a1_ctx_q]) desc_q[a1_ctx_q] <= adm_desc;
       if (a1_chg_ok) begin
         tpl_q[a1_ctx_q]  <= a1_q.tpl;
-        desc_q[a1_ctx_q] <= adm_desc;
+        plen_q[a1_ctx_q] <= adm_desc.plen;
       end
 
       // A stale, closed or window condition of the same cycle keeps its code
@@ -675,6 +701,7 @@ module tmb_spec_ctx
         spec_en_q[a1_alloc] <= adm_scfg.spec_en;
         epoch_q[a1_alloc]   <= adm_mir.epoch;
         desc_q[a1_alloc]    <= adm_desc;
+        plen_q[a1_alloc]    <= adm_desc.plen;
       end
       if (a1_accept) begin
         state_q[a1_alloc]    <= CX_QUEUED;
@@ -773,6 +800,20 @@ module tmb_spec_ctx
   a_one_resolve :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(resolve))
   else $error("tmb_spec_ctx: two frames resolved in one cycle");
+
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_sel_check
+    a_sel_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     ctx_live[c] |-> sel_q[c] == SESSIONS'(1'b1) << session_q[c])
+    else $error("tmb_spec_ctx: one-hot session of a context differs from its session");
+  end
+
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_plen_check
+    a_plen_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     ctx_live[c] && !aborted_q[c] |-> plen_q[c] == desc_q[c].plen)
+    else $error("tmb_spec_ctx: payload length differs from the descriptor of a live order");
+  end
 
   a_done_matches :
   assert property (@(posedge clk) disable iff (!rst_n)

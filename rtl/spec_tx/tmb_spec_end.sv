@@ -148,6 +148,50 @@ module tmb_spec_end
     cm_room = ({1'b0, live_count} + {1'b0, cm_count_q}) < (CM_CNT_W + 1)'(unsigned'(CM_DEPTH));
   end
 
+  // The queue after a pop and without one are both formed from registers,
+  // and commit_ready selects between them last, so the port meets one 2:1
+  // select per flop
+  logic        [CM_DEPTH-1:0]            hold_valid;
+  logic        [CM_DEPTH-1:0]            hold_capt;
+  logic        [CM_DEPTH-1:0][CTX_W-1:0] hold_ctx;
+  tmb_commit_t [CM_DEPTH-1:0]            hold_data;
+  logic        [CM_DEPTH-1:0]            shift_valid;
+  logic        [CM_DEPTH-1:0]            shift_capt;
+  logic        [CM_DEPTH-1:0][CTX_W-1:0] shift_ctx;
+  tmb_commit_t [CM_DEPTH-1:0]            shift_data;
+
+  always_comb begin
+    for (int i = 0; i < CM_DEPTH; i++) begin
+      hold_valid[i] = cm_valid_q[i];
+      hold_capt[i]  = cm_capt_q[i] || cap_hit[i];
+      hold_ctx[i]   = cm_ctx_q[i];
+      hold_data[i]  = cm_data_q[i];
+      if (i < CM_DEPTH - 1) begin
+        shift_valid[i] = cm_valid_q[i+1];
+        shift_capt[i]  = cm_capt_q[i+1] || cap_hit[i+1];
+        shift_ctx[i]   = cm_ctx_q[i+1];
+        shift_data[i]  = cm_data_q[i+1];
+      end else begin
+        shift_valid[i] = 1'b0;
+        shift_capt[i]  = 1'b0;
+        shift_ctx[i]   = cm_ctx_q[i];
+        shift_data[i]  = cm_data_q[i];
+      end
+    end
+
+    // Append at the tail of each outcome
+    if (cm_push) begin
+      hold_valid[cm_count_q[CM_IDX_W-1:0]] = 1'b1;
+      hold_capt[cm_count_q[CM_IDX_W-1:0]] = cm_captured;
+      hold_ctx[cm_count_q[CM_IDX_W-1:0]] = cm_ctx;
+      hold_data[cm_count_q[CM_IDX_W-1:0]] = cm_in;
+      shift_valid[CM_IDX_W'(cm_count_q-1'b1)] = 1'b1;
+      shift_capt[CM_IDX_W'(cm_count_q-1'b1)] = cm_captured;
+      shift_ctx[CM_IDX_W'(cm_count_q-1'b1)] = cm_ctx;
+      shift_data[CM_IDX_W'(cm_count_q-1'b1)] = cm_in;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cm_valid_q <= '0;
@@ -156,37 +200,11 @@ module tmb_spec_end
       cm_data_q  <= '0;
       cm_count_q <= '0;
     end else begin
-      logic [CM_CNT_W-1:0] tail;
-      logic [CM_IDX_W-1:0] slot;
-      tail = cm_count_q - CM_CNT_W'(cm_pop);
-      slot = tail[CM_IDX_W-1:0];
-
-      // Shift on pop
-      for (int i = 0; i < CM_DEPTH; i++) begin
-        if (cm_pop) begin
-          if (i < CM_DEPTH - 1) begin
-            cm_valid_q[i] <= cm_valid_q[i+1];
-            cm_capt_q[i]  <= cm_capt_q[i+1] || cap_hit[i+1];
-            cm_ctx_q[i]   <= cm_ctx_q[i+1];
-            cm_data_q[i]  <= cm_data_q[i+1];
-          end else begin
-            cm_valid_q[i] <= 1'b0;
-            cm_capt_q[i]  <= 1'b0;
-          end
-        end else if (cap_hit[i]) begin
-          cm_capt_q[i] <= 1'b1;
-        end
-      end
-
-      // Append
-      if (cm_push) begin
-        cm_valid_q[slot] <= 1'b1;
-        cm_capt_q[slot]  <= cm_captured;
-        cm_ctx_q[slot]   <= cm_ctx;
-        cm_data_q[slot]  <= cm_in;
-      end
-
-      cm_count_q <= tail + CM_CNT_W'(cm_push);
+      cm_valid_q <= cm_pop ? shift_valid : hold_valid;
+      cm_capt_q  <= cm_pop ? shift_capt : hold_capt;
+      cm_ctx_q   <= cm_pop ? shift_ctx : hold_ctx;
+      cm_data_q  <= cm_pop ? shift_data : hold_data;
+      cm_count_q <= cm_count_q - CM_CNT_W'(cm_pop) + CM_CNT_W'(cm_push);
     end
   end
 

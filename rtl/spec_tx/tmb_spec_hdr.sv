@@ -28,6 +28,7 @@ module tmb_spec_hdr
     output tmb_spec_cred_t [ SESSIONS-1:0]                credit,
     // snd_max of the builder's session, selected one cycle ahead
     input  logic           [SESSION_W-1:0]                bind_session,
+    input  logic           [ SESSIONS-1:0]                bind_sel,
     output logic           [    SEQ_W-1:0]                bind_snd_max,
     // Contexts
     input  logic           [ CONTEXTS-1:0]                ctx_live,
@@ -168,7 +169,12 @@ module tmb_spec_hdr
     end else if (cred_wr_q && (cred_session_q == bind_session)) begin
       bind_snd_max <= cred_data_q.snd_max;
     end else begin
-      bind_snd_max <= credit_q[bind_session].snd_max;
+      logic [SEQ_W-1:0] snd_max;
+      snd_max = '0;
+      for (int s = 0; s < SESSIONS; s++) begin
+        snd_max = snd_max | (credit_q[s].snd_max & {SEQ_W{bind_sel[s]}});
+      end
+      bind_snd_max <= snd_max;
     end
   end
 

@@ -35,6 +35,7 @@ module tmb_spec_sess
     input  logic           [    SEQ_W-1:0]                out_next_seq,
     // Sequence binding
     input  logic           [SESSION_W-1:0]                bind_session,
+    input  logic           [ SESSIONS-1:0]                bind_sel,
     input  logic                                          bind_live,
     input  logic           [    SEQ_W-1:0]                bind_snd_max,
     output logic           [    SEQ_W-1:0]                bind_seq,
@@ -43,6 +44,7 @@ module tmb_spec_sess
     // Window sign of each context's session, for the session it holds in the
     // next cycle
     input  logic           [ CONTEXTS-1:0][SESSION_W-1:0] ctx_session_next,
+    input  logic           [ CONTEXTS-1:0][ SESSIONS-1:0] ctx_sel_next,
     output logic           [ CONTEXTS-1:0]                ctx_win_neg
 );
 
@@ -169,8 +171,11 @@ module tmb_spec_sess
       win_neg_q <= '0;
     end else begin
       for (int c = 0; c < CONTEXTS; c++) begin
-        logic signed [LEFT_W:0] left;
-        left = (LEFT_W + 1)'(signed'(win_left[ctx_session_next[c]]));
+        logic signed [  LEFT_W:0] left;
+        logic        [LEFT_W-1:0] sel;
+        sel = '0;
+        for (int s = 0; s < SESSIONS; s++) sel = sel | (win_left[s] & {LEFT_W{ctx_sel_next[c][s]}});
+        left = (LEFT_W + 1)'(signed'(sel));
         if (commit_wb_valid && (commit_wb.session == ctx_session_next[c])) begin
           left = left + signed'((LEFT_W + 1)'(commit_wb.len));
         end
@@ -233,11 +238,19 @@ module tmb_spec_sess
     end else begin
       logic              out_here;
       logic [OCNT_W-1:0] count;
+      logic              wb_here;
+      logic [ SEQ_W-1:0] next;
       out_here = out_valid && (out_session == bind_session);
-      count    = ocnt_q[bind_session];
-      if (out_here && !wb_hit[bind_session]) count = count + 1'b1;
-      if (!out_here && wb_hit[bind_session]) count = count - 1'b1;
-      bind_next_q <= out_here ? out_next_seq : next_seq_q[bind_session];
+      wb_here  = commit_wb_valid && (commit_wb.session == bind_session);
+      count    = '0;
+      next     = '0;
+      for (int s = 0; s < SESSIONS; s++) begin
+        count = count | (ocnt_q[s] & {OCNT_W{bind_sel[s]}});
+        next  = next | (next_seq_q[s] & {SEQ_W{bind_sel[s]}});
+      end
+      if (out_here && !wb_here) count = count + 1'b1;
+      if (!out_here && wb_here) count = count - 1'b1;
+      bind_next_q <= out_here ? out_next_seq : next;
       bind_nz_q   <= (count != '0);
     end
   end

@@ -179,7 +179,8 @@ module tmb_spec_tpl
   tpl_entry_t                entry_a_rdata;
   tpl_entry_t                entry_b_rdata;
   tpl_entry_t                adm_entry;
-  logic                      adm_from_b_q;
+  logic                      adm_from_a_q;
+  logic                      adm_from_a_copy_q;
 
   assign host_on_a = (state_q == H_COPY_A);
   assign host_on_b = (state_q == H_DSC_RD) || (state_q == H_COPY_B);
@@ -219,14 +220,35 @@ module tmb_spec_tpl
       .rdata(entry_b_rdata)
   );
 
+  // The copy select drives 256 bits, so it has two flops of its own, each
+  // serving half of the entry, apart from the host state. Synthesis merges
+  // flops that share their input and reset value, so the copy resets to the
+  // other value. No admission reads the RAM before the reset sweep ends.
+  localparam int HALF = $bits(tpl_entry_t) / 2;
+
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) adm_from_b_q <= 1'b0;
-    else adm_from_b_q <= host_on_a;
+    if (!rst_n) begin
+      adm_from_a_q      <= 1'b1;
+      adm_from_a_copy_q <= 1'b0;
+    end else begin
+      adm_from_a_q      <= !host_on_a;
+      adm_from_a_copy_q <= !host_on_a;
+    end
   end
 
-  assign adm_entry = adm_from_b_q ? entry_b_rdata : entry_a_rdata;
-  assign adm_desc  = adm_entry.desc;
-  assign adm_fsum  = adm_entry.fsum;
+  always_comb begin
+    logic [$bits(tpl_entry_t)-1:0] bits_a;
+    logic [$bits(tpl_entry_t)-1:0] bits_b;
+    logic [$bits(tpl_entry_t)-1:0] bits;
+    bits_a = entry_a_rdata;
+    bits_b = entry_b_rdata;
+    bits[HALF-1:0] = adm_from_a_q ? bits_a[HALF-1:0] : bits_b[HALF-1:0];
+    bits[$bits(tpl_entry_t)-1:HALF] = adm_from_a_copy_q ? bits_a[$bits(tpl_entry_t)-1:HALF] :
+        bits_b[$bits(tpl_entry_t)-1:HALF];
+    adm_entry = tpl_entry_t'(bits);
+  end
+  assign adm_desc = adm_entry.desc;
+  assign adm_fsum = adm_entry.fsum;
 
   // ===========================================================================
   // Layout check at publish

@@ -121,6 +121,7 @@ module tmb_spec_tx
   logic           [  SESSIONS-1:0]                      ocnt_nz;
   logic           [  CONTEXTS-1:0]                      win_neg;
   logic           [  CONTEXTS-1:0][SESSION_W-1:0]       ctx_session_next;
+  logic           [  CONTEXTS-1:0][ SESSIONS-1:0]       ctx_sel_next;
 
   logic           [  CONTEXTS-1:0]                      ctx_open;
   logic           [  CONTEXTS-1:0][    TAG_W-1:0]       ctx_tag;
@@ -151,6 +152,7 @@ module tmb_spec_tx
   logic                                                 bld_first;
   logic                                                 bld_hold;
   logic           [     CTX_W-1:0]                      bld_ctx;
+  logic           [  CONTEXTS-1:0]                      bld_sel;
   logic                                                 load_valid;
   tmb_spec_load_t                                       load;
   // The grant is read by the bound properties only
@@ -161,6 +163,7 @@ module tmb_spec_tx
   logic                                                 bind_valid;
   logic           [     CTX_W-1:0]                      bind_ctx;
   logic           [ SESSION_W-1:0]                      bind_session;
+  logic           [  SESSIONS-1:0]                      bind_sel;
   logic                                                 cap_end_valid;
   logic           [     CTX_W-1:0]                      cap_end_ctx;
 
@@ -221,6 +224,7 @@ module tmb_spec_tx
       .rd_mrec          (adm_mir),
       .credit           (credit),
       .bind_session     (bind_session),
+      .bind_sel         (bind_sel),
       .bind_snd_max     (bind_snd_max),
       .ctx_live         (ctx_live),
       .ctx_session      (ctx_session),
@@ -279,11 +283,13 @@ module tmb_spec_tx
       .out_session     (out_session),
       .out_next_seq    (out_next_seq),
       .bind_session    (bind_session),
+      .bind_sel        (bind_sel),
       .bind_live       (bind_live),
       .bind_snd_max    (bind_snd_max),
       .bind_seq        (bind_seq),
       .ocnt_nz         (ocnt_nz),
       .ctx_session_next(ctx_session_next),
+      .ctx_sel_next    (ctx_sel_next),
       .ctx_win_neg     (win_neg)
   );
 
@@ -336,6 +342,7 @@ module tmb_spec_tx
       .bind_live       (bind_live),
       .ocnt_nz         (ocnt_nz),
       .ctx_session_next(ctx_session_next),
+      .ctx_sel_next    (ctx_sel_next),
       .win_neg         (win_neg),
       .ctx_open        (ctx_open),
       .ctx_tag         (ctx_tag),
@@ -355,6 +362,7 @@ module tmb_spec_tx
       .bld_first       (bld_first),
       .bld_hold        (bld_hold),
       .bld_ctx         (bld_ctx),
+      .bld_sel         (bld_sel),
       .bld_pcp         (spec_desc.prio.pcp),
       .spec_ready      (spec_ready),
       .load_valid      (load_valid),
@@ -434,6 +442,7 @@ module tmb_spec_tx
       .state_first  (bld_first),
       .offer_hold   (bld_hold),
       .frame_ctx    (bld_ctx),
+      .frame_sel    (bld_sel),
       .load_valid   (load_valid),
       .load         (load),
       .abort        (spec_abort.select),
@@ -445,6 +454,7 @@ module tmb_spec_tx
       .bind_valid   (bind_valid),
       .bind_ctx     (bind_ctx),
       .bind_session (bind_session),
+      .bind_sel     (bind_sel),
       .bind_seq     (bind_seq),
       .cap_end_valid(cap_end_valid),
       .cap_end_ctx  (cap_end_ctx),
