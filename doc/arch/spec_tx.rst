@@ -290,6 +290,10 @@ RAM outputs:
   order in the same cycle, so the new map is never used. The load enable of
   the field registers is therefore formed from registers only, and the
   checks no longer reach ``fld_value``.
+* The descriptor register of a change of template is written under the
+  same condition. The template and the payload length of the context wait
+  for the checks, because the in-use count of the templates and the release
+  of the reservation read them after a change that fails.
 
 A context and its tag are live until the cycle in which the end event is on
 ord_sts. The context is free in the next cycle, so a request transferred in
@@ -357,8 +361,9 @@ next cycle (the allocated session of a1 for the context that cycle 1 fills).
 It is set when that session's window credit less reserved_q is negative, one
 cycle after the values it is formed from, so it counts the bytes of an order
 from cycle 4 of its request. The difference of the session is selected from
-the 64 differences and only then meets the length of commit_wb on the port,
-in one adder per context. An admission never reserves beyond the credit, so
+the 64 differences by a one-hot copy of the context's session, which the
+context takes from the decode register of the request, and only then meets
+the length of commit_wb on the port, in one adder per context. An admission never reserves beyond the credit, so
 its own bytes never set win_neg, and a write-back that lowers the window is
 seen in win_neg one cycle after the table copy of the mirror takes it.
 
@@ -736,7 +741,8 @@ for write-back. The builder's session register holds from the load to the end
 of the frame, so the next sequence number, the outstanding count and snd_max
 of that session are selected in every cycle and registered with the updates
 of the cycle (an outcome, a write-back and a mirror write of the session),
-which gives in S+3 the values of S+3. An assertion checks these registers
+which gives in S+3 the values of S+3. The selects take a one-hot copy of the
+session register, loaded with it. An assertion checks these registers
 against the tables in every cycle, and another that no other frame of the
 session is still before its outcome when a frame binds.
 
@@ -910,8 +916,10 @@ cap_done that names its context, or at entry when the cap_done came before
 the deadline. The head is presented on ``commit`` once it is captured, so
 tmb_tcp_state receives commits in sequence order and only for frames whose
 bytes are in the retransmit buffer. The queue is a shift register because a
-cap_done can mark any entry. An assertion checks that no context has two
-entries waiting for a capture.
+cap_done can mark any entry. The queue after a pop and the queue without one
+are both formed from registers, with the append at their own tails, and
+commit_ready selects between them last. An assertion checks that no context
+has two entries waiting for a capture.
 
 A decision or field that names a tag in the cycle of its end event finds the
 context resolved and is ignored, so the end event stands. A field in cycle D
@@ -1108,9 +1116,11 @@ write of the payload RAM waits at most one cycle.
 
 The descriptor and the eight field sums of a template share one 256-bit entry,
 which is held in two copies. The host reads copy B, and writes copy A and then
-copy B in the next cycle. Admission reads copy A, or copy B in the cycle in
-which the host writes copy A, and a registered select picks the copy at the
-output. Neither side therefore waits for the other, and a request in every
+copy B in the next cycle. Admission reads copy A in every cycle, or copy B in
+the cycle in which the host writes copy A, and a registered select picks the
+copy at the output. The select has two flops of its own, each for half of
+the entry, which reset to different values so that synthesis keeps them
+apart. Neither side therefore waits for the other, and a request in every
 cycle cannot hold off the host. The select adds one 2:1 mux between the RAM
 output and the checks of admission cycle 1. The copies differ for one cycle only, in the
 entry of a template that is neither valid nor in use, or in a republish that
@@ -1399,9 +1409,12 @@ below.
      - Within the unit's input budget from ord_dec and spec_ready to the
        builder's state registers (listed below)
    * - tmb_spec_build to tmb_spec_ctx
-     - state_idle, state_last, state_offer, frame_ctx
+     - state_idle, state_last, state_offer, frame_ctx, frame_sel
      - Builder registers. tmb_spec_ctx forms can_load and the grant from
-       them with spec_abort and spec_ready
+       them with spec_abort and spec_ready. frame_sel is a one-hot copy of
+       the frame's context that serves only can_load and the offer hold, so
+       spec_valid does not wait for the buffer tree of the context
+       register
    * - tmb_spec_dec to tmb_spec_build
      - spec_abort
      - Decision tag compare (20% after ord_dec, section 6) or register, into
@@ -1435,7 +1448,7 @@ below.
        registers into the header of beat 4 and seq_q
    * - tmb_spec_ctx to tmb_spec_sess and back
      - ctx_session_next, win_neg
-     - Context and a1 registers through the 64:1 select of the window
+     - One-hot session registers through the 64:1 select of the window
        difference and the write-back adder into the window sign flops
    * - tmb_spec_adm to tmb_spec_tpl and back
      - adm_addr, adm_desc, adm_fsum
