@@ -167,7 +167,12 @@ ts_recent, ts_offset and rcv_nxt). In the cycle after a read, a free context
 takes the record read and the session it was read for, so the context that
 cycle 1 allocates holds its session's record from the next cycle on. Every
 copy then takes each write-back to its session on the edge at which the
-session copy takes it, lane 1 of rxm_wr last. A copy therefore equals the
+session copy takes it, lane 1 of rxm_wr last. A write of mirror_wr is
+registered with a hit flag per context and laid over the copy until it is
+written into it one cycle later, so the port meets only the session compares
+and every reader sees the write from the same edge. A fill takes no overlay,
+because the registered read already holds the write of its cycle. A copy
+therefore equals the
 entry of its session in every cycle in which the context is live, and the
 pick and the builder read a 4:1 select by the picked context instead of a
 64:1 select by its session. An order loaded in its own cycle 1 takes the
@@ -415,8 +420,8 @@ less 50 ps of setup uncertainty.
        of about 40 flops
    * - Query registers through the credit select and the limit adder
      - 2,510 ps
-     - 2:1 select of the two decodes, 64:1 AND-OR of 10 bits, five-term
-       adder, in parallel with the RAM
+     - 64:1 AND-OR of 10 bits by each decode and a 2:1 select of the
+       results, five-term adder, in parallel with the RAM
    * - Reservation stage, release and registered write-back into reserved_q
      - 2,510 ps
      - three terms per session
@@ -662,7 +667,9 @@ register is written in every cycle. While the frame is offered it takes beat
 1, which has no field lanes and does not change, and once the frame has
 started it takes beat k+1 in the cycle in which beat k transfers, because a
 started frame is never stalled. spec_ready therefore reaches only the state
-and the beat count. Each lane of beat k+1 comes from one of four sources:
+and the beat count. The field selects of the merge and of the patch read a
+copy of the context register, and spec_beat.ctx comes from the descriptor
+register, so the outputs do not wait for the buffer tree of those selects. Each lane of beat k+1 comes from one of four sources:
 
 1. the field on ord_fld in this cycle, when its tag equals the frame's tag
    register and its index equals the lane's registered field select,
@@ -742,7 +749,10 @@ of the frame, so the next sequence number, the outstanding count and snd_max
 of that session are selected in every cycle and registered with the updates
 of the cycle (an outcome, a write-back and a mirror write of the session),
 which gives in S+3 the values of S+3. The selects take a one-hot copy of the
-session register, loaded with it. An assertion checks these registers
+session register, loaded with it. snd_max is registered from the credit
+entries with the registered mirror write of the cycle, and the registered
+write of the next cycle is laid over it, so the mirror port reaches none of
+the bind. An assertion checks these registers
 against the tables in every cycle, and another that no other frame of the
 session is still before its outcome when a frame binds.
 
@@ -793,11 +803,12 @@ two addresses from the session copy and the glb_cfg port.
 
 A context takes fields from its admission until D-1, where D is its decision
 deadline (section 5). The port ends in a stage register. It takes the value
-and the index in every cycle, and per context the tag match, the late flag
-and the byte enables, word order and enable bit of the index under the
-context's field map, or under the new map in cycle 1 of a change of template.
-The port therefore meets the tag compare, the late select and an 8:1 select
-of each map by the index. In the next cycle a field whose tag matched and
+and the index in every cycle, and per context the tag match and the late
+flag, so the port meets only the tag compare and the late select by the
+index. In the next cycle the byte enables, word order and enable bit of the
+field come from the map register of its context by the staged index. A map
+loaded in the cycle of the field belongs to a change in its cycle 1, so that
+register holds the map the field met. A field whose tag matched and
 which was not late is written from the stage into the context's field
 register for its index, and its arrived bit is set. The field map decides
 later, in the lane selects and in the pending field, whether the index is
@@ -894,7 +905,8 @@ context. The wire outputs have a tag compare of their own, against an
 inverted copy of each context's tag that is written with the tag, so
 synthesis does not merge it with the compare that feeds the context state,
 the start order and the admission, and spec_abort and spec_commit are its
-only loads. A CHANGE takes the same path as an ABORT because every change of
+only loads. They take ord_dec_tvalid without the ready, which is low only
+in reset and in the first cycle after it, when every context is free. A CHANGE takes the same path as an ABORT because every change of
 an armed context leaves the wire: up to S+1 it withdraws the frame, later it
 ends it with TEMPLATE. What the change does to the context is decided from
 the other compare inside the unit, and an assertion checks that both give the
@@ -1053,7 +1065,7 @@ receiving unit.
      - 60%
      - 40%
      - Register
-     - Tag compare, late select by the index, 8:1 select of each map
+     - Tag compare, late select by the index
    * - ord_fld to spec_beat (port merge)
      - 60%
      - 40%
@@ -1064,7 +1076,8 @@ receiving unit.
      - Register
      - 100%
      - Register
-     - Write enables, six-term tree and one adder
+     - Write enables, map select by the staged index, six-term tree and one
+       adder
    * - Field registers, field stage, lane selects and template to the beat
        register
      - Register
@@ -1462,9 +1475,10 @@ below.
        after the clock) and the rcv_nxt select enter the checks and the load
        of cycle 1
    * - tmb_spec_adm to tmb_spec_sess and back
-     - q_sel, q_avail_win, q_avail_ring
-     - 2:1 select of the two registered decodes through the AND-OR of the
-       delayed credit copy into the limits and compares of cycle 1
+     - q_port_sel, q_chg_sel, q_is_chg, q_sel, q_avail_win, q_avail_ring
+     - Each registered decode through its AND-OR of the delayed credit copy,
+       a 2:1 select of the results, into the limits and compares of cycle 1.
+       q_sel, the selected decode, goes into the reservation stage
    * - tmb_spec_adm to tmb_spec_sess
      - res_add_valid, res_add_session, res_add_delta
      - Into the reservation stage register, which updates reserved_q in the

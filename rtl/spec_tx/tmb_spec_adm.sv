@@ -31,6 +31,9 @@ module tmb_spec_adm
     output logic                                          q_valid,
     output logic           [SESSION_W-1:0]                q_session,
     output logic           [ SESSIONS-1:0]                q_sel,
+    output logic           [ SESSIONS-1:0]                q_port_sel,
+    output logic           [ SESSIONS-1:0]                q_chg_sel,
+    output logic                                          q_is_chg,
     input  logic           [  AVAIL_W-1:0]                q_avail_win,
     input  logic           [  AVAIL_W-1:0]                q_avail_ring,
     output logic                                          res_add_valid,
@@ -71,7 +74,6 @@ module tmb_spec_adm
     output logic                                          a1_chg_fail,
     // Field unit
     output logic                                          fld_load_valid,
-    output logic                                          fld_load_chg,
     output logic           [    CTX_W-1:0]                fld_load_ctx,
     output tmb_spec_desc_t                                fld_load_desc,
     output tmb_spec_fsum_t                                fld_load_fsum,
@@ -148,7 +150,10 @@ module tmb_spec_adm
     chg_sel_dec[ctx_session[chg_ctx]] = 1'b1;
   end
 
-  assign q_sel = a1_sel_chg_q ? a1_chg_sel_q : a1_port_sel_q;
+  assign q_sel      = a1_sel_chg_q ? a1_chg_sel_q : a1_port_sel_q;
+  assign q_port_sel = a1_port_sel_q;
+  assign q_chg_sel  = a1_chg_sel_q;
+  assign q_is_chg   = a1_sel_chg_q;
 
   // ===========================================================================
   // Cycle 1: checks
@@ -235,7 +240,6 @@ module tmb_spec_adm
   // that fails aborts its order in this cycle.
   assign a1_fill         = a1_req && !a1_chg && (|free_mask);
   assign fld_load_valid  = a1_fill || (a1_chg && ctx_queued[a1_ctx] && !ctx_aborted[a1_ctx]);
-  assign fld_load_chg    = a1_chg;
   assign fld_load_ctx    = a1_chg ? a1_ctx : a1_alloc;
   assign fld_load_desc   = adm_desc;
   assign fld_load_fsum   = adm_fsum;

@@ -96,6 +96,7 @@ module tmb_spec_build
   logic           [   BEAT_W-1:0]             cnt_q;
   logic           [          1:0]             phase_q;
   logic           [    CTX_W-1:0]             ctx_q;
+  logic           [    CTX_W-1:0]             data_ctx_q;
   logic           [ CONTEXTS-1:0]             ctx_sel_q;
   logic           [ CONTEXTS-1:0]             frame_sel_q;
   logic           [    TAG_W-1:0]             tag_q;
@@ -316,13 +317,13 @@ module tmb_spec_build
     for (int j = 0; j < 8; j++) begin
       port_lane[j]   = port_take && fsel_valid_q[j] && (port_index == fsel_field_q[j]);
       byp_lane[j]    = byp_take && fsel_valid_q[j] && (byp_index == fsel_field_q[j]);
-      stored_lane[j] = fsel_valid_q[j] && fld_arrived[ctx_q][fsel_field_q[j]];
+      stored_lane[j] = fsel_valid_q[j] && fld_arrived[data_ctx_q][fsel_field_q[j]];
       if (port_lane[j]) begin
         merged[j] = port_value[fsel_byte_q[j]*8+:8];
       end else if (byp_lane[j]) begin
         merged[j] = byp_value[fsel_byte_q[j]*8+:8];
       end else if (stored_lane[j]) begin
-        merged[j] = fld_value[ctx_q][fsel_field_q[j]][fsel_byte_q[j]*8+:8];
+        merged[j] = fld_value[data_ctx_q][fsel_field_q[j]][fsel_byte_q[j]*8+:8];
       end else begin
         merged[j] = next_beat[j];
       end
@@ -344,7 +345,7 @@ module tmb_spec_build
   logic [15:0]       time_sum;
   logic [15:0]       comp_sum;
 
-  assign pend_here = pend_valid && (pend_ctx == ctx_q);
+  assign pend_here = pend_valid && (pend_ctx == data_ctx_q);
 
   always_comb begin
     for (int w = 0; w < 4; w++) begin
@@ -357,7 +358,7 @@ module tmb_spec_build
     comp_terms[5] = base_q;
     base_terms    = desc_q.comp_mode ? comp_terms : time_terms;
     if (!pend_here) base_terms[4:0] = '0;
-    base_terms[5] = desc_q.comp_mode ? ~delta_acc[ctx_q] : delta_acc[ctx_q];
+    base_terms[5] = desc_q.comp_mode ? ~delta_acc[data_ctx_q] : delta_acc[data_ctx_q];
   end
 
   assign base_next = oc_sum8({desc_q.comp_mode ? comp_old_q : hsum_q, 16'd0, base_terms});
@@ -409,7 +410,7 @@ module tmb_spec_build
     spec_beat.first    = (state_q == B_OFFER);
     spec_beat.last     = last_now;
     spec_beat.spec     = 1'b1;
-    spec_beat.ctx      = ctx_q;
+    spec_beat.ctx      = txd_q.ctx;
     spec_beat.patch_en = patch_en_q;
   end
 
@@ -444,6 +445,10 @@ module tmb_spec_build
       cnt_q       <= '0;
       phase_q     <= '0;
       ctx_q       <= '0;
+      // The field selects of the merge and the patch read a copy of the
+      // context register, which resets to another value so that synthesis
+      // keeps it apart. Nothing reads it before the first load.
+      data_ctx_q  <= '1;
       ctx_sel_q   <= '0;
       // The copy for tmb_spec_ctx resets to another value, so synthesis keeps
       // it apart from ctx_sel_q. Nothing reads it before the first load.
@@ -471,6 +476,7 @@ module tmb_spec_build
         cnt_q <= '0;
         phase_q <= 2'd1;
         ctx_q <= load.ctx;
+        data_ctx_q <= load.ctx;
         ctx_sel_q <= CONTEXTS'(1'b1) << load.ctx;
         frame_sel_q <= CONTEXTS'(1'b1) << load.ctx;
         tag_q <= load.tag;
@@ -668,6 +674,11 @@ module tmb_spec_build
 
   a_frame_sel :
   assert property (@(posedge clk) disable iff (!rst_n) (state_q != B_IDLE) |-> frame_sel_q == ctx_sel_q)
+  else $error("tmb_spec_build: copy of the frame context differs");
+
+  a_data_ctx :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (state_q != B_IDLE) |-> data_ctx_q == ctx_q && txd_q.ctx == ctx_q)
   else $error("tmb_spec_build: copy of the frame context differs");
 
   a_hold_offer :

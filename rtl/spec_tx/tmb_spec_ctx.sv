@@ -18,6 +18,7 @@ module tmb_spec_ctx
     input  logic                                           ord_req_tvalid,
     input  req_t                                           ord_req_tdata,
     input  logic                                           ord_dec_tvalid,
+    input  logic                                           ord_dec_wire_valid,
     input  dec_t                                           ord_dec_tdata,
     output logic                                           ord_sts_tvalid,
     output sts_t                                           ord_sts_tdata,
@@ -46,6 +47,9 @@ module tmb_spec_ctx
     output logic                                           q_valid,
     output logic            [SESSION_W-1:0]                q_session,
     output logic            [ SESSIONS-1:0]                q_sel,
+    output logic            [ SESSIONS-1:0]                q_port_sel,
+    output logic            [ SESSIONS-1:0]                q_chg_sel,
+    output logic                                           q_is_chg,
     input  logic            [  AVAIL_W-1:0]                q_avail_win,
     input  logic            [  AVAIL_W-1:0]                q_avail_ring,
     output logic                                           res_add_valid,
@@ -68,7 +72,6 @@ module tmb_spec_ctx
     output logic            [ CONTEXTS-1:0]                ctx_started,
     output logic            [ CONTEXTS-1:0][    POS_W-1:0] ctx_pos,
     output logic                                           fld_load_valid,
-    output logic                                           fld_load_chg,
     output logic            [    CTX_W-1:0]                fld_load_ctx,
     output tmb_spec_desc_t                                 fld_load_desc,
     output tmb_spec_fsum_t                                 fld_load_fsum,
@@ -214,6 +217,7 @@ module tmb_spec_ctx
       .clk           (clk),
       .rst_n         (rst_n),
       .ord_dec_tvalid(ord_dec_tvalid),
+      .wire_valid    (ord_dec_wire_valid),
       .ord_dec_tdata (ord_dec_tdata),
       .ctx_live      (ctx_live),
       .ctx_open      (open),
@@ -306,6 +310,9 @@ module tmb_spec_ctx
       .q_valid        (q_valid),
       .q_session      (q_session),
       .q_sel          (q_sel),
+      .q_port_sel     (q_port_sel),
+      .q_chg_sel      (q_chg_sel),
+      .q_is_chg       (q_is_chg),
       .q_avail_win    (q_avail_win),
       .q_avail_ring   (q_avail_ring),
       .res_add_valid  (res_add_valid),
@@ -342,7 +349,6 @@ module tmb_spec_ctx
       .a1_chg_ok      (a1_chg_ok),
       .a1_chg_fail    (a1_chg_fail),
       .fld_load_valid (fld_load_valid),
-      .fld_load_chg   (fld_load_chg),
       .fld_load_ctx   (fld_load_ctx),
       .fld_load_desc  (fld_load_desc),
       .fld_load_fsum  (fld_load_fsum),
@@ -359,7 +365,7 @@ module tmb_spec_ctx
     for (int c = 0; c < CONTEXTS; c++) begin
       if (a1_fill && (a1_alloc == CTX_W'(unsigned'(c)))) begin
         ctx_session_next[c] = a1_q.session;
-        ctx_sel_next[c]     = q_sel;
+        ctx_sel_next[c]     = q_port_sel;
       end else begin
         ctx_session_next[c] = session_q[c];
         ctx_sel_next[c]     = sel_q[c];

@@ -12,6 +12,8 @@ module tmb_spec_dec
     input  logic                                      rst_n,
     // Decision port
     input  logic                                      ord_dec_tvalid,
+    // Valid before the ready, for the wire outputs only
+    input  logic                                      wire_valid,
     // The template of a change is taken by the context state
     // verilator lint_off UNUSEDSIGNAL
     input  dec_t                                      ord_dec_tdata,
@@ -55,10 +57,16 @@ module tmb_spec_dec
   logic [CONTEXTS-1:0] dec_wire;
   logic [CONTEXTS-1:0] out_abort;
   logic                op_abort;
-  logic                op_commit;
+  logic                wire_abort;
+  logic                wire_commit;
 
-  assign op_abort  = ord_dec_tvalid && (ord_dec_tdata.op != DEC_COMMIT);
-  assign op_commit = ord_dec_tvalid && (ord_dec_tdata.op == DEC_COMMIT);
+  assign op_abort = ord_dec_tvalid && (ord_dec_tdata.op != DEC_COMMIT);
+
+  // The ready is low only in reset and in the first cycle after it, when
+  // every context is free, so the wire outputs leave it out and their valid
+  // has no load but them
+  assign wire_abort = wire_valid && (ord_dec_tdata.op != DEC_COMMIT);
+  assign wire_commit = wire_valid && (ord_dec_tdata.op == DEC_COMMIT);
 
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
@@ -68,7 +76,7 @@ module tmb_spec_dec
       commit_held[c] = ctx_commit[c] && !ctx_aborted[c] && ctx_live[c];
       dec_hit[c]     = ord_dec_tvalid && ctx_open[c] && tag_equal[c];
       dec_wire[c]    = op_abort && armed[c] && tag_equal[c];
-      out_abort[c]   = op_abort && armed[c] && wire_equal[c];
+      out_abort[c]   = wire_abort && armed[c] && wire_equal[c];
       late_wire[c]   = late_hit[c] && !dec_wire[c];
     end
   end
@@ -93,7 +101,7 @@ module tmb_spec_dec
 
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
-      spec_commit[c] = commit_held[c] || (op_commit && ctx_open[c] && wire_equal[c]);
+      spec_commit[c] = commit_held[c] || (wire_commit && ctx_open[c] && wire_equal[c]);
     end
   end
 
@@ -109,6 +117,11 @@ module tmb_spec_dec
   a_pause_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pause_wd))
   else $error("tmb_spec_dec: two offers withdrawn for a pause");
+
+  a_wire_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   wire_valid && !ord_dec_tvalid |-> ctx_open == '0 && ctx_live == '0)
+  else $error("tmb_spec_dec: decision outside its ready meets a live context");
 
   a_tag_copy :
   assert property (@(posedge clk) disable iff (!rst_n) (ctx_tag_n ^ ctx_tag) == '1)

@@ -21,7 +21,6 @@ module tmb_spec_fld
     input  logic           [CONTEXTS-1:0][ POS_W-1:0]       ctx_pos,
     // Field map load at admission
     input  logic                                            load_valid,
-    input  logic                                            load_chg,
     input  logic           [   CTX_W-1:0]                   load_ctx,
     // verilator lint_off UNUSEDSIGNAL
     input  tmb_spec_desc_t                                  load_desc,
@@ -70,11 +69,10 @@ module tmb_spec_fld
   // Port: tag match and deadline
   // ===========================================================================
 
-  // The port meets only the tag compare, the late select by the field index
-  // and the byte enables of each context's map. The field itself is taken
-  // into a stage register and written into the field registers one cycle
-  // later, so the 2,048 field flops and the pending field load from
-  // registers.
+  // The port meets only the tag compare and the late select by the field
+  // index. The field itself is taken into a stage register and written into
+  // the field registers one cycle later, so the 2,048 field flops and the
+  // pending field load from registers.
   logic [CONTEXTS-1:0]             tag_hit;
   logic [CONTEXTS-1:0][FIELDS-1:0] late_ready;
   logic [CONTEXTS-1:0]             late;
@@ -103,54 +101,24 @@ module tmb_spec_fld
   // Any field for the tag, enabled in a map or not
   assign fld_hit  = tag_hit;
 
-  // Byte enables and word order of the field under each context's map. A
-  // field in cycle 1 of a change meets the new field map. The map is chosen
-  // by the change alone and not by its checks: a change that fails them ends
-  // its order in this cycle, and the context of a new order is not open, so
-  // no field meets either case.
-  logic [CONTEXTS-1:0][7:0] port_bytes;
-  logic [CONTEXTS-1:0]      port_swap;
-  logic [CONTEXTS-1:0]      port_en;
-
-  always_comb begin
-    for (int c = 0; c < CONTEXTS; c++) begin
-      tmb_spec_field_t map_sel;
-      logic            new_map;
-      new_map = load_chg && (load_ctx == CTX_W'(unsigned'(c)));
-      map_sel = new_map ? load_desc.field[ord_fld_tdata.index] : map_q[c][ord_fld_tdata.index];
-      for (int j = 0; j < 8; j++) port_bytes[c][j] = (3'(unsigned'(j)) <= map_sel.len_m1);
-      port_swap[c] = map_sel.offset[0];
-      port_en[c]   = new_map ? load_desc.mask[ord_fld_tdata.index] : mask_q[c][ord_fld_tdata.index];
-    end
-  end
-
   // ===========================================================================
   // Field stage
   // ===========================================================================
 
-  logic [CONTEXTS-1:0]      hit_q;
-  logic [CONTEXTS-1:0]      late_q;
-  logic [CONTEXTS-1:0][7:0] bytes_q;
-  logic [CONTEXTS-1:0]      swap_q;
-  logic [CONTEXTS-1:0]      en_q;
-  logic [         2:0]      index_q;
-  logic [        63:0]      value_q;
-  logic [CONTEXTS-1:0]      store;
-  logic [  FIELDS-1:0]      stage_field;
+  logic [CONTEXTS-1:0] hit_q;
+  logic [CONTEXTS-1:0] late_q;
+  logic [         2:0] index_q;
+  logic [        63:0] value_q;
+  logic [CONTEXTS-1:0] store;
+  logic [  FIELDS-1:0] stage_field;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hit_q   <= '0;
-      late_q  <= '0;
-      bytes_q <= '0;
-      swap_q  <= '0;
-      en_q    <= '0;
+      hit_q  <= '0;
+      late_q <= '0;
     end else begin
-      hit_q   <= tag_hit;
-      late_q  <= late;
-      bytes_q <= port_bytes;
-      swap_q  <= port_swap;
-      en_q    <= port_en;
+      hit_q  <= tag_hit;
+      late_q <= late;
     end
   end
 
@@ -169,10 +137,13 @@ module tmb_spec_fld
   // Pending field: delta against the previous value of the field
   // ===========================================================================
 
-  // The stage is the pending field. It is kept as its four words, so each
-  // consumer reduces them with its other terms in one carry-save tree. A
-  // field at an odd offset sums byte-swapped, and swapping each word gives
-  // the same sum.
+  // The stage is the pending field. Its byte enables, word order and enable
+  // come from the map register of its context by the staged index. A map
+  // loaded in the cycle of the field belongs to a change in its cycle 1, so
+  // the register holds the map that the field met. The field is kept as its
+  // four words, so each consumer reduces them with its other terms in one
+  // carry-save tree. A field at an odd offset sums byte-swapped, and
+  // swapping each word gives the same sum.
   logic [CTX_W-1:0]       stage_ctx;
   logic [      7:0]       stage_bytes;
   logic                   stage_swap;
@@ -182,17 +153,18 @@ module tmb_spec_fld
   logic [     15:0]       acc_next;
 
   always_comb begin
-    logic [63:0] masked;
-    stage_ctx   = '0;
-    stage_bytes = '0;
-    stage_swap  = 1'b0;
-    stage_en    = 1'b0;
+    logic            [63:0] masked;
+    tmb_spec_field_t        map_sel;
+    stage_ctx = '0;
+    map_sel   = '0;
+    stage_en  = 1'b0;
     for (int c = 0; c < CONTEXTS; c++) begin
       if (store[c]) stage_ctx = stage_ctx | CTX_W'(unsigned'(c));
-      stage_bytes = stage_bytes | (bytes_q[c] & {8{store[c]}});
-      stage_swap  = stage_swap | (swap_q[c] && store[c]);
-      stage_en    = stage_en | (en_q[c] && store[c]);
+      map_sel  = map_sel | (map_q[c][index_q] & {$bits(tmb_spec_field_t) {store[c]}});
+      stage_en = stage_en | (mask_q[c][index_q] && store[c]);
     end
+    for (int j = 0; j < 8; j++) stage_bytes[j] = (3'(unsigned'(j)) <= map_sel.len_m1);
+    stage_swap = map_sel.offset[0];
     for (int j = 0; j < 8; j++) masked[j*8+:8] = stage_bytes[j] ? value_q[j*8+:8] : 8'd0;
     for (int w = 0; w < 4; w++) begin
       words[w] = {masked[16*w+:8], masked[16*w+8+:8]};

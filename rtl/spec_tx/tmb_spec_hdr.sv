@@ -160,23 +160,34 @@ module tmb_spec_hdr
     for (int s = 0; s < SESSIONS; s++) credit[s] = cred_sel_q[s] ? cred_data_q : credit_q[s];
   end
 
-  // The entry of the next cycle, with the write of this one
+  // snd_max of the builder's session is the entry of the next cycle,
+  // registered, with the registered write laid over it, so the port meets
+  // none of it
+  logic [    SEQ_W-1:0] bind_base_q;
+  logic [SESSION_W-1:0] bind_session_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bind_session_q <= '0;
+    else bind_session_q <= bind_session;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bind_snd_max <= '0;
-    end else if (mirror_wr_valid && (mirror_wr_session == bind_session)) begin
-      bind_snd_max <= mirror_wr_data.snd_max;
+      bind_base_q <= '0;
     end else if (cred_wr_q && (cred_session_q == bind_session)) begin
-      bind_snd_max <= cred_data_q.snd_max;
+      bind_base_q <= cred_data_q.snd_max;
     end else begin
       logic [SEQ_W-1:0] snd_max;
       snd_max = '0;
       for (int s = 0; s < SESSIONS; s++) begin
         snd_max = snd_max | (credit_q[s].snd_max & {SEQ_W{bind_sel[s]}});
       end
-      bind_snd_max <= snd_max;
+      bind_base_q <= snd_max;
     end
   end
+
+  assign bind_snd_max = (cred_wr_q && (cred_session_q == bind_session_q)) ?
+      cred_data_q.snd_max : bind_base_q;
 
   // ===========================================================================
   // Record of the session read in cycle 0
@@ -208,15 +219,35 @@ module tmb_spec_hdr
   // context that cycle 1 allocates holds its session's fields from the next
   // cycle on. The register file output is defined only in that cycle. Each
   // copy then takes every write to its session on the edge at which the
-  // session copy takes it.
+  // session copy takes it. A mirror write is registered with a hit flag per
+  // context and laid over the copy until it is written one cycle later, so
+  // the port meets only the session compares. A fill needs no overlay,
+  // because the registered read already holds the write of its cycle.
   tmb_spec_hdr_t [CONTEXTS-1:0] hdr_q;
+  tmb_spec_hdr_t [CONTEXTS-1:0] hdr_view;
   tmb_spec_hdr_t [CONTEXTS-1:0] hdr_next;
+  logic          [CONTEXTS-1:0] mir_hit;
+  logic          [CONTEXTS-1:0] mir_hit_q;
+  logic                         mir_est_q;
+  logic          [        15:0] mir_port_q;
+  logic          [        31:0] mir_recent_q;
+  logic          [        31:0] mir_offset_q;
 
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
       logic [SESSION_W-1:0] session;
       session = ctx_live[c] ? ctx_session[c] : new_session_q;
-      hdr_next[c] = (!ctx_live[c] && rd_valid_q) ? new_hdr : hdr_q[c];
+      mir_hit[c] = mirror_wr_valid && (mirror_wr_session == session);
+
+      hdr_view[c] = hdr_q[c];
+      if (mir_hit_q[c]) begin
+        hdr_view[c].est        = mir_est_q;
+        hdr_view[c].local_port = mir_port_q;
+        hdr_view[c].ts_recent  = mir_recent_q;
+        hdr_view[c].ts_offset  = mir_offset_q;
+      end
+
+      hdr_next[c] = (!ctx_live[c] && rd_valid_q) ? new_hdr : hdr_view[c];
 
       if (scfg_wr_valid && (scfg_wr_session == session)) begin
         hdr_next[c].peer_mac  = scfg_wr_data.peer_mac;
@@ -225,13 +256,6 @@ module tmb_spec_hdr
         hdr_next[c].tag_mode  = scfg_wr_data.tag_mode;
         hdr_next[c].vid       = scfg_wr_data.vid;
         hdr_next[c].svid      = scfg_wr_data.svid;
-      end
-
-      if (mirror_wr_valid && (mirror_wr_session == session)) begin
-        hdr_next[c].est        = mirror_wr_data.est;
-        hdr_next[c].local_port = mirror_wr_data.local_port;
-        hdr_next[c].ts_recent  = mirror_wr_data.ts_recent;
-        hdr_next[c].ts_offset  = mirror_wr_data.ts_offset;
       end
 
       // Lane 1 is applied last, as in the session copy
@@ -248,14 +272,24 @@ module tmb_spec_hdr
       rd_valid_q    <= 1'b0;
       new_session_q <= '0;
       hdr_q         <= '0;
+      mir_hit_q     <= '0;
+      mir_est_q     <= 1'b0;
+      mir_port_q    <= '0;
+      mir_recent_q  <= '0;
+      mir_offset_q  <= '0;
     end else begin
       rd_valid_q <= rd_valid;
       new_session_q <= rd_session;
       hdr_q <= hdr_next;
+      mir_hit_q <= mir_hit;
+      mir_est_q <= mirror_wr_data.est;
+      mir_port_q <= mirror_wr_data.local_port;
+      mir_recent_q <= mirror_wr_data.ts_recent;
+      mir_offset_q <= mirror_wr_data.ts_offset;
     end
   end
 
-  assign ctx_hdr = hdr_q;
+  assign ctx_hdr = hdr_view;
 
   // ===========================================================================
   // Assertions

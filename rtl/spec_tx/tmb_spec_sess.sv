@@ -18,6 +18,9 @@ module tmb_spec_sess
     // Admission query
     // Admission query, one-hot session registered in cycle 0
     input  logic           [ SESSIONS-1:0]                q_sel,
+    input  logic           [ SESSIONS-1:0]                q_port_sel,
+    input  logic           [ SESSIONS-1:0]                q_chg_sel,
+    input  logic                                          q_is_chg,
     output logic           [  AVAIL_W-1:0]                q_avail_win,
     output logic           [  AVAIL_W-1:0]                q_avail_ring,
     // Reservations
@@ -207,13 +210,25 @@ module tmb_spec_sess
     end
   end
 
+  // Both decodes of cycle 0 select an entry, and the change flag picks one of
+  // the two results, so no 64-bit select stands in front of the AND-OR
   always_comb begin
-    q_avail_win  = '0;
-    q_avail_ring = '0;
+    logic [AVAIL_W-1:0] port_win;
+    logic [AVAIL_W-1:0] port_ring;
+    logic [AVAIL_W-1:0] chg_win;
+    logic [AVAIL_W-1:0] chg_ring;
+    port_win  = '0;
+    port_ring = '0;
+    chg_win   = '0;
+    chg_ring  = '0;
     for (int s = 0; s < SESSIONS; s++) begin
-      q_avail_win  = q_avail_win | (avail_win_d_q[s] & {AVAIL_W{q_sel[s]}});
-      q_avail_ring = q_avail_ring | (avail_ring_d_q[s] & {AVAIL_W{q_sel[s]}});
+      port_win  = port_win | (avail_win_d_q[s] & {AVAIL_W{q_port_sel[s]}});
+      port_ring = port_ring | (avail_ring_d_q[s] & {AVAIL_W{q_port_sel[s]}});
+      chg_win   = chg_win | (avail_win_d_q[s] & {AVAIL_W{q_chg_sel[s]}});
+      chg_ring  = chg_ring | (avail_ring_d_q[s] & {AVAIL_W{q_chg_sel[s]}});
     end
+    q_avail_win  = q_is_chg ? chg_win : port_win;
+    q_avail_ring = q_is_chg ? chg_ring : port_ring;
   end
 
   // ===========================================================================
