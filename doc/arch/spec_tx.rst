@@ -278,7 +278,8 @@ gives the code.
      - PAUSED
      - pause_q bit of the class's PCP (pause_prio of cycle 0)
 
-The accept drives only the state of the allocated context, the answer
+The accept drives only the state of the allocated context and of the
+builder, the answer
 register of ord_sts, the valid bit of the reservation stage, the start-order
 register (section 3.2), the offer of an idle port and the statistics. What
 else the new order needs is written whatever the outcome, from registers and
@@ -492,6 +493,15 @@ holds:
 * sel_q and pick_now are both empty, and the order in admission cycle 1 is
   accepted, has speculation on and has no queued context of its session
   ahead of it.
+
+The same offer without the accept of the order in admission cycle 1
+(load_try) loads the registers that nothing reads while the builder is idle
+or the context is free: the builder's context, tag, beat count and phase
+registers, and the deadline and capture flags of the context. Only the state
+of the builder and of the context wait for the accept, so the checks of
+cycle 1 reach a few flops. For the same reason the flags of the context that
+cycle 1 fills (commit, abort, bound, age, pending change, age order) are
+cleared at the fill, and only its state waits for the accept.
 
 sel_q is held in four copies, one for each quarter of the load bundle (about
 115 bits), so no copy drives more than about 30 loads per source. Synthesis

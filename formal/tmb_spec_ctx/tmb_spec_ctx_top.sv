@@ -91,6 +91,7 @@ module tmb_spec_ctx_top
   tmb_spec_fsum_t                                 fld_load_fsum;
   logic                                           fld_load_ts;
   logic                                           load_valid;
+  logic                                           load_try;
   tmb_spec_load_t                                 load;
   logic                                           bld_hold;
   tmb_spec_abort_t                                spec_abort;
@@ -219,6 +220,7 @@ module tmb_spec_ctx_top
       .bld_pcp           (bld_pcp),
       .spec_ready        (spec_ready),
       .load_valid        (load_valid),
+      .load_try          (load_try),
       .load              (load),
       .grant_valid       (grant_valid),
       .grant_ctx         (grant_ctx),

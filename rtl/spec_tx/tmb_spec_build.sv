@@ -26,6 +26,7 @@ module tmb_spec_build
     output logic           [     CTX_W-1:0]                   frame_ctx,
     output logic           [  CONTEXTS-1:0]                   frame_sel,
     input  logic                                              load_valid,
+    input  logic                                              load_try,
     input  tmb_spec_load_t                                    load,
     // Abort of the frame in the builder
     input  logic           [  CONTEXTS-1:0]                   abort,
@@ -471,8 +472,12 @@ module tmb_spec_build
       if (transfer) cnt_q <= next_k;
       if (abort_cur) state_q <= B_IDLE;
 
-      if (load_valid) begin
-        state_q <= B_OFFER;
+      if (load_valid) state_q <= B_OFFER;
+
+      // The frame's context and count also take a load whose order is
+      // refused in the same cycle, because nothing reads them while the
+      // builder is idle
+      if (load_try) begin
         cnt_q <= '0;
         phase_q <= 2'd1;
         ctx_q <= load.ctx;
@@ -698,6 +703,10 @@ module tmb_spec_build
   logic can_load;
 
   assign can_load = (state_q == B_IDLE) || ((state_q == B_STREAM) && last_now && !abort_cur);
+
+  a_try_load :
+  assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> load_try)
+  else $error("tmb_spec_build: load without its try");
 
   a_load_when_free :
   assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> can_load)

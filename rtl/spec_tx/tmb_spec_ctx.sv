@@ -89,6 +89,7 @@ module tmb_spec_ctx
     input  logic            [          2:0]                bld_pcp,
     input  logic                                           spec_ready,
     output logic                                           load_valid,
+    output logic                                           load_try,
     output tmb_spec_load_t                                 load,
     output logic                                           grant_valid,
     output logic            [    CTX_W-1:0]                grant_ctx,
@@ -434,6 +435,7 @@ module tmb_spec_ctx
       .ctx_desc    (desc_view),
       .dec_hit     (dec_hit),
       .a1_accept   (a1_accept),
+      .a1_fill     (a1_fill),
       .a1_alloc    (a1_alloc),
       .a1          (a1_q),
       .adm_desc    (adm_desc),
@@ -443,6 +445,7 @@ module tmb_spec_ctx
       .can_load    (can_load),
       .window_lost (window_lost),
       .load_valid  (load_valid),
+      .load_try    (load_try),
       .load        (load),
       .load_oh     (load_oh),
       .load_dec_pos(load_dec_pos)
@@ -709,8 +712,11 @@ module tmb_spec_ctx
         desc_q[a1_alloc]    <= adm_desc;
         plen_q[a1_alloc]    <= adm_desc.plen;
       end
-      if (a1_accept) begin
-        state_q[a1_alloc]    <= CX_QUEUED;
+      // The flags of the free context are cleared at the fill as well, and
+      // only its state waits for the accept, because nothing reads the flags
+      // of a free context
+      if (a1_accept) state_q[a1_alloc] <= CX_QUEUED;
+      if (a1_fill) begin
         commit_q[a1_alloc]   <= 1'b0;
         aborted_q[a1_alloc]  <= 1'b0;
         bound_q[a1_alloc]    <= 1'b0;
@@ -722,10 +728,12 @@ module tmb_spec_ctx
         end
       end
 
-      // Offer and start
+      // Offer and start. The deadline and the capture flags are written for
+      // a load tried for the order in cycle 1 of its admission as well, into
+      // a free context when the order is refused.
       for (int c = 0; c < CONTEXTS; c++) begin
-        if (load_valid && load_oh[c]) begin
-          state_q[c]    <= CX_OFFERED;
+        if (load_valid && load_oh[c]) state_q[c] <= CX_OFFERED;
+        if (load_try && load_oh[c]) begin
           dec_pos_q[c]  <= load_dec_pos;
           cap_end_q[c]  <= 1'b0;
           cap_done_q[c] <= 1'b0;

@@ -40,6 +40,7 @@ module tmb_spec_pick
     input  logic           [CONTEXTS-1:0]                dec_hit,
     // New order in admission cycle 1
     input  logic                                         a1_accept,
+    input  logic                                         a1_fill,
     input  logic           [   CTX_W-1:0]                a1_alloc,
     input  req_t                                         a1,
     input  tmb_spec_desc_t                               adm_desc,
@@ -51,6 +52,7 @@ module tmb_spec_pick
     input  logic                                         can_load,
     output logic           [CONTEXTS-1:0]                window_lost,
     output logic                                         load_valid,
+    output logic                                         load_try,
     output tmb_spec_load_t                               load,
     output logic           [CONTEXTS-1:0]                load_oh,
     output logic           [   POS_W-1:0]                load_dec_pos
@@ -67,7 +69,7 @@ module tmb_spec_pick
 
   // The stale compare is registered one cycle ahead, from the age the
   // context will hold and the configuration that glb_cfg holds in the next
-  // cycle, which the port shows now. An order allocated in this cycle starts
+  // cycle, which the port shows now. A context filled in this cycle starts
   // at age 0, which never reaches a bound other than 0.
   logic [CONTEXTS-1:0] stale_q;
 
@@ -79,7 +81,7 @@ module tmb_spec_pick
         logic [AGE_W-1:0] age_next;
         age_next = ctx_age[c];
         if ((ctx_queued[c] || ctx_offered[c]) && (ctx_age[c] != '1)) age_next = ctx_age[c] + 1'b1;
-        stale_q[c] <= !(a1_accept && (a1_alloc == CTX_W'(unsigned'(c)))) &&
+        stale_q[c] <= !(a1_fill && (a1_alloc == CTX_W'(unsigned'(c)))) &&
                       (glb_now.stale_cycles != '0) && (age_next >= AGE_W'(glb_now.stale_cycles));
       end
     end
@@ -118,6 +120,7 @@ module tmb_spec_pick
   logic                              pick_any;
   logic [   CTX_W-1:0]               pick_ctx;
   logic                              new_elig;
+  logic                              new_try;
   logic                              pick_window;
   logic                              pick_dec;
   logic                              load_old;
@@ -160,10 +163,11 @@ module tmb_spec_pick
     pick_window = |(pick_oh & win_now);
     window_lost = pick_oh & win_now & win_seen_q;
 
-    new_elig = a1_accept && adm_scfg.spec_en;
+    new_try = a1_fill && adm_scfg.spec_en;
     for (int c = 0; c < CONTEXTS; c++) begin
-      if (ctx_queued[c] && (ctx_session[c] == a1.session)) new_elig = 1'b0;
+      if (ctx_queued[c] && (ctx_session[c] == a1.session)) new_try = 1'b0;
     end
+    new_elig = new_try && a1_accept;
   end
 
   // ===========================================================================
@@ -208,6 +212,10 @@ module tmb_spec_pick
   end
 
   assign load_valid = load_old || load_new;
+
+  // The same offer without the accept of the order in cycle 1, for the
+  // registers that may take a load whose order is refused
+  assign load_try   = load_old || (can_load && !pick_any && sel[0][CONTEXTS] && new_try);
 
   // ===========================================================================
   // Load sources

@@ -156,6 +156,7 @@ module tmb_spec_tx
   logic           [     CTX_W-1:0]                      bld_ctx;
   logic           [  CONTEXTS-1:0]                      bld_sel;
   logic                                                 load_valid;
+  logic                                                 load_try;
   tmb_spec_load_t                                       load;
   // The grant is read by the bound properties only
   // verilator lint_off UNUSEDSIGNAL
@@ -374,6 +375,7 @@ module tmb_spec_tx
       .bld_pcp           (spec_desc.prio.pcp),
       .spec_ready        (spec_ready),
       .load_valid        (load_valid),
+      .load_try          (load_try),
       .load              (load),
       .grant_valid       (grant_valid),
       .grant_ctx         (grant_ctx),
@@ -451,6 +453,7 @@ module tmb_spec_tx
       .frame_ctx    (bld_ctx),
       .frame_sel    (bld_sel),
       .load_valid   (load_valid),
+      .load_try     (load_try),
       .load         (load),
       .abort        (spec_abort.select),
       .spec_valid   (spec_valid),
