@@ -99,7 +99,7 @@ held in tmb_spec_hdr and listed below.
    * - rx_mirror
      - rcv_nxt
      - 32
-     - flops (2,048 bits)
+     - flops (2,048 bits), writes registered
      - 0
 
 The ESTABLISHED compare and the window saturation are formed from the
@@ -114,7 +114,8 @@ the entry after the write, so the copy takes the write on the same edge as
 before and no enable or data bit of the 64 entries is driven from the port.
 rcv_nxt has two write lanes, which a
 register file with one write port cannot take in one cycle, and stays in
-flops. No per-session flop table of the unit is larger than 4,096 bits. The
+flops, whose writes are registered in the same way, one select per lane.
+No per-session flop table of the unit is larger than 4,096 bits. The
 template RAM and the two descriptor copies, indexed by session and template,
 were macros already.
 
@@ -122,9 +123,9 @@ The register files are read only for a request, in admission cycle 0, at the
 session on ord_req. The read is registered, so the data in cycle 1 equals the
 entry after the writes of cycle 0, a write of cycle 0 to the same session
 being returned from the bypass register of tmb_sess_ram. rcv_nxt is selected
-in cycle 1 by a registered one-hot copy of the session, and the flops hold
-every write up to cycle 0 by then, which is the value a registered read
-would give. The request port therefore drives the two register file
+in cycle 1 by a registered one-hot copy of the session, and the registered
+writes of cycle 0 are laid over the flops, which hold every earlier write, so
+the select gives the value a registered read would give. The request port therefore drives the two register file
 addresses and a 6-to-64 decode, and no select of a table. The reads are
 listed below.
 
@@ -911,16 +912,18 @@ another.
 
 The armed bits are decoded from the context registers, so the decision port
 meets the eight-bit tag compare, the operation decode and one AND per
-context. The wire outputs have a tag compare of their own, against an
-inverted copy of each context's tag that is written with the tag, so
-synthesis does not merge it with the compare that feeds the context state,
-the start order and the admission, and spec_abort and spec_commit are its
-only loads. They take ord_dec_tvalid without the ready, which is low only
-in reset and in the first cycle after it, when every context is free. A CHANGE takes the same path as an ABORT because every change of
-an armed context leaves the wire: up to S+1 it withdraws the frame, later it
-ends it with TEMPLATE. What the change does to the context is decided from
-the other compare inside the unit, and an assertion checks that both give the
-same abort.
+context. The port is compared with an inverted copy of each context's tag,
+written with the tag, whose XOR with the port is the equal bit, so each tag
+bit of the port has one load per context. The wire outputs take their own
+valid and operation terms, so the AND that drives spec_abort and spec_commit
+is not the one that fans out into the context state, the start order and the
+admission. They take ord_dec_tvalid without the ready, which is low only in
+reset and in the first cycle after it, when every context is free. A CHANGE
+takes the same path as an ABORT because every change of an armed context
+leaves the wire: up to S+1 it withdraws the frame, later it ends it with
+TEMPLATE. What the change does to the context is decided from the same
+compare inside the unit, and an assertion checks that both give the same
+abort.
 
 spec_commit[c] is set while the context's commit flag is set and its abort
 flag is clear, or in the cycle of a COMMIT on ord_dec whose tag equals the

@@ -487,6 +487,8 @@ module tmb_spec_ctx_top
       assert (chg_ok);
       assert ((u_ctx.u_adm.chg_wait & chg_left_q) == '0);
       assert (!(u_ctx.u_adm.chg_wait != '0) || u_ctx.chg_go);
+      // The decision port is compared with the inverted tag copy
+      assert ((u_ctx.tag_n_q ^ u_ctx.tag_q) == '1);
     end
   end
 `endif

@@ -271,12 +271,12 @@ module tmb_spec_ctx
   logic          [SESSION_W-1:0]            chg_now_session;
   logic          [ CONTEXTS-1:0][PLD_W-1:0] ctx_plen;
 
-  // Tags of open contexts are unique, so the tag compare alone selects the
+  // Tags of open contexts are unique, so the tag match alone selects the
   // session of a change for the descriptor address
   always_comb begin
     chg_now_session = '0;
     for (int c = 0; c < CONTEXTS; c++) begin
-      if (open[c] && (tag_q[c] == ord_dec_tdata.tag)) chg_now_session |= session_q[c];
+      if (dec_hit[c]) chg_now_session |= session_q[c];
     end
   end
 

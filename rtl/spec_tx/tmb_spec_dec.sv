@@ -46,10 +46,10 @@ module tmb_spec_dec
 
   // The armed and commit terms are decoded from the context registers, so the
   // port meets the tag compare, the operation decode and one AND per context.
-  // The wire outputs compare the port with an inverted copy of each tag, so
-  // synthesis keeps that compare apart from the one that feeds the context
-  // state and the admission, and its only loads are spec_abort and
-  // spec_commit.
+  // The port is compared with an inverted copy of each tag, whose XOR is the
+  // equal bit, so each tag bit of the port has one load per context. The
+  // wire outputs take their own valid and operation terms, so the AND that
+  // drives them is not the one that fans out into the context state.
   logic [CONTEXTS-1:0] tag_equal;
   logic [CONTEXTS-1:0] wire_equal;
   logic [CONTEXTS-1:0] armed;
@@ -70,8 +70,8 @@ module tmb_spec_dec
 
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
-      tag_equal[c]   = (ctx_tag[c] == ord_dec_tdata.tag);
       wire_equal[c]  = &(ctx_tag_n[c] ^ ord_dec_tdata.tag);
+      tag_equal[c]   = wire_equal[c];
       armed[c]       = ctx_open[c] && ctx_on_wire[c];
       commit_held[c] = ctx_commit[c] && !ctx_aborted[c] && ctx_live[c];
       dec_hit[c]     = ord_dec_tvalid && ctx_open[c] && tag_equal[c];

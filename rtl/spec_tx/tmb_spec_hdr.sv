@@ -84,20 +84,48 @@ module tmb_spec_hdr
 
   // rcv_nxt has two write lanes, which a register file cannot take, and is
   // kept in flops. It is selected in cycle 1 by the session read, held
-  // decoded, so the request port meets only the decode. The flops of cycle 1
-  // hold every write up to cycle 0, as a registered read would.
-  logic [SESSIONS-1:0][SEQ_W-1:0] rcv_nxt_q;
-  logic [SESSIONS-1:0]            rd_sel;
-  logic [SESSIONS-1:0]            rd_sel_q;
-  logic [   SEQ_W-1:0]            rd_rcv_nxt;
+  // decoded, so the request port meets only the decode. The writes are
+  // registered at the port with a one-hot select per lane and enter the
+  // flops one cycle later, and the select of cycle 1 lays the registered
+  // writes over the flops, so it gives every write up to cycle 0, as a
+  // registered read would.
+  logic [ SESSIONS-1:0][    SEQ_W-1:0] rcv_nxt_q;
+  logic [ SESSIONS-1:0]                rd_sel;
+  logic [ SESSIONS-1:0]                rd_sel_q;
+  logic [    SEQ_W-1:0]                rd_rcv_nxt;
+  logic [RXM_LANES-1:0]                rxm_q;
+  logic [RXM_LANES-1:0][SESSION_W-1:0] rxm_session_q;
+  logic [RXM_LANES-1:0][ SESSIONS-1:0] rxm_sel_q;
+  logic [RXM_LANES-1:0][    SEQ_W-1:0] rxm_data_q;
+  logic [SESSION_W-1:0]                new_session_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxm_q         <= '0;
+      rxm_session_q <= '0;
+      rxm_sel_q     <= '0;
+      rxm_data_q    <= '0;
+    end else begin
+      rxm_q         <= rxm_wr_valid;
+      rxm_session_q <= rxm_wr_session;
+      rxm_data_q    <= rxm_wr_rcv_nxt;
+      for (int l = 0; l < RXM_LANES; l++) begin
+        for (int s = 0; s < SESSIONS; s++) begin
+          rxm_sel_q[l][s] <= rxm_wr_valid[l] && (rxm_wr_session[l] == SESSION_W'(unsigned'(s)));
+        end
+      end
+    end
+  end
 
   // Lane 1 is applied last
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rcv_nxt_q <= '0;
     end else begin
-      for (int l = 0; l < RXM_LANES; l++) begin
-        if (rxm_wr_valid[l]) rcv_nxt_q[rxm_wr_session[l]] <= rxm_wr_rcv_nxt[l];
+      for (int s = 0; s < SESSIONS; s++) begin
+        for (int l = 0; l < RXM_LANES; l++) begin
+          if (rxm_sel_q[l][s]) rcv_nxt_q[s] <= rxm_data_q[l];
+        end
       end
     end
   end
@@ -108,6 +136,9 @@ module tmb_spec_hdr
     rd_rcv_nxt = '0;
     for (int s = 0; s < SESSIONS; s++) begin
       rd_rcv_nxt = rd_rcv_nxt | (rcv_nxt_q[s] & {SEQ_W{rd_sel_q[s]}});
+    end
+    for (int l = 0; l < RXM_LANES; l++) begin
+      if (rxm_q[l] && (rxm_session_q[l] == new_session_q)) rd_rcv_nxt = rxm_data_q[l];
     end
   end
 
@@ -193,8 +224,7 @@ module tmb_spec_hdr
   // Record of the session read in cycle 0
   // ===========================================================================
 
-  logic                 rd_valid_q;
-  logic [SESSION_W-1:0] new_session_q;
+  logic rd_valid_q;
 
   always_comb begin
     new_hdr            = '0;
@@ -219,25 +249,31 @@ module tmb_spec_hdr
   // context that cycle 1 allocates holds its session's fields from the next
   // cycle on. The register file output is defined only in that cycle. Each
   // copy then takes every write to its session on the edge at which the
-  // session copy takes it. A mirror write is registered with a hit flag per
-  // context and laid over the copy until it is written one cycle later, so
-  // the port meets only the session compares. A fill needs no overlay,
-  // because the registered read already holds the write of its cycle.
-  tmb_spec_hdr_t [CONTEXTS-1:0] hdr_q;
-  tmb_spec_hdr_t [CONTEXTS-1:0] hdr_view;
-  tmb_spec_hdr_t [CONTEXTS-1:0] hdr_next;
-  logic          [CONTEXTS-1:0] mir_hit;
-  logic          [CONTEXTS-1:0] mir_hit_q;
-  logic                         mir_est_q;
-  logic          [        15:0] mir_port_q;
-  logic          [        31:0] mir_recent_q;
-  logic          [        31:0] mir_offset_q;
+  // session copy takes it. A mirror or rcv_nxt write is registered with a
+  // hit flag per context and laid over the copy until it is written one
+  // cycle later, so the port meets only the session compares. A fill takes
+  // no overlay, because the registered read already holds the write that
+  // the overlay of its cycle carries.
+  tmb_spec_hdr_t [CONTEXTS-1:0]                hdr_q;
+  tmb_spec_hdr_t [CONTEXTS-1:0]                hdr_view;
+  tmb_spec_hdr_t [CONTEXTS-1:0]                hdr_next;
+  logic          [CONTEXTS-1:0]                mir_hit;
+  logic          [CONTEXTS-1:0]                mir_hit_q;
+  logic          [CONTEXTS-1:0][RXM_LANES-1:0] rxm_hit;
+  logic          [CONTEXTS-1:0][RXM_LANES-1:0] rxm_hit_q;
+  logic                                        mir_est_q;
+  logic          [        15:0]                mir_port_q;
+  logic          [        31:0]                mir_recent_q;
+  logic          [        31:0]                mir_offset_q;
 
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
       logic [SESSION_W-1:0] session;
       session = ctx_live[c] ? ctx_session[c] : new_session_q;
       mir_hit[c] = mirror_wr_valid && (mirror_wr_session == session);
+      for (int l = 0; l < RXM_LANES; l++) begin
+        rxm_hit[c][l] = rxm_wr_valid[l] && (rxm_wr_session[l] == session);
+      end
 
       hdr_view[c] = hdr_q[c];
       if (mir_hit_q[c]) begin
@@ -245,6 +281,10 @@ module tmb_spec_hdr
         hdr_view[c].local_port = mir_port_q;
         hdr_view[c].ts_recent  = mir_recent_q;
         hdr_view[c].ts_offset  = mir_offset_q;
+      end
+      // Lane 1 is applied last, as in the session copy
+      for (int l = 0; l < RXM_LANES; l++) begin
+        if (rxm_hit_q[c][l]) hdr_view[c].rcv_nxt = rxm_data_q[l];
       end
 
       hdr_next[c] = (!ctx_live[c] && rd_valid_q) ? new_hdr : hdr_view[c];
@@ -258,12 +298,6 @@ module tmb_spec_hdr
         hdr_next[c].svid      = scfg_wr_data.svid;
       end
 
-      // Lane 1 is applied last, as in the session copy
-      for (int l = 0; l < RXM_LANES; l++) begin
-        if (rxm_wr_valid[l] && (rxm_wr_session[l] == session)) begin
-          hdr_next[c].rcv_nxt = rxm_wr_rcv_nxt[l];
-        end
-      end
     end
   end
 
@@ -273,6 +307,7 @@ module tmb_spec_hdr
       new_session_q <= '0;
       hdr_q         <= '0;
       mir_hit_q     <= '0;
+      rxm_hit_q     <= '0;
       mir_est_q     <= 1'b0;
       mir_port_q    <= '0;
       mir_recent_q  <= '0;
@@ -282,6 +317,7 @@ module tmb_spec_hdr
       new_session_q <= rd_session;
       hdr_q <= hdr_next;
       mir_hit_q <= mir_hit;
+      rxm_hit_q <= rxm_hit;
       mir_est_q <= mirror_wr_data.est;
       mir_port_q <= mirror_wr_data.local_port;
       mir_recent_q <= mirror_wr_data.ts_recent;
