@@ -24,7 +24,9 @@ module tmb_spec_build
     output logic                                              state_first,
     input  logic                                              offer_hold,
     output logic           [     CTX_W-1:0]                   frame_ctx,
+    output logic           [  CONTEXTS-1:0]                   frame_sel,
     input  logic                                              load_valid,
+    input  logic                                              load_try,
     input  tmb_spec_load_t                                    load,
     // Abort of the frame in the builder
     input  logic           [  CONTEXTS-1:0]                   abort,
@@ -38,16 +40,21 @@ module tmb_spec_build
     output logic                                              bind_valid,
     output logic           [     CTX_W-1:0]                   bind_ctx,
     output logic           [ SESSION_W-1:0]                   bind_session,
+    output logic           [  SESSIONS-1:0]                   bind_sel,
     input  logic           [     SEQ_W-1:0]                   bind_seq,
     output logic                                              cap_end_valid,
     output logic           [     CTX_W-1:0]                   cap_end_ctx,
     // Field port, for the merge into the next beat
-    input  logic           [  CONTEXTS-1:0]                   port_hit,
+    input  logic                                              port_valid,
+    input  logic           [     TAG_W-1:0]                   port_tag,
     input  logic           [           2:0]                   port_index,
     input  logic           [          63:0]                   port_value,
-    // Late fields
+    // Late fields, stored and staged
     input  logic           [  CONTEXTS-1:0][FIELDS-1:0]       fld_arrived,
     input  logic           [  CONTEXTS-1:0][FIELDS-1:0][63:0] fld_value,
+    input  logic           [  CONTEXTS-1:0]                   byp_store,
+    input  logic           [           2:0]                   byp_index,
+    input  logic           [          63:0]                   byp_value,
     input  logic           [  CONTEXTS-1:0][      15:0]       delta_acc,
     input  logic                                              pend_valid,
     input  logic           [     CTX_W-1:0]                   pend_ctx,
@@ -90,8 +97,12 @@ module tmb_spec_build
   logic           [   BEAT_W-1:0]             cnt_q;
   logic           [          1:0]             phase_q;
   logic           [    CTX_W-1:0]             ctx_q;
+  logic           [    CTX_W-1:0]             data_ctx_q;
   logic           [ CONTEXTS-1:0]             ctx_sel_q;
+  logic           [ CONTEXTS-1:0]             frame_sel_q;
+  logic           [    TAG_W-1:0]             tag_q;
   logic           [SESSION_W-1:0]             sess_q;
+  logic           [ SESSIONS-1:0]             sess_sel_q;
   logic           [    TPL_W-1:0]             tpl_q;
   logic                                       ts_q;
   // verilator lint_off UNUSEDSIGNAL
@@ -134,6 +145,7 @@ module tmb_spec_build
   logic                                       rd_slot_q;
 
   // Output beat, the lane selects of the next beat and the patch
+  logic           [          7:0][       7:0] beat0_q;
   logic           [          7:0][       7:0] beat_q;
   logic           [          7:0]             fsel_valid_q;
   logic           [          7:0][       2:0] fsel_field_q;
@@ -148,7 +160,7 @@ module tmb_spec_build
   // An offer whose class was paused in the cycle before its first offer
   // cycle is withdrawn in that cycle and never shown, because the scheduler
   // may have picked the order source ahead without seeing its class
-  logic first_q;
+  logic                                       first_q;
 
   assign spec_valid   = (state_q != B_IDLE) && !(first_q && offer_hold);
   assign transfer     = spec_valid && spec_ready;
@@ -166,9 +178,11 @@ module tmb_spec_build
   assign state_offer  = (state_q == B_OFFER);
   assign state_first  = first_q;
   assign frame_ctx    = ctx_q;
+  assign frame_sel    = frame_sel_q;
   assign bind_valid   = (state_q == B_STREAM) && (cnt_q == BEAT_W'(3'd3));
   assign bind_ctx     = ctx_q;
   assign bind_session = sess_q;
+  assign bind_sel     = sess_sel_q;
 
   // ===========================================================================
   // Load-time values
@@ -285,22 +299,32 @@ module tmb_spec_build
   logic [15:0]      comp_patch;
 
   // Each field lane of the next beat takes the field on the port in this
-  // cycle, or the field register of the frame's context, or the template
+  // cycle, or the field staged in the last cycle, or the field register of
+  // the frame's context, or the template. The port is compared with the
+  // frame's own tag register, so it meets no context state here. A field for
+  // a frame whose context is no longer open is merged, because the frame is
+  // then aborted or past its last beat.
   logic             port_take;
+  logic             byp_take;
   logic [ 7:0]      port_lane;
+  logic [ 7:0]      byp_lane;
   logic [ 7:0]      stored_lane;
   logic [ 7:0][7:0] merged;
 
-  assign port_take = |(port_hit & ctx_sel_q);
+  assign port_take = port_valid && (port_tag == tag_q);
+  assign byp_take  = |(byp_store & ctx_sel_q);
 
   always_comb begin
     for (int j = 0; j < 8; j++) begin
       port_lane[j]   = port_take && fsel_valid_q[j] && (port_index == fsel_field_q[j]);
-      stored_lane[j] = fsel_valid_q[j] && fld_arrived[ctx_q][fsel_field_q[j]];
+      byp_lane[j]    = byp_take && fsel_valid_q[j] && (byp_index == fsel_field_q[j]);
+      stored_lane[j] = fsel_valid_q[j] && fld_arrived[data_ctx_q][fsel_field_q[j]];
       if (port_lane[j]) begin
         merged[j] = port_value[fsel_byte_q[j]*8+:8];
+      end else if (byp_lane[j]) begin
+        merged[j] = byp_value[fsel_byte_q[j]*8+:8];
       end else if (stored_lane[j]) begin
-        merged[j] = fld_value[ctx_q][fsel_field_q[j]][fsel_byte_q[j]*8+:8];
+        merged[j] = fld_value[data_ctx_q][fsel_field_q[j]][fsel_byte_q[j]*8+:8];
       end else begin
         merged[j] = next_beat[j];
       end
@@ -322,7 +346,7 @@ module tmb_spec_build
   logic [15:0]       time_sum;
   logic [15:0]       comp_sum;
 
-  assign pend_here = pend_valid && (pend_ctx == ctx_q);
+  assign pend_here = pend_valid && (pend_ctx == data_ctx_q);
 
   always_comb begin
     for (int w = 0; w < 4; w++) begin
@@ -335,7 +359,7 @@ module tmb_spec_build
     comp_terms[5] = base_q;
     base_terms    = desc_q.comp_mode ? comp_terms : time_terms;
     if (!pend_here) base_terms[4:0] = '0;
-    base_terms[5] = desc_q.comp_mode ? ~delta_acc[ctx_q] : delta_acc[ctx_q];
+    base_terms[5] = desc_q.comp_mode ? ~delta_acc[data_ctx_q] : delta_acc[data_ctx_q];
   end
 
   assign base_next = oc_sum8({desc_q.comp_mode ? comp_old_q : hsum_q, 16'd0, base_terms});
@@ -373,7 +397,7 @@ module tmb_spec_build
   end
 
   always_ff @(posedge clk) begin
-    if (transfer && (patch_en_q != '0)) begin
+    if ((state_q == B_STREAM) && (patch_en_q != '0)) begin
       patch_q <= desc_q.comp_mode ? swap16(comp_patch) : swap16(csum_patch);
     end
   end
@@ -382,12 +406,12 @@ module tmb_spec_build
 
   always_comb begin
     spec_beat          = '0;
-    spec_beat.data     = beat_q;
+    spec_beat.data     = (state_q == B_OFFER) ? beat0_q : beat_q;
     spec_beat.keep     = last_now ? last_keep_q : 8'hFF;
     spec_beat.first    = (state_q == B_OFFER);
     spec_beat.last     = last_now;
     spec_beat.spec     = 1'b1;
-    spec_beat.ctx      = ctx_q;
+    spec_beat.ctx      = txd_q.ctx;
     spec_beat.patch_en = patch_en_q;
   end
 
@@ -418,14 +442,22 @@ module tmb_spec_build
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q   <= B_IDLE;
-      cnt_q     <= '0;
-      phase_q   <= '0;
-      ctx_q     <= '0;
-      ctx_sel_q <= '0;
-      first_q   <= 1'b0;
-      rd_pend_q <= 1'b0;
-      rd_slot_q <= 1'b0;
+      state_q     <= B_IDLE;
+      cnt_q       <= '0;
+      phase_q     <= '0;
+      ctx_q       <= '0;
+      // The field selects of the merge and the patch read a copy of the
+      // context register, which resets to another value so that synthesis
+      // keeps it apart. Nothing reads it before the first load.
+      data_ctx_q  <= '1;
+      ctx_sel_q   <= '0;
+      // The copy for tmb_spec_ctx resets to another value, so synthesis keeps
+      // it apart from ctx_sel_q. Nothing reads it before the first load.
+      frame_sel_q <= '1;
+      tag_q       <= '0;
+      first_q     <= 1'b0;
+      rd_pend_q   <= 1'b0;
+      rd_slot_q   <= 1'b0;
     end else begin
       rd_pend_q <= bld_rd;
       first_q   <= load_valid;
@@ -440,12 +472,19 @@ module tmb_spec_build
       if (transfer) cnt_q <= next_k;
       if (abort_cur) state_q <= B_IDLE;
 
-      if (load_valid) begin
-        state_q <= B_OFFER;
-        cnt_q   <= '0;
+      if (load_valid) state_q <= B_OFFER;
+
+      // The frame's context and count also take a load whose order is
+      // refused in the same cycle, because nothing reads them while the
+      // builder is idle
+      if (load_try) begin
+        cnt_q <= '0;
         phase_q <= 2'd1;
-        ctx_q   <= load.ctx;
+        ctx_q <= load.ctx;
+        data_ctx_q <= load.ctx;
         ctx_sel_q <= CONTEXTS'(1'b1) << load.ctx;
+        frame_sel_q <= CONTEXTS'(1'b1) << load.ctx;
+        tag_q <= load.tag;
       end
     end
   end
@@ -457,13 +496,15 @@ module tmb_spec_build
   always_ff @(posedge clk) begin
     if (rd_pend_q) slot_q[rd_slot_q] <= bld_data;
 
-    if (transfer) begin
-      beat_q       <= merged;
-      fsel_valid_q <= sel_valid;
-      fsel_field_q <= sel_field;
-      fsel_byte_q  <= sel_byte;
-      patch_en_q   <= patch_en_next;
-    end
+    // The next beat is built in every cycle. A started frame is never
+    // stalled, and an offered frame shows beat 0 from a register of its own
+    // while beat 1, which carries no field, is built again in every cycle, so
+    // spec_ready reaches only the state and the beat count.
+    beat_q       <= merged;
+    fsel_valid_q <= sel_valid;
+    fsel_field_q <= sel_field;
+    fsel_byte_q  <= sel_byte;
+    patch_en_q   <= patch_en_next;
 
     // Header sums after the load, then the sequence number one cycle after
     // it is bound, so the bind select feeds no adder
@@ -531,31 +572,32 @@ module tmb_spec_build
     base_q <= base_next;
 
     if (free_now) begin
-      sess_q      <= load.session;
-      tpl_q       <= load.tpl;
-      ts_q        <= load.ts;
-      desc_q      <= load.desc;
-      hlen_q      <= load.geom.hlen;
-      last_beat_q <= load.geom.last_beat;
-      last_keep_q <= load.geom.last_keep;
-      first_pld_q <= load.geom.first_pld;
-      last_pld_q  <= load.geom.last_pld;
-      comp_beat_q <= load.geom.comp_beat;
-      comp_lane_q <= load.geom.comp_lane;
-      comp_off_q  <= load.desc.comp_off[5:0];
-      last_word_q <= load.geom.last_word;
-      read_at_q   <= load.geom.read_at;
-      peer_mac_q  <= load.hdr.peer_mac;
-      local_mac_q <= glb_now.local_mac;
-      local_ip_q  <= glb_now.local_ip;
-      peer_ip_q   <= load.hdr.peer_ip;
-      sport_q     <= load.hdr.local_port;
-      dport_q     <= load.hdr.peer_port;
-      ack_q       <= load.hdr.rcv_nxt;
-      window_q    <= glb_now.rcv_window;
-      tsecr_q     <= load.hdr.ts_recent;
-      tsoff_q     <= load.hdr.ts_offset;
-      beat_q         <= load_beat0;
+      sess_q         <= load.session;
+      sess_sel_q     <= SESSIONS'(1'b1) << load.session;
+      tpl_q          <= load.tpl;
+      ts_q           <= load.ts;
+      desc_q         <= load.desc;
+      hlen_q         <= load.geom.hlen;
+      last_beat_q    <= load.geom.last_beat;
+      last_keep_q    <= load.geom.last_keep;
+      first_pld_q    <= load.geom.first_pld;
+      last_pld_q     <= load.geom.last_pld;
+      comp_beat_q    <= load.geom.comp_beat;
+      comp_lane_q    <= load.geom.comp_lane;
+      comp_off_q     <= load.desc.comp_off[5:0];
+      last_word_q    <= load.geom.last_word;
+      read_at_q      <= load.geom.read_at;
+      peer_mac_q     <= load.hdr.peer_mac;
+      local_mac_q    <= glb_now.local_mac;
+      local_ip_q     <= glb_now.local_ip;
+      peer_ip_q      <= load.hdr.peer_ip;
+      sport_q        <= load.hdr.local_port;
+      dport_q        <= load.hdr.peer_port;
+      ack_q          <= load.hdr.rcv_nxt;
+      window_q       <= glb_now.rcv_window;
+      tsecr_q        <= load.hdr.ts_recent;
+      tsoff_q        <= load.hdr.ts_offset;
+      beat0_q        <= load_beat0;
       fsel_valid_q   <= '0;
       patch_en_q     <= '0;
       txd_q          <= '0;
@@ -606,7 +648,8 @@ module tmb_spec_build
       stage_q       <= 1'b0;
       cap_valid     <= stage_q;
       cap_end_valid <= stage_q && stage.last;
-      if (transfer && !abort_cur && (cnt_q >= first_pld_q) && (cnt_q <= last_pld_q)) begin
+      if ((state_q == B_STREAM) && !abort_cur && (cnt_q >= first_pld_q) &&
+          (cnt_q <= last_pld_q)) begin
         stage_q        <= 1'b1;
         stage.session  <= sess_q;
         stage.seq      <= seq_q + SEQ_W'({cnt_q, 3'd0}) - SEQ_W'(hlen_q);
@@ -634,6 +677,15 @@ module tmb_spec_build
     if (CFG.template_bytes > 128) $error("tmb_spec_build: templates longer than 128 bytes");
   end
 
+  a_frame_sel :
+  assert property (@(posedge clk) disable iff (!rst_n) (state_q != B_IDLE) |-> frame_sel_q == ctx_sel_q)
+  else $error("tmb_spec_build: copy of the frame context differs");
+
+  a_data_ctx :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (state_q != B_IDLE) |-> data_ctx_q == ctx_q && txd_q.ctx == ctx_q)
+  else $error("tmb_spec_build: copy of the frame context differs");
+
   a_hold_offer :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (state_q == B_OFFER) && !spec_ready && !abort_cur |=> spec_valid &&
@@ -651,6 +703,10 @@ module tmb_spec_build
   logic can_load;
 
   assign can_load = (state_q == B_IDLE) || ((state_q == B_STREAM) && last_now && !abort_cur);
+
+  a_try_load :
+  assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> load_try)
+  else $error("tmb_spec_build: load without its try");
 
   a_load_when_free :
   assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> can_load)

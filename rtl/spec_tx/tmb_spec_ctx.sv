@@ -12,98 +12,106 @@ module tmb_spec_ctx
     parameter type sts_t = tmb_ord_sts_t,
     localparam int TEMPLATES = 1 << TPL_ID_W
 ) (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
+    input  logic                                           clk,
+    input  logic                                           rst_n,
     // Order channels
-    input  logic                                          ord_req_tvalid,
-    input  req_t                                          ord_req_tdata,
-    input  logic                                          ord_dec_tvalid,
-    input  dec_t                                          ord_dec_tdata,
-    output logic                                          ord_sts_tvalid,
-    output sts_t                                          ord_sts_tdata,
+    input  logic                                           ord_req_tvalid,
+    input  req_t                                           ord_req_tdata,
+    input  logic                                           ord_dec_tvalid,
+    input  logic                                           ord_dec_wire_valid,
+    input  dec_t                                           ord_dec_tdata,
+    output logic                                           ord_sts_tvalid,
+    output sts_t                                           ord_sts_tdata,
     // Configuration and state, shared structs carry fields for other units
     // verilator lint_off UNUSEDSIGNAL
-    input  tmb_glb_cfg_t                                  glb_cfg,
+    input  tmb_glb_cfg_t                                   glb_cfg,
+    input  tmb_glb_cfg_t                                   glb_now,
     // verilator lint_on UNUSEDSIGNAL
-    input  tmb_spec_hdr_t                                 new_hdr,
-    input  tmb_spec_hdr_t   [ CONTEXTS-1:0]               ctx_hdr,
+    input  tmb_spec_hdr_t                                  new_hdr,
+    input  tmb_spec_hdr_t   [ CONTEXTS-1:0]                ctx_hdr,
     // Registered reads of the session named in cycle 0
     // verilator lint_off UNUSEDSIGNAL
-    input  tmb_spec_scfg_t                                adm_scfg,
+    input  tmb_spec_scfg_t                                 adm_scfg,
     // verilator lint_on UNUSEDSIGNAL
-    input  tmb_spec_mrec_t                                adm_mir,
-    input  logic            [          7:0]               pause_prio,
+    input  tmb_spec_mrec_t                                 adm_mir,
+    input  logic            [          7:0]                pause_prio,
     // Template store
-    output logic                                          adm_rd,
-    output logic            [ TPL_ID_W-1:0]               adm_addr,
-    input  tmb_spec_desc_t                                adm_desc,
-    input  tmb_spec_fsum_t                                adm_fsum,
-    input  logic            [TEMPLATES-1:0]               tpl_valid,
-    output logic            [ CONTEXTS-1:0]               ctx_live,
-    output logic            [ CONTEXTS-1:0][TPL_ID_W-1:0] ctx_tpl,
+    output logic                                           adm_rd,
+    output logic            [ TPL_ID_W-1:0]                adm_addr,
+    input  tmb_spec_desc_t                                 adm_desc,
+    input  tmb_spec_fsum_t                                 adm_fsum,
+    input  logic            [TEMPLATES-1:0]                tpl_valid,
+    output logic            [ CONTEXTS-1:0]                ctx_live,
+    output logic            [ CONTEXTS-1:0][ TPL_ID_W-1:0] ctx_tpl,
     // Session tables
-    output logic                                          q_valid,
-    output logic            [SESSION_W-1:0]               q_session,
-    output logic            [ SESSIONS-1:0]               q_sel,
-    input  logic            [  AVAIL_W-1:0]               q_avail_win,
-    input  logic            [  AVAIL_W-1:0]               q_avail_ring,
-    output logic                                          res_add_valid,
-    output logic            [SESSION_W-1:0]               res_add_session,
-    output logic signed     [          9:0]               res_add_delta,
-    output logic                                          res_rel_valid,
-    output logic            [SESSION_W-1:0]               res_rel_session,
-    output logic            [    PLD_W-1:0]               res_rel_len,
-    output logic                                          out_valid,
-    output logic            [SESSION_W-1:0]               out_session,
-    output logic            [    SEQ_W-1:0]               out_next_seq,
-    output logic                                          bind_live,
-    input  logic            [ SESSIONS-1:0]               ocnt_nz,
-    input  logic            [ SESSIONS-1:0]               win_neg,
+    output logic                                           q_valid,
+    output logic            [SESSION_W-1:0]                q_session,
+    output logic            [ SESSIONS-1:0]                q_sel,
+    output logic            [ SESSIONS-1:0]                q_port_sel,
+    output logic            [ SESSIONS-1:0]                q_chg_sel,
+    output logic                                           q_is_chg,
+    input  logic            [  AVAIL_W-1:0]                q_avail_win,
+    input  logic            [  AVAIL_W-1:0]                q_avail_ring,
+    output logic                                           res_add_valid,
+    output logic            [SESSION_W-1:0]                res_add_session,
+    output logic signed     [          9:0]                res_add_delta,
+    output logic                                           res_rel_valid,
+    output logic            [SESSION_W-1:0]                res_rel_session,
+    output logic            [    PLD_W-1:0]                res_rel_len,
+    output logic                                           out_valid,
+    output logic            [SESSION_W-1:0]                out_session,
+    output logic            [    SEQ_W-1:0]                out_next_seq,
+    output logic                                           bind_live,
+    input  logic            [ SESSIONS-1:0]                ocnt_nz,
+    output logic            [ CONTEXTS-1:0][SESSION_W-1:0] ctx_session_next,
+    output logic            [ CONTEXTS-1:0][ SESSIONS-1:0] ctx_sel_next,
+    input  logic            [ CONTEXTS-1:0]                win_neg,
     // Field unit
-    output logic            [ CONTEXTS-1:0]               ctx_open,
-    output logic            [ CONTEXTS-1:0][   TAG_W-1:0] ctx_tag,
-    output logic            [ CONTEXTS-1:0]               ctx_started,
-    output logic            [ CONTEXTS-1:0][   POS_W-1:0] ctx_pos,
-    output logic                                          fld_load_valid,
-    output logic                                          fld_load_chg,
-    output logic            [    CTX_W-1:0]               fld_load_ctx,
-    output tmb_spec_desc_t                                fld_load_desc,
-    output tmb_spec_fsum_t                                fld_load_fsum,
-    output logic                                          fld_load_ts,
-    input  logic            [ CONTEXTS-1:0]               late_hit,
-    input  logic            [ CONTEXTS-1:0]               fld_hit,
+    output logic            [ CONTEXTS-1:0]                ctx_open,
+    output logic            [ CONTEXTS-1:0][    TAG_W-1:0] ctx_tag,
+    output logic            [ CONTEXTS-1:0]                ctx_started,
+    output logic            [ CONTEXTS-1:0][    POS_W-1:0] ctx_pos,
+    output logic                                           fld_load_valid,
+    output logic            [    CTX_W-1:0]                fld_load_ctx,
+    output tmb_spec_desc_t                                 fld_load_desc,
+    output tmb_spec_fsum_t                                 fld_load_fsum,
+    output logic                                           fld_load_ts,
+    input  logic            [ CONTEXTS-1:0]                late_hit,
+    input  logic            [ CONTEXTS-1:0]                fld_hit,
     // Builder state, and the load and grant formed from it
-    input  logic                                          bld_idle,
-    input  logic                                          bld_last,
-    input  logic                                          bld_offer,
-    input  logic                                          bld_first,
-    output logic                                          bld_hold,
-    input  logic            [    CTX_W-1:0]               bld_ctx,
-    input  logic            [          2:0]               bld_pcp,
-    input  logic                                          spec_ready,
-    output logic                                          load_valid,
-    output tmb_spec_load_t                                load,
-    output logic                                          grant_valid,
-    output logic            [    CTX_W-1:0]               grant_ctx,
-    input  logic                                          bind_valid,
-    input  logic            [    CTX_W-1:0]               bind_ctx,
-    input  logic            [    SEQ_W-1:0]               bind_seq,
-    input  logic                                          cap_end_valid,
-    input  logic            [    CTX_W-1:0]               cap_end_ctx,
+    input  logic                                           bld_idle,
+    input  logic                                           bld_last,
+    input  logic                                           bld_offer,
+    input  logic                                           bld_first,
+    output logic                                           bld_hold,
+    input  logic            [    CTX_W-1:0]                bld_ctx,
+    input  logic            [ CONTEXTS-1:0]                bld_sel,
+    input  logic            [          2:0]                bld_pcp,
+    input  logic                                           spec_ready,
+    output logic                                           load_valid,
+    output logic                                           load_try,
+    output tmb_spec_load_t                                 load,
+    output logic                                           grant_valid,
+    output logic            [    CTX_W-1:0]                grant_ctx,
+    input  logic                                           bind_valid,
+    input  logic            [    CTX_W-1:0]                bind_ctx,
+    input  logic            [    SEQ_W-1:0]                bind_seq,
+    input  logic                                           cap_end_valid,
+    input  logic            [    CTX_W-1:0]                cap_end_ctx,
     // Wire control and outcomes
-    output tmb_spec_abort_t                               spec_abort,
-    output logic            [ CONTEXTS-1:0]               spec_commit,
-    input  logic                                          spec_done_valid,
+    output tmb_spec_abort_t                                spec_abort,
+    output logic            [ CONTEXTS-1:0]                spec_commit,
+    input  logic                                           spec_done_valid,
     // verilator lint_off UNUSEDSIGNAL
-    input  tmb_spec_done_t                                spec_done,
+    input  tmb_spec_done_t                                 spec_done,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                                          cap_done_valid,
-    input  tmb_cap_done_t                                 cap_done,
-    output logic                                          commit_valid,
-    input  logic                                          commit_ready,
-    output tmb_commit_t                                   commit,
-    output logic            [ SESSIONS-1:0]               spec_busy,
-    output tmb_stat_t                                     stat_out
+    input  logic                                           cap_done_valid,
+    input  tmb_cap_done_t                                  cap_done,
+    output logic                                           commit_valid,
+    input  logic                                           commit_ready,
+    output tmb_commit_t                                    commit,
+    output logic            [ SESSIONS-1:0]                spec_busy,
+    output tmb_stat_t                                      stat_out
 );
 
   typedef enum logic [2:0] {
@@ -120,6 +128,7 @@ module tmb_spec_ctx
 
   ctx_state_e     [CONTEXTS-1:0]                state_q;
   logic           [CONTEXTS-1:0][    TAG_W-1:0] tag_q;
+  logic           [CONTEXTS-1:0][    TAG_W-1:0] tag_n_q;
   logic           [CONTEXTS-1:0][SESSION_W-1:0] session_q;
   logic           [CONTEXTS-1:0][    TPL_W-1:0] tpl_q;
   logic           [CONTEXTS-1:0][    URG_W-1:0] urg_q;
@@ -127,6 +136,8 @@ module tmb_spec_ctx
   logic           [CONTEXTS-1:0]                spec_en_q;
   logic           [CONTEXTS-1:0][         15:0] epoch_q;
   tmb_spec_desc_t [CONTEXTS-1:0]                desc_q;
+  logic           [CONTEXTS-1:0][    PLD_W-1:0] plen_q;
+  tmb_spec_desc_t [CONTEXTS-1:0]                desc_view;
   logic           [CONTEXTS-1:0]                commit_q;
   logic           [CONTEXTS-1:0]                aborted_q;
   tmb_end_code_e  [CONTEXTS-1:0]                code_q;
@@ -168,6 +179,8 @@ module tmb_spec_ctx
       ctx_tag[c] = tag_q[c];
       ctx_started[c] = started[c];
       ctx_pos[c] = pos_q[c];
+      desc_view[c] = desc_q[c];
+      desc_view[c].plen = plen_q[c];
     end
   end
 
@@ -202,24 +215,26 @@ module tmb_spec_ctx
   tmb_spec_dec #(
       .dec_t(dec_t)
   ) u_dec (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .ord_dec_tvalid  (ord_dec_tvalid),
-      .ord_dec_tdata   (ord_dec_tdata),
-      .ctx_live        (ctx_live),
-      .ctx_open        (open),
-      .ctx_on_wire     (on_wire),
-      .ctx_tag         (tag_q),
-      .ctx_commit      (commit_q),
-      .ctx_aborted     (aborted_q),
-      .late_hit        (late_hit),
-      .offer_abort     (offer_abort),
-      .pause_wd        (pause_wd),
-      .dec_hit         (dec_hit),
-      .late_wire       (late_wire),
-      .abort_sel       (abort_sel),
-      .spec_abort      (spec_abort),
-      .spec_commit     (spec_commit)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ord_dec_tvalid(ord_dec_tvalid),
+      .wire_valid    (ord_dec_wire_valid),
+      .ord_dec_tdata (ord_dec_tdata),
+      .ctx_live      (ctx_live),
+      .ctx_open      (open),
+      .ctx_on_wire   (on_wire),
+      .ctx_tag       (tag_q),
+      .ctx_tag_n     (tag_n_q),
+      .ctx_commit    (commit_q),
+      .ctx_aborted   (aborted_q),
+      .late_hit      (late_hit),
+      .offer_abort   (offer_abort),
+      .pause_wd      (pause_wd),
+      .dec_hit       (dec_hit),
+      .late_wire     (late_wire),
+      .abort_sel     (abort_sel),
+      .spec_abort    (spec_abort),
+      .spec_commit   (spec_commit)
   );
 
   // A change of template is taken until the cycle after the grant. On an
@@ -256,12 +271,12 @@ module tmb_spec_ctx
   logic          [SESSION_W-1:0]            chg_now_session;
   logic          [ CONTEXTS-1:0][PLD_W-1:0] ctx_plen;
 
-  // Tags of open contexts are unique, so the tag compare alone selects the
+  // Tags of open contexts are unique, so the tag match alone selects the
   // session of a change for the descriptor address
   always_comb begin
     chg_now_session = '0;
     for (int c = 0; c < CONTEXTS; c++) begin
-      if (open[c] && (tag_q[c] == ord_dec_tdata.tag)) chg_now_session |= session_q[c];
+      if (dec_hit[c]) chg_now_session |= session_q[c];
     end
   end
 
@@ -269,7 +284,7 @@ module tmb_spec_ctx
     chg_now     = 1'b0;
     chg_now_ctx = '0;
     for (int c = 0; c < CONTEXTS; c++) begin
-      ctx_plen[c] = desc_q[c].plen;
+      ctx_plen[c] = plen_q[c];
       if (chg_here[c]) begin
         chg_now     = 1'b1;
         chg_now_ctx = CTX_W'(unsigned'(c));
@@ -296,6 +311,9 @@ module tmb_spec_ctx
       .q_valid        (q_valid),
       .q_session      (q_session),
       .q_sel          (q_sel),
+      .q_port_sel     (q_port_sel),
+      .q_chg_sel      (q_chg_sel),
+      .q_is_chg       (q_is_chg),
       .q_avail_win    (q_avail_win),
       .q_avail_ring   (q_avail_ring),
       .res_add_valid  (res_add_valid),
@@ -332,12 +350,34 @@ module tmb_spec_ctx
       .a1_chg_ok      (a1_chg_ok),
       .a1_chg_fail    (a1_chg_fail),
       .fld_load_valid (fld_load_valid),
-      .fld_load_chg   (fld_load_chg),
       .fld_load_ctx   (fld_load_ctx),
       .fld_load_desc  (fld_load_desc),
       .fld_load_fsum  (fld_load_fsum),
       .fld_load_ts    (fld_load_ts)
   );
+
+  // Session of each context after this cycle's allocation, binary and
+  // one-hot, for the window sign of tmb_spec_sess. The one-hot copy is kept
+  // per context and taken from the decode register of the request, so the
+  // selects of the 64 window differences have a load of 14 per bit.
+  logic [CONTEXTS-1:0][SESSIONS-1:0] sel_q;
+
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (a1_fill && (a1_alloc == CTX_W'(unsigned'(c)))) begin
+        ctx_session_next[c] = a1_q.session;
+        ctx_sel_next[c]     = q_port_sel;
+      end else begin
+        ctx_session_next[c] = session_q[c];
+        ctx_sel_next[c]     = sel_q[c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sel_q <= '0;
+    else sel_q <= ctx_sel_next;
+  end
 
   // ===========================================================================
   // Start order and internal aborts
@@ -355,8 +395,7 @@ module tmb_spec_ctx
   // started frame is never stalled. The abort is compared one-hot against
   // the decoded context register, so spec_abort meets one AND-OR here.
   always_comb begin
-    bld_ctx_oh = '0;
-    bld_ctx_oh[bld_ctx] = 1'b1;
+    bld_ctx_oh = bld_sel;
     for (int c = 0; c < CONTEXTS; c++) ctx_est[c] = ctx_hdr[c].est;
   end
 
@@ -373,6 +412,7 @@ module tmb_spec_ctx
       .clk         (clk),
       .rst_n       (rst_n),
       .glb_cfg     (glb_cfg),
+      .glb_now     (glb_now),
       .adm_scfg    (adm_scfg),
       .adm_mir     (adm_mir),
       .new_hdr     (new_hdr),
@@ -383,6 +423,7 @@ module tmb_spec_ctx
       .ctx_offered (offered),
       .ctx_aborted (aborted_q),
       .ctx_older   (older_q),
+      .ctx_tag     (tag_q),
       .ctx_session (session_q),
       .ctx_tpl     (tpl_q),
       .ctx_urgency (urg_q),
@@ -391,9 +432,10 @@ module tmb_spec_ctx
       .ctx_commit  (commit_q),
       .ctx_age     (age_q),
       .ctx_chg_wait(chg_pend_q | chg_busy_q),
-      .ctx_desc    (desc_q),
+      .ctx_desc    (desc_view),
       .dec_hit     (dec_hit),
       .a1_accept   (a1_accept),
+      .a1_fill     (a1_fill),
       .a1_alloc    (a1_alloc),
       .a1          (a1_q),
       .adm_desc    (adm_desc),
@@ -403,6 +445,7 @@ module tmb_spec_ctx
       .can_load    (can_load),
       .window_lost (window_lost),
       .load_valid  (load_valid),
+      .load_try    (load_try),
       .load        (load),
       .load_oh     (load_oh),
       .load_dec_pos(load_dec_pos)
@@ -447,7 +490,7 @@ module tmb_spec_ctx
       if (resolve[c] && commit_q[c]) begin
         out_valid    = 1'b1;
         out_session  = session_q[c];
-        out_next_seq = seq_q[c] + SEQ_W'(desc_q[c].plen);
+        out_next_seq = seq_q[c] + SEQ_W'(plen_q[c]);
       end
     end
   end
@@ -514,6 +557,7 @@ module tmb_spec_ctx
     if (!rst_n) begin
       state_q          <= '{default: CX_FREE};
       tag_q            <= '0;
+      tag_n_q          <= '1;
       session_q        <= '0;
       tpl_q            <= '0;
       urg_q            <= '0;
@@ -521,6 +565,7 @@ module tmb_spec_ctx
       spec_en_q        <= '0;
       epoch_q          <= '0;
       desc_q           <= '0;
+      plen_q           <= '0;
       commit_q         <= '0;
       aborted_q        <= '0;
       code_q           <= '{default: END_COMMITTED};
@@ -636,9 +681,15 @@ module tmb_spec_ctx
       // Change of template in cycle 1
       if (a1_chg_q) chg_busy_q[a1_ctx_q] <= 1'b0;
       if (chg_go) chg_busy_q[chg_ctx] <= 1'b1;
+      // The descriptor of a change is written whatever its checks give, as
+      // its field map is, because a change that fails aborts its order in
+      // this cycle and the order is never offered again. Only the template
+      // and the payload length, which the in-use count and the release of
+      // the reservation read, wait for the checks.
+      if (a1_chg_q && queued[a1_ctx_q] && !aborted_q[a1_ctx_q]) desc_q[a1_ctx_q] <= adm_desc;
       if (a1_chg_ok) begin
         tpl_q[a1_ctx_q]  <= a1_q.tpl;
-        desc_q[a1_ctx_q] <= adm_desc;
+        plen_q[a1_ctx_q] <= adm_desc.plen;
       end
 
       // A stale, closed or window condition of the same cycle keeps its code
@@ -651,6 +702,7 @@ module tmb_spec_ctx
       // checks give, and only the control state waits for the accept.
       if (a1_fill) begin
         tag_q[a1_alloc]     <= a1_q.tag;
+        tag_n_q[a1_alloc]   <= ~a1_q.tag;
         session_q[a1_alloc] <= a1_q.session;
         tpl_q[a1_alloc]     <= a1_q.tpl;
         urg_q[a1_alloc]     <= a1_q.urgency;
@@ -658,9 +710,13 @@ module tmb_spec_ctx
         spec_en_q[a1_alloc] <= adm_scfg.spec_en;
         epoch_q[a1_alloc]   <= adm_mir.epoch;
         desc_q[a1_alloc]    <= adm_desc;
+        plen_q[a1_alloc]    <= adm_desc.plen;
       end
-      if (a1_accept) begin
-        state_q[a1_alloc]    <= CX_QUEUED;
+      // The flags of the free context are cleared at the fill as well, and
+      // only its state waits for the accept, because nothing reads the flags
+      // of a free context
+      if (a1_accept) state_q[a1_alloc] <= CX_QUEUED;
+      if (a1_fill) begin
         commit_q[a1_alloc]   <= 1'b0;
         aborted_q[a1_alloc]  <= 1'b0;
         bound_q[a1_alloc]    <= 1'b0;
@@ -672,10 +728,12 @@ module tmb_spec_ctx
         end
       end
 
-      // Offer and start
+      // Offer and start. The deadline and the capture flags are written for
+      // a load tried for the order in cycle 1 of its admission as well, into
+      // a free context when the order is refused.
       for (int c = 0; c < CONTEXTS; c++) begin
-        if (load_valid && load_oh[c]) begin
-          state_q[c]    <= CX_OFFERED;
+        if (load_valid && load_oh[c]) state_q[c] <= CX_OFFERED;
+        if (load_try && load_oh[c]) begin
           dec_pos_q[c]  <= load_dec_pos;
           cap_end_q[c]  <= 1'b0;
           cap_done_q[c] <= 1'b0;
@@ -757,6 +815,20 @@ module tmb_spec_ctx
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(resolve))
   else $error("tmb_spec_ctx: two frames resolved in one cycle");
 
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_sel_check
+    a_sel_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     ctx_live[c] |-> sel_q[c] == SESSIONS'(1'b1) << session_q[c])
+    else $error("tmb_spec_ctx: one-hot session of a context differs from its session");
+  end
+
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_plen_check
+    a_plen_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     ctx_live[c] && !aborted_q[c] |-> plen_q[c] == desc_q[c].plen)
+    else $error("tmb_spec_ctx: payload length differs from the descriptor of a live order");
+  end
+
   a_done_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
                    spec_done_valid && spec_done.committed && (state_q[spec_done.ctx] == CX_DONE)
@@ -764,8 +836,7 @@ module tmb_spec_ctx
   else $error("tmb_spec_ctx: MAC committed a frame that was not committed here");
 
   a_withdraw_before_beat2 :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (withdraw & ~spec_abort.select) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) (withdraw & ~spec_abort.select) == '0)
   else $error("tmb_spec_ctx: change of template without its withdrawal");
 
   a_pause_no_grant :

@@ -26,6 +26,10 @@ module tmb_spec_hdr
     output tmb_spec_mrec_t                                rd_mrec,
     // Credit part of the mirror, every session
     output tmb_spec_cred_t [ SESSIONS-1:0]                credit,
+    // snd_max of the builder's session, selected one cycle ahead
+    input  logic           [SESSION_W-1:0]                bind_session,
+    input  logic           [ SESSIONS-1:0]                bind_sel,
+    output logic           [    SEQ_W-1:0]                bind_snd_max,
     // Contexts
     input  logic           [ CONTEXTS-1:0]                ctx_live,
     input  logic           [ CONTEXTS-1:0][SESSION_W-1:0] ctx_session,
@@ -80,20 +84,48 @@ module tmb_spec_hdr
 
   // rcv_nxt has two write lanes, which a register file cannot take, and is
   // kept in flops. It is selected in cycle 1 by the session read, held
-  // decoded, so the request port meets only the decode. The flops of cycle 1
-  // hold every write up to cycle 0, as a registered read would.
-  logic [SESSIONS-1:0][SEQ_W-1:0] rcv_nxt_q;
-  logic [SESSIONS-1:0]            rd_sel;
-  logic [SESSIONS-1:0]            rd_sel_q;
-  logic [   SEQ_W-1:0]            rd_rcv_nxt;
+  // decoded, so the request port meets only the decode. The writes are
+  // registered at the port with a one-hot select per lane and enter the
+  // flops one cycle later, and the select of cycle 1 lays the registered
+  // writes over the flops, so it gives every write up to cycle 0, as a
+  // registered read would.
+  logic [ SESSIONS-1:0][    SEQ_W-1:0] rcv_nxt_q;
+  logic [ SESSIONS-1:0]                rd_sel;
+  logic [ SESSIONS-1:0]                rd_sel_q;
+  logic [    SEQ_W-1:0]                rd_rcv_nxt;
+  logic [RXM_LANES-1:0]                rxm_q;
+  logic [RXM_LANES-1:0][SESSION_W-1:0] rxm_session_q;
+  logic [RXM_LANES-1:0][ SESSIONS-1:0] rxm_sel_q;
+  logic [RXM_LANES-1:0][    SEQ_W-1:0] rxm_data_q;
+  logic [SESSION_W-1:0]                new_session_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxm_q         <= '0;
+      rxm_session_q <= '0;
+      rxm_sel_q     <= '0;
+      rxm_data_q    <= '0;
+    end else begin
+      rxm_q         <= rxm_wr_valid;
+      rxm_session_q <= rxm_wr_session;
+      rxm_data_q    <= rxm_wr_rcv_nxt;
+      for (int l = 0; l < RXM_LANES; l++) begin
+        for (int s = 0; s < SESSIONS; s++) begin
+          rxm_sel_q[l][s] <= rxm_wr_valid[l] && (rxm_wr_session[l] == SESSION_W'(unsigned'(s)));
+        end
+      end
+    end
+  end
 
   // Lane 1 is applied last
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rcv_nxt_q <= '0;
     end else begin
-      for (int l = 0; l < RXM_LANES; l++) begin
-        if (rxm_wr_valid[l]) rcv_nxt_q[rxm_wr_session[l]] <= rxm_wr_rcv_nxt[l];
+      for (int s = 0; s < SESSIONS; s++) begin
+        for (int l = 0; l < RXM_LANES; l++) begin
+          if (rxm_sel_q[l][s]) rcv_nxt_q[s] <= rxm_data_q[l];
+        end
       end
     end
   end
@@ -105,29 +137,94 @@ module tmb_spec_hdr
     for (int s = 0; s < SESSIONS; s++) begin
       rd_rcv_nxt = rd_rcv_nxt | (rcv_nxt_q[s] & {SEQ_W{rd_sel_q[s]}});
     end
+    for (int l = 0; l < RXM_LANES; l++) begin
+      if (rxm_q[l] && (rxm_session_q[l] == new_session_q)) rd_rcv_nxt = rxm_data_q[l];
+    end
   end
 
+  // The decode and the session are taken in every cycle, so the request
+  // valid reaches only the register file reads. They are used only in the
+  // cycle after a read.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) rd_sel_q <= '0;
-    else if (rd_valid) rd_sel_q <= rd_sel;
+    else rd_sel_q <= rd_sel;
   end
 
-  // The credit table reads these fields of every session in every cycle
-  tmb_spec_cred_t [SESSIONS-1:0] credit_q;
+  // The credit table reads these fields of every session in every cycle. A
+  // write is registered at the port and enters its entry one cycle later,
+  // and the entry is shown with the registered write laid over it, so every
+  // reader sees the write on the edge after the broadcast, while the 57
+  // enables of each entry and the 64 loads of each data bit come from flops.
+  tmb_spec_cred_t [ SESSIONS-1:0] credit_q;
+  logic                           cred_wr_q;
+  logic           [SESSION_W-1:0] cred_session_q;
+  logic           [ SESSIONS-1:0] cred_sel_q;
+  tmb_spec_cred_t                 cred_data_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) credit_q <= '0;
-    else if (mirror_wr_valid) credit_q[mirror_wr_session] <= spec_cred(mirror_wr_data);
+    if (!rst_n) begin
+      cred_wr_q      <= 1'b0;
+      cred_session_q <= '0;
+      cred_sel_q     <= '0;
+      cred_data_q    <= '0;
+    end else begin
+      cred_wr_q      <= mirror_wr_valid;
+      cred_session_q <= mirror_wr_session;
+      cred_data_q    <= spec_cred(mirror_wr_data);
+      for (int s = 0; s < SESSIONS; s++) begin
+        cred_sel_q[s] <= mirror_wr_valid && (mirror_wr_session == SESSION_W'(unsigned'(s)));
+      end
+    end
   end
 
-  assign credit = credit_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_q <= '0;
+    end else begin
+      for (int s = 0; s < SESSIONS; s++) begin
+        if (cred_sel_q[s]) credit_q[s] <= cred_data_q;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < SESSIONS; s++) credit[s] = cred_sel_q[s] ? cred_data_q : credit_q[s];
+  end
+
+  // snd_max of the builder's session is the entry of the next cycle,
+  // registered, with the registered write laid over it, so the port meets
+  // none of it
+  logic [    SEQ_W-1:0] bind_base_q;
+  logic [SESSION_W-1:0] bind_session_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bind_session_q <= '0;
+    else bind_session_q <= bind_session;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bind_base_q <= '0;
+    end else if (cred_wr_q && (cred_session_q == bind_session)) begin
+      bind_base_q <= cred_data_q.snd_max;
+    end else begin
+      logic [SEQ_W-1:0] snd_max;
+      snd_max = '0;
+      for (int s = 0; s < SESSIONS; s++) begin
+        snd_max = snd_max | (credit_q[s].snd_max & {SEQ_W{bind_sel[s]}});
+      end
+      bind_base_q <= snd_max;
+    end
+  end
+
+  assign bind_snd_max = (cred_wr_q && (cred_session_q == bind_session_q)) ?
+      cred_data_q.snd_max : bind_base_q;
 
   // ===========================================================================
   // Record of the session read in cycle 0
   // ===========================================================================
 
-  logic                 rd_valid_q;
-  logic [SESSION_W-1:0] new_session_q;
+  logic rd_valid_q;
 
   always_comb begin
     new_hdr            = '0;
@@ -152,15 +249,45 @@ module tmb_spec_hdr
   // context that cycle 1 allocates holds its session's fields from the next
   // cycle on. The register file output is defined only in that cycle. Each
   // copy then takes every write to its session on the edge at which the
-  // session copy takes it.
-  tmb_spec_hdr_t [CONTEXTS-1:0] hdr_q;
-  tmb_spec_hdr_t [CONTEXTS-1:0] hdr_next;
+  // session copy takes it. A mirror or rcv_nxt write is registered with a
+  // hit flag per context and laid over the copy until it is written one
+  // cycle later, so the port meets only the session compares. A fill takes
+  // no overlay, because the registered read already holds the write that
+  // the overlay of its cycle carries.
+  tmb_spec_hdr_t [CONTEXTS-1:0]                hdr_q;
+  tmb_spec_hdr_t [CONTEXTS-1:0]                hdr_view;
+  tmb_spec_hdr_t [CONTEXTS-1:0]                hdr_next;
+  logic          [CONTEXTS-1:0]                mir_hit;
+  logic          [CONTEXTS-1:0]                mir_hit_q;
+  logic          [CONTEXTS-1:0][RXM_LANES-1:0] rxm_hit;
+  logic          [CONTEXTS-1:0][RXM_LANES-1:0] rxm_hit_q;
+  logic                                        mir_est_q;
+  logic          [        15:0]                mir_port_q;
+  logic          [        31:0]                mir_recent_q;
+  logic          [        31:0]                mir_offset_q;
 
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
       logic [SESSION_W-1:0] session;
       session = ctx_live[c] ? ctx_session[c] : new_session_q;
-      hdr_next[c] = (!ctx_live[c] && rd_valid_q) ? new_hdr : hdr_q[c];
+      mir_hit[c] = mirror_wr_valid && (mirror_wr_session == session);
+      for (int l = 0; l < RXM_LANES; l++) begin
+        rxm_hit[c][l] = rxm_wr_valid[l] && (rxm_wr_session[l] == session);
+      end
+
+      hdr_view[c] = hdr_q[c];
+      if (mir_hit_q[c]) begin
+        hdr_view[c].est        = mir_est_q;
+        hdr_view[c].local_port = mir_port_q;
+        hdr_view[c].ts_recent  = mir_recent_q;
+        hdr_view[c].ts_offset  = mir_offset_q;
+      end
+      // Lane 1 is applied last, as in the session copy
+      for (int l = 0; l < RXM_LANES; l++) begin
+        if (rxm_hit_q[c][l]) hdr_view[c].rcv_nxt = rxm_data_q[l];
+      end
+
+      hdr_next[c] = (!ctx_live[c] && rd_valid_q) ? new_hdr : hdr_view[c];
 
       if (scfg_wr_valid && (scfg_wr_session == session)) begin
         hdr_next[c].peer_mac  = scfg_wr_data.peer_mac;
@@ -171,19 +298,6 @@ module tmb_spec_hdr
         hdr_next[c].svid      = scfg_wr_data.svid;
       end
 
-      if (mirror_wr_valid && (mirror_wr_session == session)) begin
-        hdr_next[c].est        = mirror_wr_data.est;
-        hdr_next[c].local_port = mirror_wr_data.local_port;
-        hdr_next[c].ts_recent  = mirror_wr_data.ts_recent;
-        hdr_next[c].ts_offset  = mirror_wr_data.ts_offset;
-      end
-
-      // Lane 1 is applied last, as in the session copy
-      for (int l = 0; l < RXM_LANES; l++) begin
-        if (rxm_wr_valid[l] && (rxm_wr_session[l] == session)) begin
-          hdr_next[c].rcv_nxt = rxm_wr_rcv_nxt[l];
-        end
-      end
     end
   end
 
@@ -192,14 +306,26 @@ module tmb_spec_hdr
       rd_valid_q    <= 1'b0;
       new_session_q <= '0;
       hdr_q         <= '0;
+      mir_hit_q     <= '0;
+      rxm_hit_q     <= '0;
+      mir_est_q     <= 1'b0;
+      mir_port_q    <= '0;
+      mir_recent_q  <= '0;
+      mir_offset_q  <= '0;
     end else begin
       rd_valid_q <= rd_valid;
-      if (rd_valid) new_session_q <= rd_session;
+      new_session_q <= rd_session;
       hdr_q <= hdr_next;
+      mir_hit_q <= mir_hit;
+      rxm_hit_q <= rxm_hit;
+      mir_est_q <= mirror_wr_data.est;
+      mir_port_q <= mirror_wr_data.local_port;
+      mir_recent_q <= mirror_wr_data.ts_recent;
+      mir_offset_q <= mirror_wr_data.ts_offset;
     end
   end
 
-  assign ctx_hdr = hdr_q;
+  assign ctx_hdr = hdr_view;
 
   // ===========================================================================
   // Assertions

@@ -91,73 +91,84 @@ module tmb_spec_tx
   // Internal nets
   // ===========================================================================
 
-  logic                                                adm_rd;
-  logic           [  TPL_ID_W-1:0]                     adm_addr;
-  tmb_spec_desc_t                                      adm_desc;
-  tmb_spec_fsum_t                                      adm_fsum;
-  logic                                                bld_rd;
-  logic           [TPL_ADDR_W-1:0]                     bld_addr;
-  logic           [         255:0]                     bld_data;
-  logic           [ TEMPLATES-1:0]                     tpl_valid;
-  logic           [  CONTEXTS-1:0]                     ctx_live;
-  logic           [  CONTEXTS-1:0][TPL_ID_W-1:0]       ctx_tpl;
+  logic                                                 adm_rd;
+  logic           [  TPL_ID_W-1:0]                      adm_addr;
+  tmb_spec_desc_t                                       adm_desc;
+  tmb_spec_fsum_t                                       adm_fsum;
+  logic                                                 bld_rd;
+  logic           [TPL_ADDR_W-1:0]                      bld_addr;
+  logic           [         255:0]                      bld_data;
+  logic           [ TEMPLATES-1:0]                      tpl_valid;
+  logic           [  CONTEXTS-1:0]                      ctx_live;
+  logic           [  CONTEXTS-1:0][ TPL_ID_W-1:0]       ctx_tpl;
 
-  logic           [ SESSION_W-1:0]                     q_session;
-  logic           [   AVAIL_W-1:0]                     q_avail_win;
-  logic           [   AVAIL_W-1:0]                     q_avail_ring;
-  logic           [  SESSIONS-1:0]                     q_sel;
-  logic                                                res_add_valid;
-  logic           [ SESSION_W-1:0]                     res_add_session;
-  logic signed    [           9:0]                     res_add_delta;
-  logic                                                res_rel_valid;
-  logic           [ SESSION_W-1:0]                     res_rel_session;
-  logic           [     PLD_W-1:0]                     res_rel_len;
-  logic                                                out_valid;
-  logic           [ SESSION_W-1:0]                     out_session;
-  logic           [     SEQ_W-1:0]                     out_next_seq;
-  logic                                                bind_live;
-  logic           [     SEQ_W-1:0]                     bind_seq;
-  logic           [  SESSIONS-1:0]                     ocnt_nz;
-  logic           [  SESSIONS-1:0]                     win_neg;
+  logic           [ SESSION_W-1:0]                      q_session;
+  logic           [   AVAIL_W-1:0]                      q_avail_win;
+  logic           [   AVAIL_W-1:0]                      q_avail_ring;
+  logic           [  SESSIONS-1:0]                      q_sel;
+  logic           [  SESSIONS-1:0]                      q_port_sel;
+  logic           [  SESSIONS-1:0]                      q_chg_sel;
+  logic                                                 q_is_chg;
+  logic                                                 res_add_valid;
+  logic           [ SESSION_W-1:0]                      res_add_session;
+  logic signed    [           9:0]                      res_add_delta;
+  logic                                                 res_rel_valid;
+  logic           [ SESSION_W-1:0]                      res_rel_session;
+  logic           [     PLD_W-1:0]                      res_rel_len;
+  logic                                                 out_valid;
+  logic           [ SESSION_W-1:0]                      out_session;
+  logic           [     SEQ_W-1:0]                      out_next_seq;
+  logic                                                 bind_live;
+  logic           [     SEQ_W-1:0]                      bind_seq;
+  logic           [     SEQ_W-1:0]                      bind_snd_max;
+  logic           [  SESSIONS-1:0]                      ocnt_nz;
+  logic           [  CONTEXTS-1:0]                      win_neg;
+  logic           [  CONTEXTS-1:0][SESSION_W-1:0]       ctx_session_next;
+  logic           [  CONTEXTS-1:0][ SESSIONS-1:0]       ctx_sel_next;
 
-  logic           [  CONTEXTS-1:0]                     ctx_open;
-  logic           [  CONTEXTS-1:0][   TAG_W-1:0]       ctx_tag;
-  logic           [  CONTEXTS-1:0]                     ctx_started;
-  logic           [  CONTEXTS-1:0][   POS_W-1:0]       ctx_pos;
-  logic                                                fld_load_valid;
-  logic                                                fld_load_chg;
-  logic           [     CTX_W-1:0]                     fld_load_ctx;
-  tmb_spec_desc_t                                      fld_load_desc;
-  tmb_spec_fsum_t                                      fld_load_fsum;
-  logic                                                fld_load_ts;
-  logic           [  CONTEXTS-1:0]                     late_hit;
-  logic           [  CONTEXTS-1:0]                     fld_hit;
-  logic           [  CONTEXTS-1:0][  FIELDS-1:0]       fld_arrived;
-  logic           [  CONTEXTS-1:0][  FIELDS-1:0][63:0] fld_value;
-  logic           [  CONTEXTS-1:0][        15:0]       delta_acc;
-  logic                                                pend_valid;
-  logic           [     CTX_W-1:0]                     pend_ctx;
-  logic           [           3:0][        15:0]       pend_words;
-  logic           [          15:0]                     pend_old;
+  logic           [  CONTEXTS-1:0]                      ctx_open;
+  logic           [  CONTEXTS-1:0][    TAG_W-1:0]       ctx_tag;
+  logic           [  CONTEXTS-1:0]                      ctx_started;
+  logic           [  CONTEXTS-1:0][    POS_W-1:0]       ctx_pos;
+  logic                                                 fld_load_valid;
+  logic           [     CTX_W-1:0]                      fld_load_ctx;
+  tmb_spec_desc_t                                       fld_load_desc;
+  tmb_spec_fsum_t                                       fld_load_fsum;
+  logic                                                 fld_load_ts;
+  logic           [  CONTEXTS-1:0]                      late_hit;
+  logic           [  CONTEXTS-1:0]                      fld_hit;
+  logic           [  CONTEXTS-1:0][   FIELDS-1:0]       fld_arrived;
+  logic           [  CONTEXTS-1:0][   FIELDS-1:0][63:0] fld_value;
+  logic           [  CONTEXTS-1:0]                      byp_store;
+  logic           [           2:0]                      byp_index;
+  logic           [          63:0]                      byp_value;
+  logic           [  CONTEXTS-1:0][         15:0]       delta_acc;
+  logic                                                 pend_valid;
+  logic           [     CTX_W-1:0]                      pend_ctx;
+  logic           [           3:0][         15:0]       pend_words;
+  logic           [          15:0]                      pend_old;
 
-  logic                                                bld_idle;
-  logic                                                bld_last;
-  logic                                                bld_offer;
-  logic                                                bld_first;
-  logic                                                bld_hold;
-  logic           [     CTX_W-1:0]                     bld_ctx;
-  logic                                                load_valid;
-  tmb_spec_load_t                                      load;
+  logic                                                 bld_idle;
+  logic                                                 bld_last;
+  logic                                                 bld_offer;
+  logic                                                 bld_first;
+  logic                                                 bld_hold;
+  logic           [     CTX_W-1:0]                      bld_ctx;
+  logic           [  CONTEXTS-1:0]                      bld_sel;
+  logic                                                 load_valid;
+  logic                                                 load_try;
+  tmb_spec_load_t                                       load;
   // The grant is read by the bound properties only
   // verilator lint_off UNUSEDSIGNAL
-  logic                                                grant_valid;
-  logic           [     CTX_W-1:0]                     grant_ctx;
+  logic                                                 grant_valid;
+  logic           [     CTX_W-1:0]                      grant_ctx;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                                bind_valid;
-  logic           [     CTX_W-1:0]                     bind_ctx;
-  logic           [ SESSION_W-1:0]                     bind_session;
-  logic                                                cap_end_valid;
-  logic           [     CTX_W-1:0]                     cap_end_ctx;
+  logic                                                 bind_valid;
+  logic           [     CTX_W-1:0]                      bind_ctx;
+  logic           [ SESSION_W-1:0]                      bind_session;
+  logic           [  SESSIONS-1:0]                      bind_sel;
+  logic                                                 cap_end_valid;
+  logic           [     CTX_W-1:0]                      cap_end_ctx;
 
   // ===========================================================================
   // Global configuration
@@ -168,7 +179,7 @@ module tmb_spec_tx
   // are removed by synthesis. The builder reads the port instead, because an
   // order takes the configuration in force in its load cycle, and the copy
   // shows it one cycle late.
-  tmb_glb_cfg_t                                        glb_q;
+  tmb_glb_cfg_t                                         glb_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) glb_q <= GLB_CFG_RESET;
@@ -215,6 +226,9 @@ module tmb_spec_tx
       .rd_scfg          (adm_scfg),
       .rd_mrec          (adm_mir),
       .credit           (credit),
+      .bind_session     (bind_session),
+      .bind_sel         (bind_sel),
+      .bind_snd_max     (bind_snd_max),
       .ctx_live         (ctx_live),
       .ctx_session      (ctx_session),
       .new_hdr          (new_hdr),
@@ -253,29 +267,36 @@ module tmb_spec_tx
   tmb_spec_sess #(
       .CFG(CFG)
   ) u_sess (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .credit         (credit),
-      .retx_pin       (retx_pin),
-      .q_sel          (q_sel),
-      .q_avail_win    (q_avail_win),
-      .q_avail_ring   (q_avail_ring),
-      .res_add_valid  (res_add_valid),
-      .res_add_session(res_add_session),
-      .res_add_delta  (res_add_delta),
-      .res_rel_valid  (res_rel_valid),
-      .res_rel_session(res_rel_session),
-      .res_rel_len    (res_rel_len),
-      .commit_wb_valid(commit_wb_valid),
-      .commit_wb      (commit_wb),
-      .out_valid      (out_valid),
-      .out_session    (out_session),
-      .out_next_seq   (out_next_seq),
-      .bind_session   (bind_session),
-      .bind_live      (bind_live),
-      .bind_seq       (bind_seq),
-      .ocnt_nz        (ocnt_nz),
-      .win_neg        (win_neg)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .credit          (credit),
+      .retx_pin        (retx_pin),
+      .q_sel           (q_sel),
+      .q_port_sel      (q_port_sel),
+      .q_chg_sel       (q_chg_sel),
+      .q_is_chg        (q_is_chg),
+      .q_avail_win     (q_avail_win),
+      .q_avail_ring    (q_avail_ring),
+      .res_add_valid   (res_add_valid),
+      .res_add_session (res_add_session),
+      .res_add_delta   (res_add_delta),
+      .res_rel_valid   (res_rel_valid),
+      .res_rel_session (res_rel_session),
+      .res_rel_len     (res_rel_len),
+      .commit_wb_valid (commit_wb_valid),
+      .commit_wb       (commit_wb),
+      .out_valid       (out_valid),
+      .out_session     (out_session),
+      .out_next_seq    (out_next_seq),
+      .bind_session    (bind_session),
+      .bind_sel        (bind_sel),
+      .bind_live       (bind_live),
+      .bind_snd_max    (bind_snd_max),
+      .bind_seq        (bind_seq),
+      .ocnt_nz         (ocnt_nz),
+      .ctx_session_next(ctx_session_next),
+      .ctx_sel_next    (ctx_sel_next),
+      .ctx_win_neg     (win_neg)
   );
 
   // ===========================================================================
@@ -288,84 +309,92 @@ module tmb_spec_tx
       .dec_t(dec_t),
       .sts_t(sts_t)
   ) u_ctx (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .ord_req_tvalid  (ord_req_tvalid && ord_req_tready),
-      .ord_req_tdata   (ord_req_tdata),
-      .ord_dec_tvalid  (ord_dec_tvalid && ord_dec_tready),
-      .ord_dec_tdata   (ord_dec_tdata),
-      .ord_sts_tvalid  (ord_sts_tvalid),
-      .ord_sts_tdata   (ord_sts_tdata),
-      .glb_cfg         (glb_q),
-      .new_hdr         (new_hdr),
-      .ctx_hdr         (ctx_hdr),
-      .adm_scfg        (adm_scfg),
-      .adm_mir         (adm_mir),
-      .pause_prio      (pause_prio),
-      .adm_rd          (adm_rd),
-      .adm_addr        (adm_addr),
-      .adm_desc        (adm_desc),
-      .adm_fsum        (adm_fsum),
-      .tpl_valid       (tpl_valid),
-      .ctx_live        (ctx_live),
-      .ctx_tpl         (ctx_tpl),
-      .q_valid         (q_valid),
-      .q_session       (q_session),
-      .q_sel           (q_sel),
-      .q_avail_win     (q_avail_win),
-      .q_avail_ring    (q_avail_ring),
-      .res_add_valid   (res_add_valid),
-      .res_add_session (res_add_session),
-      .res_add_delta   (res_add_delta),
-      .res_rel_valid   (res_rel_valid),
-      .res_rel_session (res_rel_session),
-      .res_rel_len     (res_rel_len),
-      .out_valid       (out_valid),
-      .out_session     (out_session),
-      .out_next_seq    (out_next_seq),
-      .bind_live       (bind_live),
-      .ocnt_nz         (ocnt_nz),
-      .win_neg         (win_neg),
-      .ctx_open        (ctx_open),
-      .ctx_tag         (ctx_tag),
-      .ctx_started     (ctx_started),
-      .ctx_pos         (ctx_pos),
-      .fld_load_valid  (fld_load_valid),
-      .fld_load_chg    (fld_load_chg),
-      .fld_load_ctx    (fld_load_ctx),
-      .fld_load_desc   (fld_load_desc),
-      .fld_load_fsum   (fld_load_fsum),
-      .fld_load_ts     (fld_load_ts),
-      .late_hit        (late_hit),
-      .fld_hit         (fld_hit),
-      .bld_idle        (bld_idle),
-      .bld_last        (bld_last),
-      .bld_offer       (bld_offer),
-      .bld_first       (bld_first),
-      .bld_hold        (bld_hold),
-      .bld_ctx         (bld_ctx),
-      .bld_pcp         (spec_desc.prio.pcp),
-      .spec_ready      (spec_ready),
-      .load_valid      (load_valid),
-      .load            (load),
-      .grant_valid     (grant_valid),
-      .grant_ctx       (grant_ctx),
-      .bind_valid      (bind_valid),
-      .bind_ctx        (bind_ctx),
-      .bind_seq        (bind_seq),
-      .cap_end_valid   (cap_end_valid),
-      .cap_end_ctx     (cap_end_ctx),
-      .spec_abort      (spec_abort),
-      .spec_commit     (spec_commit),
-      .spec_done_valid (spec_done_valid),
-      .spec_done       (spec_done),
-      .cap_done_valid  (cap_done_valid),
-      .cap_done        (cap_done),
-      .commit_valid    (commit_valid),
-      .commit_ready    (commit_ready),
-      .commit          (commit),
-      .spec_busy       (spec_busy),
-      .stat_out        (stat_out)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ord_req_tvalid    (ord_req_tvalid && ord_req_tready),
+      .ord_req_tdata     (ord_req_tdata),
+      .ord_dec_tvalid    (ord_dec_tvalid && ord_dec_tready),
+      .ord_dec_wire_valid(ord_dec_tvalid),
+      .ord_dec_tdata     (ord_dec_tdata),
+      .ord_sts_tvalid    (ord_sts_tvalid),
+      .ord_sts_tdata     (ord_sts_tdata),
+      .glb_cfg           (glb_q),
+      .glb_now           (glb_cfg),
+      .new_hdr           (new_hdr),
+      .ctx_hdr           (ctx_hdr),
+      .adm_scfg          (adm_scfg),
+      .adm_mir           (adm_mir),
+      .pause_prio        (pause_prio),
+      .adm_rd            (adm_rd),
+      .adm_addr          (adm_addr),
+      .adm_desc          (adm_desc),
+      .adm_fsum          (adm_fsum),
+      .tpl_valid         (tpl_valid),
+      .ctx_live          (ctx_live),
+      .ctx_tpl           (ctx_tpl),
+      .q_valid           (q_valid),
+      .q_session         (q_session),
+      .q_sel             (q_sel),
+      .q_port_sel        (q_port_sel),
+      .q_chg_sel         (q_chg_sel),
+      .q_is_chg          (q_is_chg),
+      .q_avail_win       (q_avail_win),
+      .q_avail_ring      (q_avail_ring),
+      .res_add_valid     (res_add_valid),
+      .res_add_session   (res_add_session),
+      .res_add_delta     (res_add_delta),
+      .res_rel_valid     (res_rel_valid),
+      .res_rel_session   (res_rel_session),
+      .res_rel_len       (res_rel_len),
+      .out_valid         (out_valid),
+      .out_session       (out_session),
+      .out_next_seq      (out_next_seq),
+      .bind_live         (bind_live),
+      .ocnt_nz           (ocnt_nz),
+      .ctx_session_next  (ctx_session_next),
+      .ctx_sel_next      (ctx_sel_next),
+      .win_neg           (win_neg),
+      .ctx_open          (ctx_open),
+      .ctx_tag           (ctx_tag),
+      .ctx_started       (ctx_started),
+      .ctx_pos           (ctx_pos),
+      .fld_load_valid    (fld_load_valid),
+      .fld_load_ctx      (fld_load_ctx),
+      .fld_load_desc     (fld_load_desc),
+      .fld_load_fsum     (fld_load_fsum),
+      .fld_load_ts       (fld_load_ts),
+      .late_hit          (late_hit),
+      .fld_hit           (fld_hit),
+      .bld_idle          (bld_idle),
+      .bld_last          (bld_last),
+      .bld_offer         (bld_offer),
+      .bld_first         (bld_first),
+      .bld_hold          (bld_hold),
+      .bld_ctx           (bld_ctx),
+      .bld_sel           (bld_sel),
+      .bld_pcp           (spec_desc.prio.pcp),
+      .spec_ready        (spec_ready),
+      .load_valid        (load_valid),
+      .load_try          (load_try),
+      .load              (load),
+      .grant_valid       (grant_valid),
+      .grant_ctx         (grant_ctx),
+      .bind_valid        (bind_valid),
+      .bind_ctx          (bind_ctx),
+      .bind_seq          (bind_seq),
+      .cap_end_valid     (cap_end_valid),
+      .cap_end_ctx       (cap_end_ctx),
+      .spec_abort        (spec_abort),
+      .spec_commit       (spec_commit),
+      .spec_done_valid   (spec_done_valid),
+      .spec_done         (spec_done),
+      .cap_done_valid    (cap_done_valid),
+      .cap_done          (cap_done),
+      .commit_valid      (commit_valid),
+      .commit_ready      (commit_ready),
+      .commit            (commit),
+      .spec_busy         (spec_busy),
+      .stat_out          (stat_out)
   );
 
   // ===========================================================================
@@ -385,7 +414,6 @@ module tmb_spec_tx
       .ctx_started   (ctx_started),
       .ctx_pos       (ctx_pos),
       .load_valid    (fld_load_valid),
-      .load_chg      (fld_load_chg),
       .load_ctx      (fld_load_ctx),
       .load_desc     (fld_load_desc),
       .load_fsum     (fld_load_fsum),
@@ -394,6 +422,9 @@ module tmb_spec_tx
       .fld_hit       (fld_hit),
       .fld_arrived   (fld_arrived),
       .fld_value     (fld_value),
+      .byp_store     (byp_store),
+      .byp_index     (byp_index),
+      .byp_value     (byp_value),
       .delta_acc     (delta_acc),
       .pend_valid    (pend_valid),
       .pend_ctx      (pend_ctx),
@@ -420,7 +451,9 @@ module tmb_spec_tx
       .state_first  (bld_first),
       .offer_hold   (bld_hold),
       .frame_ctx    (bld_ctx),
+      .frame_sel    (bld_sel),
       .load_valid   (load_valid),
+      .load_try     (load_try),
       .load         (load),
       .abort        (spec_abort.select),
       .spec_valid   (spec_valid),
@@ -431,14 +464,19 @@ module tmb_spec_tx
       .bind_valid   (bind_valid),
       .bind_ctx     (bind_ctx),
       .bind_session (bind_session),
+      .bind_sel     (bind_sel),
       .bind_seq     (bind_seq),
       .cap_end_valid(cap_end_valid),
       .cap_end_ctx  (cap_end_ctx),
-      .port_hit     (fld_hit),
+      .port_valid   (ord_fld_tvalid && ord_fld_tready),
+      .port_tag     (ord_fld_tdata.tag),
       .port_index   (ord_fld_tdata.index),
       .port_value   (ord_fld_tdata.value),
       .fld_arrived  (fld_arrived),
       .fld_value    (fld_value),
+      .byp_store    (byp_store),
+      .byp_index    (byp_index),
+      .byp_value    (byp_value),
       .delta_acc    (delta_acc),
       .pend_valid   (pend_valid),
       .pend_ctx     (pend_ctx),
