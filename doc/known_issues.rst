@@ -47,75 +47,44 @@ weakness of the design is listed below, with its reason or effect.
        value in the runs of rx_effect_load and rx_effect_load_drains, and no
        run makes E_h + 7 of E_j or W_j count
    * - Missed target
-     - tmb_spec_tx misses setup by 838.6 ps
-     - Whole unit on the RTL of 7ec5430 (``make synth-unit
-       UNIT=tmb_spec_tx``, TNS -810,393.7 ps, ``doc/timing.rst`` sections
-       7.2 and 7.3). The field port ``ord_fld`` through the tag compare into
-       the pending field registers fails by 838.6 ps, the commit write-back
-       into the per-session window and reservation sums by 520.6 ps, and the
-       registered configuration to ``spec_valid`` by 443.1 ps. The bind of
-       the sequence number, the worst path on cd2430f (-1,297.6 ps), no
-       longer fails. Because the unit fails timing at placement, it was not
-       laid out.
-   * - Not measured
-     - Unit figures of the earlier macro halo
-     - Macros are now placed with a halo of 5 um (``doc/timing.rst`` section
-       7.2). tmb_retx_buf was timed with it on 86c36aa (``make synth-unit
-       UNIT=tmb_retx_buf``, +225.2 ps), tmb_spec_tx was timed with it on
-       7ec5430, and tmb_tcp_rx and tmb_host were laid out with it. The unit
-       timing of the other units with macros and the layout of tmb_rx_parse
-       were run with a halo of 2 um and not run again.
+     - tmb_spec_tx misses setup by 124.2 ps
+     - Unit timing of ``make synth`` on 8eb6863 (``doc/timing.rst`` section
+       7.2, TNS -583.5 ps). Only the decision path fails: ``ord_dec`` through
+       the tag compare to ``spec_abort`` and ``spec_commit``, which has 20%
+       of the period inside the unit. Every other class passes. The unit was
+       not laid out.
    * - Missed target
-     - Paths between units fail by 999.8 ps
-     - The top level with the model of every unit (``make synth`` glue step,
-       ``doc/timing.rst`` section 7.4), on f685416. The worst paths ran from
-       the reset synchronizer through readies formed with ``rst_n`` in
-       tmb_spec_tx and tmb_tcp_state, and the others started or ended in
-       tmb_spec_tx. Every ready is now taken from a flop and the order path
-       is pipelined again, but the glue step was not run on this RTL,
-       because it needs the whole-unit timing of all eleven units.
+     - Reset release into three units fails the top-level run
+     - The ``glue`` step of ``make synth`` on 8eb6863 passes every data
+       path between units (worst +126.7 ps) and fails on the paths from the
+       reset synchronizer to ``rst_n`` of tmb_tcp_state (-1,633.7 ps),
+       tmb_spec_tx (-1,496.4 ps) and tmb_host (-187.6 ps), which the unit
+       models time to every flop of the unit (``doc/timing.rst`` section
+       7.4). The reset release is a recovery path that neither the unit runs
+       nor the layouts time, and no reset tree across the units was built.
    * - Not measured
-     - Unit figures of earlier RTL
-     - The synthesis and unit timing figures of every unit but tmb_timer
-       and tmb_spec_tx are of commits after which the unit's RTL changed
-       (``doc/timing.rst`` section 7 gives the commit of each figure), and
-       ``make synth`` was not run as one target. tmb_top was not synthesized
-       in one run on the register-file RTL.
+     - ``make synth`` not run as one command after its last fix
+     - Its steps were run on 8eb6863 with the make targets of
+       ``syn/Makefile`` (synthesis of tmb_top, the eleven ``timing-u``
+       targets and ``glue``), after the side-by-side unit runs were fixed
+       (``doc/timing.rst`` section 7.2). The whole target fails on tmb_spec_tx
+       and on the reset paths of the glue step.
    * - Missed target
-     - ``make pnr`` not passed on the current RTL by six units and the
-       top-level glue
-     - tmb_tag, tmb_tx_sched and tmb_mac pass at full size on 7ec5430 and
-       tmb_host at 8 sessions on 7ec5430, each its current RTL
-       (``doc/timing.rst`` section 7.5). tmb_tcp_rx at 8 sessions on
-       6a330cf, its current RTL, routes every net with no DRC, antenna,
-       slew, capacitance or fanout violation and meets setup (+195.5 ps at
-       WC, +579.3 ps at BC) and hold at WC (+32.9 ps), but fails hold at BC
-       by 5.9 ps (TNS -108.0 ps) with 96 hold buffers. This is the first
-       layout of that RTL. An earlier run on 8060c58 was stopped in detailed
-       routing when the RTL changed, and no second run or hold ECO was made.
-       Its previous layout, on b3a47ea before the take order of interface
-       section 12.5.3 changed, passed.
-       tmb_timer (f8d085d, its current RTL) meets setup and hold with no DRC
-       violation, but its antenna, slew and capacitance reports were not
-       read. tmb_rx_parse at 8 sessions (40da236, before its descriptor
-       queue counted set-aside descriptors) routed with no DRC violation but
-       failed hold at BC by 2.5 ps (TNS -5.2 ps), and was not laid out
-       again.
-       The layout of tmb_tcp_state at 8 sessions was run twice on 7ec5430,
-       and both runs were ended by the kernel for lack of memory in the
-       first iteration of detailed routing (10.2 GB and 15.4 GB), after
-       global routing estimated +194.4 ps of setup slack with no hold
-       violation. Two runs of tmb_ctl_proto at full size were stopped in
-       detailed routing to free the machine, the second at 80% of its first
-       iteration with 15,822 violations after an estimated +328.3 ps. The
-       run of tmb_retx_buf at 8 sessions passed macro placement and the
-       power grid and was stopped at 70% of the first iteration of detailed
-       routing with 16,885 violations at 15.9 GB, after an estimated
-       +157.6 ps. The first whole-unit run of tmb_retx_buf had stopped in the
-       power grid step with the earlier macro halo. tmb_spec_tx fails its
-       unit timing and was not laid out, and the top-level glue was not
-       laid out. Each of these layouts needs the build machine's memory
-       without other runs beside it.
+     - ``make pnr`` not passed by six units
+     - ``make pnr`` lays out every unit (``doc/timing.rst`` sections 1 and
+       7.5). tmb_tag, tmb_tx_sched, tmb_mac and tmb_timer at full size and
+       tmb_tcp_rx at 8 sessions pass on their current RTL, each laid out
+       alone with ``make pnr UNIT=u``. tmb_rx_parse at 8 sessions fails hold
+       at BC by 0.2 ps at the address pin of its ingress RAM macro, after
+       the repair had left 20 ps on estimated parasitics. This is its second
+       layout, and the first, on 40da236, failed by 2.5 ps. The detailed
+       routing of tmb_host and tmb_retx_buf at 8 sessions was ended by the
+       kernel for lack of memory beside two other layouts and the full-size
+       synthesis, after global routing estimated setup slack of +97.1 ps
+       and +170.6 ps and hold slack of +20.1 ps, and tmb_ctl_proto was
+       stopped in global routing to free memory. tmb_spec_tx, which fails
+       its unit timing, and tmb_tcp_state were not laid out, nor was the
+       top-level glue. The whole target was not run as one command.
    * - Missed target
      - ``make gate`` not run as one command, and its netlist is of fea18ee
      - The steps of ``make gate`` passed one by one on the 8-session netlist
@@ -126,13 +95,6 @@ weakness of the design is listed below, with its reason or effect.
        tmb_spec_tx, tmb_tcp_state, tmb_retx_buf and ``tmb_sess_ram``. Its
        flatten and Verilator steps need about 12 GB and 14 GB of free
        memory.
-   * - Not measured
-     - Layout of tmb_timer on the earlier minimum port delays
-     - tmb_timer was laid out with minimum port delays of 80 ps from the
-       ideal clock edge, against the insertion delay of its own clock tree,
-       so the repair added 728 hold buffers to inputs that enter a flop. The
-       delays are now taken from the clock tree (``doc/timing.rst`` section
-       2). Its layout was not run again.
    * - Not proved
      - Progress of the reorder slots of tmb_tcp_rx
      - ``make formal`` proves that no slot is lost or handed out twice, but

@@ -331,84 +331,54 @@ of them, and that an APB read of the ID register returns 0x544D0100.
 =========
 
 Every figure below names the make target that measured it and the commit
-whose RTL it was measured on, and it holds for that RTL only. The commits of
-each unit's figures are listed below. The synthesis and unit timing figures
-of every unit but tmb_timer and tmb_spec_tx are of RTL that
-changed after them, counting the unit's own files and the package types and common
-modules that it uses. The last column says whether the unit has a layout
-of its current RTL. A layout of RTL that changed after it is not counted as
-a pass of ``make pnr`` on the current RTL.
+whose RTL it was measured on, and it holds for that RTL only. The synthesis
+and unit timing figures of every unit are of 8eb6863, the current RTL, from the
+steps of ``make synth`` (section 7.2 says how they were run). The layout
+column gives the commit of each unit's layout and its result.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 14 14 32 22
+   :widths: 20 20 60
 
    * - Unit
-     - Synthesis
-     - Unit timing
+     - Synthesis and unit timing
      - Layout
-     - Layout of the current RTL
    * - tmb_tag
-     - f8d085d
-     - f8d085d
-     - 7ec5430
-     - Yes
+     - 8eb6863
+     - 544fbba, passes
    * - tmb_tx_sched
-     - f8d085d
-     - f8d085d
-     - 7ec5430
-     - Yes
+     - 8eb6863
+     - 544fbba, passes
    * - tmb_mac
-     - f8d085d
-     - f8d085d
-     - 7ec5430
-     - Yes
+     - 8eb6863
+     - 28456f4, passes
    * - tmb_ctl_proto
-     - f8d085d
-     - f8d085d
-     - Stopped in detailed routing twice, the second on 7ec5430
-     - No
+     - 8eb6863
+     - Stopped in global routing (8 sessions)
    * - tmb_timer
-     - f8d085d
-     - f8d085d
-     - f8d085d
-     - Yes
+     - 8eb6863
+     - f8ad188, passes
    * - tmb_rx_parse
-     - f8d085d
-     - f8d085d
-     - 40da236 (8 sessions), fails hold at BC
-     - No
+     - 8eb6863
+     - 544fbba (8 sessions), fails hold at BC by 0.2 ps
    * - tmb_tcp_rx
-     - f8d085d
-     - f8d085d
-     - 6a330cf (8 sessions), fails hold at BC
-     - No
+     - 8eb6863
+     - 7218c03 (8 sessions), passes
    * - tmb_host
-     - f8d085d
-     - f8d085d
-     - 7ec5430 (8 sessions)
-     - Yes
+     - 8eb6863
+     - Ended in detailed routing for lack of memory (8 sessions)
    * - tmb_retx_buf
-     - 86c36aa
-     - 86c36aa
-     - Stopped in detailed routing on 7ec5430 (8 sessions)
-     - No
+     - 8eb6863
+     - Ended in detailed routing for lack of memory (8 sessions)
    * - tmb_spec_tx
-     - 7ec5430
-     - 7ec5430
-     - Not laid out, unit timing fails
-     - No
-   * - tmb_tcp_state
-     - a30a5dc
-     - a30a5dc
-     - Ended twice in detailed routing for lack of memory, the second on
-       7ec5430 (8 sessions)
-     - No
-   * - Top-level glue
-     - f685416
-     - f685416
+     - 8eb6863
      - Not laid out
-     - No
+   * - tmb_tcp_state
+     - 8eb6863
+     - Not laid out
+   * - Top-level glue
+     - 8eb6863
+     - Not laid out
 
 Setup slack is the worst slack at the slow corner (WC), and path classes are
 register to register (reg2reg), input to register (in2reg), register to
@@ -417,129 +387,86 @@ output (reg2out) and input to output (in2out).
 7.1 Synthesis
 -------------
 
-The cell count and area of each unit after the Yosys step of ``make
-synth-unit UNIT=u`` are listed below, which is the synthesis that ``make
-synth`` runs for each unit. The count covers the unit's whole hierarchy in
-``synth_stat.txt`` with its RAM macros, and the area includes the macros.
-The figures before are of 85236bc, when the per-session tables were held in
-flops. tmb_ctl_proto grew after 85236bc with the IP options of its echo
-replies, which is not related to the tables.
+The cell count and area of each unit after the Yosys step of ``make synth``
+at full size are listed below. The count covers the unit's whole hierarchy
+in ``synth_stat.txt`` with its RAM macros, and the area includes the
+macros.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 11 11 11 11 8 32
+   :widths: 24 19 19 19
 
    * - Unit
-     - Cells before
-     - Area before (um2)
      - Cells
      - Area (um2)
      - Macros
-     - RTL
    * - tmb_tag
-     - 1,558
-     - 207.0
-     - 1,558
-     - 207.0
+     - 1,502
+     - 202.6
      - 0
-     - f8d085d
    * - tmb_tx_sched
-     - 6,300
-     - 836.2
-     - 6,301
-     - 836.3
+     - 5,279
+     - 740.9
      - 0
-     - f8d085d
    * - tmb_mac
-     - 11,167
-     - 1,635.0
-     - 10,876
-     - 1,609.8
+     - 11,197
+     - 1,686.8
      - 0
-     - f8d085d
    * - tmb_ctl_proto
-     - 31,671
-     - 4,937.3
-     - 69,444
-     - 9,123.4
+     - 71,490
+     - 9,336.6
      - 2
-     - f8d085d
    * - tmb_timer
-     - 26,529
-     - 5,083.2
      - 27,300
      - 5,194.7
      - 5
-     - f8d085d
    * - tmb_rx_parse
-     - 53,852
-     - 11,016.7
-     - 53,660
-     - 11,017.1
+     - 54,108
+     - 11,076.8
      - 1
-     - f8d085d
    * - tmb_tcp_rx
-     - 61,030
-     - 13,252.7
-     - 54,548
-     - 12,971.0
+     - 90,721
+     - 17,850.6
      - 2
-     - f8d085d
    * - tmb_host
-     - 123,070
-     - 18,012.7
-     - 55,559
-     - 11,015.8
+     - 55,740
+     - 11,045.8
      - 12
-     - f8d085d
    * - tmb_retx_buf
-     - 213,688
-     - 114,591.1
      - 108,689
      - 102,341.4
      - 38
-     - 86c36aa
    * - tmb_spec_tx
-     - 281,670
-     - 51,016.3
-     - 182,477
-     - 40,975.5
+     - 196,317
+     - 43,133.6
      - 10
-     - 7ec5430
    * - tmb_tcp_state
-     - 318,846
-     - 42,702.7
-     - 134,908
-     - 24,933.1
+     - 161,609
+     - 29,000.6
      - 24
-     - a30a5dc
-   * - Top-level glue
-     - 124
-     - 11.4
-     - 127
-     - 11.7
-     - 0
-     - f685416 (``make synth`` glue step)
-   * - Sum
-     - 1,129,505
-     - 263,302
-     - 705,447
-     - 220,236.8
-     - 94
-     -
 
-tmb_top was not synthesized in one run on the register-file RTL. Its last
-run, on 85236bc, gave 1,133,840 cells and 263,495 um2.
+The synthesis step of ``make synth`` on tmb_top as one design, on 8eb6863,
+gave 779,480 cells and 231,021.4 um2 with 94 macros (41 fakeram7_256x256,
+10 fakeregfile_128x64 and 43 fakeregfile_64x64), in 64 minutes with a peak
+of 2.8 GB.
 
 7.2 Unit timing
 ---------------
 
-Each unit was taken whole to ``3_4_place_resized`` by ``make synth-unit
-UNIT=u`` at full size. The cell count is the count after ``repair_design``.
+Each unit was taken whole to ``3_4_place_resized`` at full size by the
+``timing`` step of ``make synth``, with timing-driven placement (section 3).
+The cell count is the count after ``repair_design``. ``make synth`` was
+started as one command on this RTL, but its side-by-side unit runs passed
+the parallel job count to the flow's own makefile, and every unit stopped at
+its first step. After that was fixed (f2be16c), the eleven units were run
+with the fixed ``timing-u`` targets of ``syn/Makefile``, nine of them three
+at a time and tmb_spec_tx and tmb_tcp_state two at a time beside them, and the top-level run of section 7.4 with the ``glue`` target,
+into the same build folder. ``make synth`` was not run again as one command
+after the fix.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 9 9 11 8 8 8 8 25
+   :widths: 16 10 10 10 10 10 10 10
 
    * - Unit
      - Cells
@@ -549,131 +476,101 @@ UNIT=u`` at full size. The cell count is the count after ``repair_design``.
      - in2reg
      - reg2out
      - in2out
-     - RTL
    * - tmb_tag
-     - 2,104
-     - +295.1
+     - 2,021
+     - +221.6
      - 0
-     - +1,509.9
-     - +295.1
-     - +822.1
+     - +1,655.9
+     - +221.6
+     - +820.2
      - none
-     - f8d085d
    * - tmb_tx_sched
-     - 8,397
-     - +205.4
+     - 7,264
+     - +396.0
      - 0
-     - +1,396.9
-     - +205.4
-     - +446.1
+     - +1,385.2
+     - +396.0
+     - +658.9
      - none
-     - f8d085d, with the checksum patch budget of that RTL (spec_beat bits 15:0 split 60/20/20)
    * - tmb_mac
-     - 12,857
-     - +33.2
+     - 13,302
+     - +139.7
      - 0
-     - +937.7
-     - +33.2
-     - +270.7
+     - +1,062.9
+     - +139.7
+     - +349.4
      - none
-     - f8d085d
    * - tmb_ctl_proto
-     - 70,468
-     - +157.0
+     - 71,724
+     - +337.9
      - 0
-     - +158.5
-     - +157.0
-     - +220.5
+     - +631.2
+     - +337.9
+     - +374.8
      - none
-     - f8d085d
    * - tmb_timer
-     - 33,296
-     - +98.8
+     - 33,041
+     - +186.3
      - 0
-     - +98.8
-     - +627.1
-     - +121.0
+     - +987.1
+     - +600.8
+     - +186.3
      - none
-     - f8d085d
    * - tmb_rx_parse
-     - 56,802
-     - +320.0
+     - 55,859
+     - +228.9
      - 0
-     - +702.0
-     - +320.0
-     - +708.4
+     - +973.9
+     - +228.9
+     - +707.7
      - none
-     - f8d085d
    * - tmb_tcp_rx
-     - 59,828
-     - +249.6
+     - 94,663
+     - +263.7
      - 0
-     - +349.5
-     - +339.2
-     - +249.6
+     - +470.9
+     - +334.2
+     - +263.7
      - none
-     - f8d085d
    * - tmb_host
-     - 64,890
-     - +150.5
+     - 67,488
+     - +173.6
      - 0
-     - +455.5
-     - +179.2
-     - +150.5
+     - +766.4
+     - +297.5
+     - +173.6
      - none
-     - f8d085d
-   * - tmb_tcp_state
-     - 155,525
-     - +93.2
-     - 0
-     - +124.2
-     - +93.2
-     - +152.4
-     - none
-     - a30a5dc
    * - tmb_retx_buf
-     - 160,801
-     - +225.2
+     - 159,798
+     - +200.3
      - 0
-     - +229.2
-     - +225.2
-     - +510.5
+     - +613.0
+     - +200.3
+     - +671.3
      - none
-     - 86c36aa
    * - tmb_spec_tx
-     - 206,529
-     - -838.6
-     - -810,393.7
-     - -153.6
-     - -838.6
-     - -443.1
-     - -213.9
-     - 7ec5430
+     - 219,184
+     - -124.2
+     - -583.5
+     - +289.6
+     - +126.7
+     - +182.0
+     - -124.2
+   * - tmb_tcp_state
+     - 186,292
+     - +147.8
+     - 0
+     - +444.0
+     - +147.8
+     - +335.8
+     - none
 
-Every run wrote its timing model after the summary, 30 seconds to 6
-minutes later in the three largest units. The whole runs of tmb_spec_tx took
-77 to 92 minutes on earlier RTL and 40 minutes on one core on 7ec5430, with a
-peak of 1.8 GB, and those of tmb_tcp_state and tmb_retx_buf 35 to 88
-minutes on a shared build machine. The run of tmb_retx_buf on 86c36aa took
-61 minutes there, with a peak of 1.2 GB in the resizer
-step. Its worst path runs from ``rxm_wr`` into the rcv_nxt flops
-(+225.2 ps). Its worst register path runs from the read pointer of the
-prefetch FIFO through the window rotation into the beat register
-(+229.2 ps), the worst path from the reader's second-pass word register
-into the builder ends at ``retx_valid`` (+998.4 ps), and its worst output
-is ``retx_valid`` (+510.5 ps).
-
-Macros are placed with a halo of 5 um each (``MACRO_PLACE_HALO``), so two
-neighbours are about 10 um apart (9.96 um at the least in tmb_retx_buf). The
-power grid cuts its M5 straps and the standard cell rows 2 um from a macro,
-so the rows of a channel between two macros are about 6 um wide, and a strap
-pair at the grid's pitch of 5.4 um always crosses them. tmb_retx_buf passed
-macro placement and the power grid step with this halo. The other units of
-the table were run with a halo of 2 um, and none of them stopped in either
-step. With that halo the run of tmb_retx_buf on bd61385 stopped in the power
-grid step with PDN-0179, which the grid reports when the rows of a channel
-between macros have no M5 strap above them and no repair strap fits in the
-channel.
+Ten units pass. tmb_spec_tx fails by 124.2 ps on its only failing class,
+the decision port ``ord_dec`` through the tag compare to ``spec_abort`` and
+``spec_commit`` (depth 10 to 12), which section 2 gives 20% of the period
+inside the unit. Its other classes pass. The unit timing of tmb_spec_tx and
+tmb_tcp_state on earlier RTL of this work was read with placement that
+ignored timing and is not comparable.
 
 7.3 Failing paths
 -----------------
@@ -789,113 +686,65 @@ adds a cycle to a figure of the README.
      - Formed for every load source ahead of the pick, which is one flat
        AND-OR (6187f79)
 
-The run of tmb_tcp_state on f8ad188 failed by 364.7 ps (188,661 cells). After the fixes above (bcacb14) it fails by 68.1 ps
-(189,210 cells, TNS -1,215.7 ps), with reg2reg at +65.7 ps and reg2out at
-+173.4 ps. The failing paths run from ``ctrl_ready`` through the reload
-enable of the control builder's output register (``out_load``), which is
-buffered in a chain of 15 cells to the frame fields behind ``ctrl_desc``.
-The same paths passed by 92.2 ps on f8ad188, with another placement.
-
-The whole-unit run of tmb_spec_tx on cd2430f failed by 1,297.6 ps, worst
-on the bind of the next sequence number into the registered output beat.
-The run on 7ec5430 was read by endpoint group with OpenSTA on its placed
-database. It has 4,101 failing endpoints, 4,086 of them reached from input
-ports, and the bind path is no longer among them. The groups that fail are
-listed below, each with its worst slack and logic depth.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 54 12 18
-
-   * - Unit
-     - Path
-     - Slack (ps)
-     - Depth
-   * - tmb_spec_tx
-     - ``ord_fld`` through the tag compare into the pending field registers
-       (``pend_value_q``, ``pend_bytes_q``, ``pend_swap_q``), the arrival
-       flags and the field registers ``fld_value``
-     - -838.6 to -412.8
-     - 30 to 22
-   * - tmb_spec_tx
-     - ``commit_wb`` into the window and reservation sums of every session
-       (``avail_win_q``, ``win_neg``, ``reserved_q``, ``avail_ring_q``)
-     - -520.6 to -256.7
-     - 27 to 23
-   * - tmb_spec_tx
-     - The registered configuration ``glb_q`` to ``spec_valid`` and
-       ``spec_abort``, and the context template register to ``spec_abort``
-     - -443.1 to -236.3
-     - 20 to 15
-   * - tmb_spec_tx
-     - ``ord_fld_tvalid`` into the output beat, ``ord_req_tvalid`` into the
-       admission select and the template RAM enables, and ``spec_ready``
-       into the builder's stage register
-     - -293.0 to -24.6
-     - 20 to 15
-   * - tmb_spec_tx
-     - ``ord_dec`` through the tag compare to ``spec_commit``
-     - -213.9
-     - 9
-   * - tmb_spec_tx
-     - Descriptor register ``spec_desc`` through the builder into the output
-       beat ``spec_beat``
-     - -153.6
-     - 50
+On f8ad188, with placement that ignored timing, six units failed their unit
+timing: tmb_mac by 19.7 ps, tmb_rx_parse by 185.3 ps, tmb_tcp_rx by
+206.1 ps, tmb_retx_buf by 319.9 ps, tmb_tcp_state by 364.7 ps and
+tmb_spec_tx by 838.6 ps. The RTL changes listed above for those units, and
+placement with timing (section 3), leave only the decision path of
+tmb_spec_tx (section 7.2). The field port, the commit write-back, the
+configuration and request paths and the descriptor path of tmb_spec_tx,
+which failed by 153.6 to 838.6 ps on 7ec5430, now pass: the field port, the
+commit write-back and the bind select are registered, and the session
+selects, the copy select, the commit pop, the header copies' mirror writes
+and the rcv_nxt writes are taken off long chains and wide enables
+(``doc/arch/spec_tx.rst``).
 
 7.4 Paths between units
 -----------------------
 
-The top level was timed with the timing model of every unit (``make synth``
-glue step, OpenSTA on the top-level netlist of f685416 with the eleven
-models of section 7.2). The worst slack is -999.8 ps and the total negative
-slack -20,603.6 ps. Every failing path starts, ends or passes in tmb_spec_tx, whose
-own paths fail, or runs through a ready formed from the reset. The paths
-that cross units are listed below.
+The top level was timed with the timing model of every unit of section 7.2
+(``glue`` step of ``make synth``, OpenSTA on the top-level netlist of
+8eb6863, 127 cells). Every data path between units passes, the worst from
+``ord_fld`` into tmb_spec_tx at +126.7 ps (in2reg) and the worst output at
++351.3 ps. The run fails on three paths, all from the reset synchronizer to
+the ``rst_n`` input of a unit, listed below. The model of each of these
+units gives the release of its reset a setup time at ``rst_n`` (3,876 ps in
+tmb_tcp_state), because the model is written without the path cuts of the
+unit run, and it times the reset to every flop of the unit through the
+reset net of the placement stage.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 15 35
+   :widths: 60 20
 
    * - Path
      - Slack (ps)
-     - Cause
-   * - Reset synchronizer through the ``rst_n`` inputs of tmb_spec_tx and
-       tmb_tcp_state to ``ord_req_tready`` and ``commit_ready``
-     - -999.8, -688.6
-     - Both readies are formed with ``rst_n``, which reaches them through
-       the reset tree of the unit. A ready taken from a flop of its own,
-       reset low, would take the reset tree off these paths
-   * - Order field port through tmb_spec_tx to ``spec_abort`` of tmb_mac
-     - -623.1
-     - The direct abort path of section 7.3
-   * - ``spec_beat`` of tmb_spec_tx into tmb_tx_sched
-     - -14.9
-     - Field merge of tmb_spec_tx (section 7.3)
+   * - Reset synchronizer to ``rst_n`` of tmb_tcp_state
+     - -1,633.7
+   * - Reset synchronizer to ``rst_n`` of tmb_spec_tx
+     - -1,496.4
+   * - Reset synchronizer to ``rst_n`` of tmb_host
+     - -187.6
 
-Every use of a reset in rtl/ at 7629255 was found with ``grep -rnwE
-'rst_n|rst_sync_n|rst_n_in|rst_n_out' rtl``. The hits in the sensitivity
-lists and reset branches of ``always_ff`` blocks with an asynchronous reset,
-in port declarations, in plain reset connections and in assertions were set
-aside, and every other hit was read. None is left. Every ready that must be
-low in reset, and every valid a unit takes at its ports, is a flop that is
-reset low and set in the cycle after reset ends, so the reset tree of each
-unit ends at flop reset pins and no path between units starts at the reset
-synchronizer. The lint waiver of tmb_top, whose reason was a reset that also
-fed logic, was removed. The table above is of f685416 and was not run again.
+The release of the reset into the flops of a unit is a recovery path
+through its reset tree (section 2), which neither the unit runs nor the
+layouts time. It would need a reset tree built and timed across the units,
+or a registered reset stage in front of each large unit. Neither was done,
+so the glue step fails.
 
 7.5 Layout
 ----------
 
-The routed results of ``make pnr`` are listed below. Cells count every leaf
-instance of the final layout, tap, fill and hold buffer cells included, and
-nets count the signal nets with at least two pins. Slack is read with the
-parasitics that OpenRCX extracted. Every layout of the table routed every
-net with no DRC violation, and every one but that of tmb_timer was checked
-by ``scripts/pnr_report.py`` and has no antenna, slew or capacitance
-violation. The RTL column gives the commit each layout was made on. Every
-layout but that of tmb_rx_parse, which fails hold at BC by 2.5 ps, meets
-setup and hold at both corners.
+The routed results of ``make pnr UNIT=u`` are listed below, each at the
+size that ``make pnr`` uses for the unit (section 1) and with the hold
+margin of section 5. Cells count every leaf instance of the final layout,
+tap, fill and hold buffer cells included, and nets count the signal nets
+with at least two pins. Slack is read with the parasitics that OpenRCX
+extracted. Every layout of the table routed every net with no DRC, antenna,
+slew, capacitance or fanout violation, as ``scripts/pnr_report.py`` read
+them. The RTL column gives the commit each layout was made on. The RTL of
+each unit has not changed since, except that ``tmb_sess_ram`` gained a
+parameter whose default gives the same logic.
 
 .. list-table::
    :header-rows: 1
@@ -912,73 +761,70 @@ setup and hold at both corners.
      - RTL
    * - tmb_tag
      - 64
-     - 4,681
-     - 2,008
+     - 4,798
+     - 2,185
      - 0
      - 0
-     - +232.0 / +634.2
-     - +26.5 / +4.2
-     - 7ec5430
+     - +228.9 / +632.7
+     - +31.1 / +16.9
+     - 544fbba
    * - tmb_tx_sched
      - 64
-     - 17,011
-     - 8,045
+     - 17,321
+     - 8,401
      - 0
      - 0
-     - +433.9 / +733.0
-     - +2.4 / +2.7
-     - 7ec5430
+     - +434.8 / +732.8
+     - +48.3 / +14.1
+     - 544fbba
    * - tmb_mac
      - 64
-     - 31,746
-     - 12,839
+     - 32,716
+     - 13,640
      - 0
      - 0
-     - +15.5 / +533.1
-     - +13.3 / +5.5
-     - 7ec5430
+     - +130.0 / +582.9
+     - +46.1 / +12.3
+     - 28456f4
    * - tmb_timer
      - 64
-     - 81,791
-     - 31,473
+     - 83,526
+     - 31,148
      - 0
      - 0
-     - +78.0 / +520.4
-     - +82.7 / +1.2
-     - f8d085d
+     - +127.8 / +578.5
+     - +57.0 / +17.9
+     - f8ad188
    * - tmb_rx_parse
      - 8
-     - 104,999
-     - 35,431
+     - 108,649
+     - 37,384
      - 0
      - 0
-     - +474.6 / +712.4
-     - +10.3 / -2.5
-     - 40da236
+     - +350.0 / +675.1
+     - +33.8 / -0.2
+     - 544fbba
    * - tmb_tcp_rx
      - 8
-     - 203,634
-     - 67,927
+     - 208,115
+     - 70,369
      - 0
      - 0
-     - +195.5 / +579.3
-     - +32.9 / -5.9
-     - 6a330cf
-   * - tmb_host
-     - 8
-     - 176,946
-     - 65,922
-     - 0
-     - 0
-     - +102.6 / +296.8
-     - +17.1 / +1.5
-     - 7ec5430
+     - +284.7 / +616.7
+     - +40.4 / +2.6
+     - 7218c03
 
-The layouts of the current RTL were run on the constraints of section 2
-and the macro halo of section 7.2, each with two or three cores on a build
-machine shared with other runs. Their hold buffers, counted in the final
-layout by ``syn/pnr_timing.tcl``, their run times and peak memory, and the
-port bits that have no timed path are listed below.
+tmb_tag, tmb_tx_sched, tmb_mac, tmb_timer and tmb_tcp_rx pass. tmb_rx_parse fails hold
+at BC by 0.2 ps (TNS -0.2 ps) at one endpoint, the address pin of its
+ingress RAM macro, driven from the input ``ing_rd_addr`` through two gates.
+After global routing the repair had left every hold path at 20.0 ps or
+more, so the extracted parasitics of the routed layout, mostly on the
+clock path of the macro, took 20 ps from that path.
+tmb_timer was laid out on the RTL of f8ad188, and its full-size RTL has not
+changed since. Each run shared the build machine with up to five other
+flow runs and test builds. The hold buffers that remain in the final
+layout, counted by ``syn/pnr_timing.tcl``, the step time and peak memory of
+each run, and the port bits that have no timed path are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -992,106 +838,54 @@ port bits that have no timed path are listed below.
      - Port bits without a timed path
    * - tmb_tag
      - 64
-     - 0
-     - 5 min
-     - 1.2 GB
+     - 177
+     - 31 min
+     - 1.0 GB
      - 774 of 991
    * - tmb_tx_sched
      - 64
-     - 127
-     - 13 min
-     - 1.7 GB
+     - 313
+     - 70 min
+     - 1.5 GB
      - 642 of 1,863
    * - tmb_mac
      - 64
-     - 140
-     - 22 min
-     - 2.4 GB
+     - 394
+     - 67 min
+     - 2.3 GB
      - 825 of 1,334
+   * - tmb_timer
+     - 64
+     - 332
+     - 3 h 48 min
+     - 5.2 GB
+     - 733 of 827
+   * - tmb_rx_parse
+     - 8
+     - 329
+     - 3 h 10 min
+     - 6.5 GB
+     - 701 of 1,578
    * - tmb_tcp_rx
      - 8
-     - 36
-     - 2 h 20 min
-     - 12.2 GB
+     - 577
+     - 4 h 3 min
+     - 11.5 GB
      - 762 of 1,722
-   * - tmb_host
-     - 8
-     - 412
-     - 1 h 51 min
-     - 10.3 GB
-     - 146 of 2,762
 
-On 5adce71, before its current layout, tmb_tag was laid out twice with the
-same placement to count the hold buffers that the minimum port delays cost:
-117 with 80 ps and -80 ps from the ideal clock edge, and none with the
-delays of section 2, taken from the earliest flop leaf of the unit's clock
-tree.
-
-tmb_timer was laid out at f8d085d, with the minimum port delays of 80 ps
-from the ideal edge and the configuration before ``syn/cts_repair.tcl``,
-in 2 hours 36 minutes. Its repair after the clock tree inserted 728 hold
-buffers. Of its 827 port bits, 733 have no timed path. Its antenna, slew,
-capacitance and fanout reports were not read.
-
-tmb_rx_parse at 8 sessions (35,448 cells after synthesis) was laid out on
-the constraints of section 2 at 40da236, with a macro halo of 2 um. Its
-repair inserted 354 hold buffers after the clock tree and 11 after global
-routing (RSZ-0032), every one of them in a chain that starts at an input
-port, and 180 remain in the final layout. The worst endpoints of the repair
-were the write registers of the session CAM and the line register of the
-dispatch stage. Detailed routing left 9,618 violations after its first
-iteration and 1,311 after its second, and ended with none. The layout fails
-``make pnr`` by 2.5 ps of hold at BC (TNS -5.2 ps). Of its 1,574 port bits,
-701 have no timed path.
-
-tmb_tcp_rx at 8 sessions was laid out on 6a330cf, whose header stage lets
-descriptors on ``rxd`` pass ready set-aside descriptors and stops a
-set-aside descriptor taken again (interface section 12.5.3), with seven
-cores and no other run beside it. It has 203,634 cells and 67,927 nets,
-every net routed, no DRC, antenna, slew, capacitance or fanout violation,
-setup slack of +195.5 ps at WC and +579.3 ps at BC and hold slack of
-+32.9 ps at WC, but -5.9 ps at BC (TNS -108.0 ps), with 96 hold buffers, so
-it fails ``make pnr``. The run took 46 min of step time, and its peak of
-12.6 GB was in detailed routing. An earlier run on 8060c58 was stopped in
-detailed routing when the stop rule changed, and no hold ECO or second run
-was made. On b3a47ea, before the take order changed, with 71,496 cells
-after synthesis, the layout met setup by +269.1 / +648.2 ps and hold by
-+3.0 / +3.1 ps with 36 hold buffers. On c1daf97, before the set-aside
-buffer, it met setup by +318.4 ps and hold by +6.0 ps with 161 hold
-buffers.
-
-tmb_host at 8 sessions (57,725 cells after synthesis) was laid out on
-7ec5430 with two cores beside three other layouts, and its run was held for
-about one minute in detailed routing to free memory. Detailed routing left
-14,403 violations after its first iteration and none at its end, and its
-peak of 10.3 GB was in detailed routing.
-
-tmb_tcp_state at 8 sessions (137,372 cells after synthesis) was laid out
-twice and ended both times in the first iteration of detailed routing,
-when the kernel stopped the router for lack of memory. The first run, on
-7ec5430 beside the CI run, ended at 10.2 GB. The second, on the same RTL
-with three cores beside two other layouts, reached global routing in 1 hour
-7 minutes, where the estimate gave a setup slack of +194.4 ps at WC with no
-setup or hold violation, and ended at 15.4 GB. Its detailed routing needs
-more memory than the build machine has free beside other runs.
-
-tmb_ctl_proto at full size (69,444 cells after synthesis) was stopped twice
-in detailed routing to free the build machine. The second run, on 7ec5430,
-reached global routing with an estimated setup slack of +328.3 ps at WC and
-no hold violation, and was stopped at 80% of the first iteration of
-detailed routing with 15,822 violations and 9.8 GB in use.
-
-tmb_retx_buf at 8 sessions (96,300 cells and nine RAM macros after
-synthesis) was laid out on 7ec5430 with two cores. Macro placement and the
-power grid passed with the halo of section 7.2, with no PDN-0179 and the
-218 PDN-0110 warnings of its unit timing run, and global routing estimated a
-setup slack of +157.6 ps at WC with no setup or hold violation, 1 hour 7
-minutes into the run. Its detailed routing grew to 15.9 GB and was stopped
-at 70% of the first iteration with 16,885 violations, so that the layout of
-tmb_tcp_rx beside it could finish.
-
-tmb_spec_tx fails its unit timing (section 7.3) and was not laid out. The
-top-level glue was not laid out.
+The other units have no layout of their current RTL. The layouts of
+tmb_host (46,333 cells after synthesis, 6 macros) and tmb_retx_buf (80,739
+cells, 14 macros) at 8 sessions reached global routing with estimated
+slack of +97.1 ps and +170.6 ps for setup at WC and +20.1 ps and +20.1 ps
+for hold, and were ended by the kernel for lack of memory in the first
+iteration of detailed routing, at 7.0 GB and 10.0 GB, while two other
+detailed routings and the full-size synthesis ran beside them. The layout
+of tmb_ctl_proto at 8 sessions (71,111 cells after synthesis) was stopped
+in global routing to free memory for them. tmb_host passed ``make pnr`` at
+8 sessions on 7ec5430, before the reduced build kept the macros of the
+full-size tables (57,725 cells after synthesis then). tmb_spec_tx and
+tmb_tcp_state were not laid out, because their unit timing was being
+changed through the run, and the top-level glue was not laid out.
 
 7.6 Gate-level test
 -------------------

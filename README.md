@@ -80,11 +80,12 @@ They need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, g++,
 zlib and tshark. `make lint`, `make elab` and `make test` also check the
 reduced build at 8 sessions (`dv/tests/reduced.list` and three unit
 benches), and `SESSIONS=8` on `make synth`, `make synth-unit` or `make pnr`
-runs the flow at that size. `make model` runs the Murphi models with rumur,
+runs the flow with every unit at that size. `make model` runs the Murphi models with rumur,
 and `make perf` runs the full-length receive-rate measurement and the long
 soak.
-`make synth`, `make synth-unit UNIT=u`, `make pnr UNIT=u` and `make gate`
-run synthesis, unit timing, layout and the gate-level test with the
+`make synth`, `make synth-unit UNIT=u`, `make pnr` (every unit),
+`make pnr UNIT=u` and `make gate` run synthesis, unit timing, layout and
+the gate-level test with the
 OpenROAD flow named by `FLOW_HOME` (`doc/timing.rst`).
 
 The design's file list is `rtl/tmb.f`, with the macro simulation models in
@@ -123,53 +124,38 @@ in the last column.
 
 Timing and layout are run unit by unit from one configuration and
 constraint file (`syn/config.mk`, `syn/constraint.sdc`), because the design
-is far past the size that places and routes on the build machines. Each unit
-is listed below with its cells and area after synthesis, before and after
-the per-session tables moved into register files (before: 85236bc), and its
-setup slack at WC after placement and `repair_design`, all from `make
-synth-unit UNIT=u` at full size, followed by its routed layout from `make
-pnr UNIT=u` at the size given (`SESSIONS=8` for 8 sessions). A layout
-passes only with every net routed, no router DRC or antenna violation, no
-slew, capacitance or fanout violation in the final step, and no negative
-setup or hold slack at WC and BC. The minimum port delays are taken from
-the unit's clock tree after clock tree synthesis, so tmb_tag needs no hold
-buffers where it needed 117 before.
-The last column names the commit whose RTL the figures of each unit were
-made on, the synthesis and placement figures first and then the layout, and
-`doc/timing.rst` section 7 gives the commit of every figure. A figure holds
-for that RTL only. The synthesis and placement figures of every unit but
-tmb_timer, tmb_retx_buf and tmb_spec_tx are of earlier RTL. On the current
-RTL, tmb_tag, tmb_tx_sched and tmb_mac pass `make pnr` at full size and
-tmb_host at 8 sessions. tmb_tcp_rx at 8 sessions routes with no DRC
-violation and meets setup, but fails hold at BC by 5.9 ps (its layout on
-b3a47ea, before the current take order, passed). tmb_timer routes at full size with
-no DRC violation and meets setup and hold, but its antenna, slew and
-capacitance reports were not read, and tmb_rx_parse failed at 8 sessions by
-2.5 ps of hold at BC on the RTL before its descriptor queue counted
-set-aside descriptors and was not laid out again. The layouts of tmb_tcp_state, tmb_retx_buf (8
-sessions) and tmb_ctl_proto (full size) reached global routing with no
-estimated setup or hold violation and were ended in detailed routing for
-lack of memory, and tmb_spec_tx, which fails its unit timing, was not laid
-out.
+(779,480 cells after synthesis at full size) is far past the 40,000 cells
+that place and route whole. `make synth` synthesizes tmb_top, times every
+unit at full size after timing-driven placement and `repair_design`, and
+times the paths between units with the units' timing models. `make pnr` lays
+out every unit, the four of fewer than 40,000 cells at full size and the
+other seven at 8 sessions, where the per-session tables keep the RAM macros
+of the full size. A layout passes only with every net routed, no router DRC
+or antenna violation, no slew, capacitance or fanout violation, and no
+negative setup or hold slack at WC and BC. Hold is repaired to a margin of
+20 ps.
 
-| Unit | Cells before / after | Area before / after (um2) | Setup WNS after placement | Layout size | Routed setup WNS WC / BC | Routed hold WNS WC / BC | RTL |
-|---|---|---|---|---|---|---|---|
-| tmb_tag | 1,558 / 1,558 | 207.0 / 207.0 | +295.1 ps | 64 sessions | +232.0 / +634.2 ps | +26.5 / +4.2 ps | f8d085d, layout 7ec5430 |
-| tmb_tx_sched | 6,300 / 6,301 | 836.2 / 836.3 | +205.4 ps | 64 sessions | +433.9 / +733.0 ps | +2.4 / +2.7 ps | f8d085d, layout 7ec5430 |
-| tmb_mac | 11,167 / 10,876 | 1,635.0 / 1,609.8 | +33.2 ps | 64 sessions | +15.5 / +533.1 ps | +13.3 / +5.5 ps | f8d085d, layout 7ec5430 |
-| tmb_timer | 26,529 / 27,300 | 5,083.2 / 5,194.7 | +98.8 ps | 64 sessions | +78.0 / +520.4 ps | +82.7 / +1.2 ps | f8d085d, layout f8d085d |
-| tmb_ctl_proto | 31,671 / 69,444 | 4,937.3 / 9,123.4 | +157.0 ps | 64 sessions, stopped in detailed routing | | | f8d085d, layout 7ec5430 |
-| tmb_rx_parse | 53,852 / 53,660 | 11,016.7 / 11,017.1 | +320.0 ps | 8 sessions, fails hold at BC | +474.6 / +712.4 ps | +10.3 / -2.5 ps | f8d085d, layout 40da236 |
-| tmb_tcp_rx | 61,030 / 54,548 | 13,252.7 / 12,971.0 | +249.6 ps | 8 sessions, fails hold at BC | +195.5 / +579.3 ps | +32.9 / -5.9 ps | f8d085d, layout 6a330cf |
-| tmb_host | 123,070 / 55,559 | 18,012.7 / 11,015.8 | +150.5 ps | 8 sessions | +102.6 / +296.8 ps | +17.1 / +1.5 ps | f8d085d, layout 7ec5430 |
-| tmb_retx_buf | 213,688 / 108,689 | 114,591.1 / 102,341.4 | +225.2 ps | 8 sessions, stopped in detailed routing | | | 86c36aa, layout 7ec5430 |
-| tmb_spec_tx | 281,670 / 182,477 | 51,016.3 / 40,975.5 | -838.6 ps | not laid out, unit timing fails | | | 7ec5430 |
-| tmb_tcp_state | 318,846 / 134,908 | 42,702.7 / 24,933.1 | +93.2 ps | 8 sessions, ended twice in detailed routing for lack of memory | | | a30a5dc, layout 7ec5430 |
-| Sum with the top-level glue | 1,129,505 / 705,447 | 263,302 / 220,236.8 | -999.8 ps between units | | | | glue f685416 |
-
-tmb_ctl_proto grew after 85236bc with the IP options of its echo replies.
-The paths between units are timed with the timing model of every unit
-(`make synth`, glue step). The gate-level test passed its steps one by one
-on the 8-session netlist of an earlier commit (`make gate`, `doc/timing.rst`
-section 7.6). Timing is not met in tmb_spec_tx and between units, and the
+Each unit is listed below with its cells after synthesis and its setup
+slack after placement, from the steps of `make synth` at full size on
+8eb6863, and its routed layout from `make pnr UNIT=u` at the size given, on
+the commit in the last column (`doc/timing.rst` section 7). Ten of eleven
+units meet timing after placement, and five units pass their layout. The
 misses are listed in `doc/known_issues.rst`.
+
+| Unit | Cells after synthesis | Setup WNS after placement | Layout size | Routed setup WNS WC / BC | Routed hold WNS WC / BC | Layout RTL |
+|---|---|---|---|---|---|---|
+| tmb_tag | 1,502 | +221.6 ps | 64 sessions | +228.9 / +632.7 ps | +31.1 / +16.9 ps | 544fbba |
+| tmb_tx_sched | 5,279 | +396.0 ps | 64 sessions | +434.8 / +732.8 ps | +48.3 / +14.1 ps | 544fbba |
+| tmb_mac | 11,197 | +139.7 ps | 64 sessions | +130.0 / +582.9 ps | +46.1 / +12.3 ps | 28456f4 |
+| tmb_timer | 27,300 | +186.3 ps | 64 sessions | +127.8 / +578.5 ps | +57.0 / +17.9 ps | f8ad188 |
+| tmb_ctl_proto | 71,490 | +337.9 ps | 8 sessions, stopped in global routing | | | |
+| tmb_rx_parse | 54,108 | +228.9 ps | 8 sessions, fails hold at BC | +350.0 / +675.1 ps | +33.8 / -0.2 ps | 544fbba |
+| tmb_tcp_rx | 90,721 | +263.7 ps | 8 sessions | +284.7 / +616.7 ps | +40.4 / +2.6 ps | 7218c03 |
+| tmb_host | 55,740 | +173.6 ps | 8 sessions, ended in detailed routing for lack of memory | | | |
+| tmb_retx_buf | 108,689 | +200.3 ps | 8 sessions, ended in detailed routing for lack of memory | | | |
+| tmb_spec_tx | 196,317 | -124.2 ps | not laid out | | | |
+| tmb_tcp_state | 161,609 | +147.8 ps | not laid out | | | |
+| Paths between units | 127 | +126.7 ps on data paths, -1,633.7 ps on the reset release | | | | |
+
+The gate-level test passed its steps one by one on the 8-session netlist
+of an earlier commit (`make gate`, `doc/timing.rst` section 7.6).
