@@ -117,7 +117,7 @@ in the last column.
 | Recovery of a whole lost window of 8 segments after one expiry | | resent in 4 rounds (1, 2, 4 and 1 segments with an ACK per segment), no second expiry, no byte sent twice | `make test` (tcp_rto_window_loss) |
 | Reduced build at 8 sessions | | orders, an ACK exchange, a fast retransmission, the first access after the reset sweep and a transmit reset pass, and the host register, tmb_retx_buf and tmb_spec_tx benches pass | `make test` (dv/tests/reduced.list, test-unit-reduced) |
 | APB template access under a request in every cycle | at most 40 wait states | 33 wait states | `make test` (tb_spec_tx, test_tx_apb_every_cycle) |
-| Line and branch coverage, unit and top-level tests merged | 90% per unit | 98.9% of lines, 98.9% of branches, every unit at least 91.7% (tcp_rx 98.1% and 99.6%), 125 of 125 cover points, three constant functions of tmb_crc32_step excluded with their reasons | `make coverage` |
+| Line and branch coverage, unit and top-level tests merged | 90% per unit | 98.9% of lines, 98.9% of branches, every unit at least 91.7% (tcp_rx 98.2% and 99.6%), 125 of 125 cover points, three constant functions of tmb_crc32_step excluded with their reasons | `make coverage` |
 | Formal proofs | | 17 of 17 (15 unbounded, 2 bounded at 20 and 17 cycles) | `make formal` |
 | Mutants | 30, at most 2 waived | 30 of 31 rows killed and 1 waived (M011) | `make mutants` |
 | Protocol models | | 4 runs, no error | `make model` |
