@@ -1279,8 +1279,9 @@ segment named, with d = 1.
        for the write and for the final R, so no load was found that breaks a
        total, but the totals are no longer derived.
      - Medium
-     - Open. Neither change was made, and the totals of section 12.6 stand
-       as stated but no longer derived. Listed in the known issues.
+     - Open. Neither change was made. Section 12.6 keeps the totals as the
+       bound that the design must keep and states that their count does not
+       cover this case. Listed in the known issues.
      - Not tested (the totals are not measured)
    * - RT-2
      - Segment A0 of session A connects eight stored segments (F_A), and A1

@@ -879,6 +879,9 @@ statistic, which counts once per frame.
      - RX_ERR_CHAR
    * - Oversize
      - More than 1526 bytes including the FCS. Delivery stops at the limit.
+       A frame that passes the limit and ends with a control lane other than
+       /T/ counts RX_ERR_CHAR when that lane directly follows its 1527th
+       byte, and RX_OVERSIZE when the frame has more bytes
      - RX_OVERSIZE
    * - Runt
      - Fewer than 64 bytes including the FCS
@@ -2716,7 +2719,8 @@ after its latest transfer on ``seg`` (section 12.6). Every segment counted
 in a or b therefore has its F between D - 152 and t - 18, where t is the
 cycle of the commit's entry, and m is at most 9. The largest t that meets
 these limits is D + 847, and D + 560 when no earlier commit waits in cycle
-D + 8. These bounds are derived from the design and are not measured.
+D + 8. These bounds are counted from the costs above and the totals of
+section 12.6, and are not measured.
 
 Until the commit enters, an acknowledgment of its bytes is above snd_max. A
 segment of its session that enters the pipeline before the commit and
@@ -3988,9 +3992,10 @@ session that already has a descriptor set aside. It leaves the header
 stage in the cycle after it was taken, and the next descriptor can be taken
 in the cycle after that. A set-aside descriptor is ready once its
 session's event has been transferred, and ready descriptors are taken
-again oldest first. A descriptor on ``rxd`` is taken ahead of them, so a
-segment of one session does not wait for the set-aside descriptors of
-another, as long as no ready descriptor gets more than seven descriptors
+again oldest first, except in the cycle of a transfer (below). A descriptor
+on ``rxd`` is taken ahead of them, so a segment of one session does not
+wait for the set-aside descriptors of another, as long as no ready
+descriptor gets more than seven descriptors
 ahead of it. For this the header stage keeps one count, which is 0 while
 no set-aside descriptor is ready. When a descriptor becomes ready, the count
 is raised to at least the number of set-aside descriptors older than it,
@@ -4000,16 +4005,22 @@ has more descriptors ahead of it than the count. While the count is 7, and
 in every cycle in which ``rxd`` gives no descriptor, a ready descriptor is
 taken instead. The
 first can be taken in the cycle of its session's transfer when the header
-stage holds no descriptor, no event waits to leave it and no descriptor is
-taken from ``rxd`` in that cycle.
+stage holds no descriptor, no event waits to leave it, no descriptor is
+taken from ``rxd`` and no descriptor of another session is ready in that
+cycle. When one is, the oldest ready descriptor of another session is taken
+instead under the same conditions, ahead of older descriptors of the
+transferred session.
 
 A descriptor taken again is stopped when, in one of the three cycles after
 it was taken, a descriptor of another session is on ``rxd``, the count is
 below 6 and fewer than eight descriptors are set aside. The stopped descriptor leaves the header stage without effect
 in that cycle and keeps its place among the set-aside descriptors, and the
-descriptor on ``rxd`` is taken in the next cycle. A descriptor taken again
-is judged against the final R and counts as taken in the cycle of the take
-that is not stopped (sections 12.5.2 and 12.5.5). At most eight descriptors
+descriptor on ``rxd`` is taken in the next cycle unless the count is then 7.
+It is 7 after a stop only when seven descriptors are set aside and the
+youngest becomes ready with a transfer in the cycle of the stop. A
+descriptor taken again is judged against the final R and counts as taken
+in the cycle of the take that is not stopped (sections 12.5.2 and 12.5.5).
+At most eight descriptors
 are set aside, and while eight are, ``rxd_ready`` is low. A descriptor
 taken again is counted among them up to the fourth cycle after the take
 that is not stopped. The
@@ -4173,11 +4184,12 @@ cycle that tmb_tcp_state holds it. A set-aside descriptor is taken in the
 cycle of that transfer and writes its own bytes 4 cycles later, unless
 older set-aside descriptors are taken first (E_h + 7) or later segments go
 ahead of it (Z_jk + 8). Z_jk bounds the write of a later segment k that is
-still in the header stage at the transfer or is taken from ``rxd`` ahead of
-j, counting 8 cycles for each descriptor before it and one cycle for a
-stop. The rule counts every later segment that reaches ``rxd`` before j is
-written, because one that reaches it in the three cycles after a take of j
-stops that take, and also every one taken before the transfer. A
+still in the header stage at the transfer, is taken again in the cycle of
+the transfer or is taken from ``rxd`` ahead of j, counting 8 cycles for each
+descriptor before it and one cycle for a stop. The rule counts every later
+segment that reaches ``rxd`` before j is written, because one that reaches
+it in the three cycles after a take of j stops that take, and also every
+one taken before the transfer. A
 descriptor is on ``rxd`` from C + 1 when the queue is empty. A set-aside descriptor that is taken
 again before a descriptor reaches ``rxd`` holds the header stage until it
 is stopped or done (the terms E_i + 7 of P"_j). L_i is the earliest write
@@ -4223,7 +4235,8 @@ aside together and one in the header stage of tmb_tcp_rx, and until it is
 first taken only these are taken before it, each at most once more after
 being set aside. Once it is set aside and ready, at most seven descriptors
 are taken before it, counting older set-aside descriptors, descriptors
-from ``rxd`` and stops together (section 12.5.3). A descriptor costs the
+from ``rxd``, stops and a younger descriptor taken in the cycle of its
+session's transfer together (section 12.5.3). A descriptor costs the
 header stage 2 cycles when it is set aside and at most 8 when it goes on
 (6, one cycle that tmb_tcp_state holds its transfer and one cycle of a held
 event that goes ahead of it, which needs a removal of another session). A
@@ -4233,8 +4246,8 @@ and a stop needs a count below 6, so at most one take again is stopped
 between C and the first take of a segment's descriptor. The removals that wait at any time end within 37 cycles,
 counted as 4 c + 5 for each, because a run of removals starts from at most
 eight stored segments and each further removal or stored segment needs a
-descriptor of at least 6 cycles. Under any load the effects therefore come
-no later than the cycles listed below.
+descriptor of at least 6 cycles. Under any load the effects must come no
+later than the cycles listed below.
 
 .. list-table::
    :header-rows: 1
@@ -4250,19 +4263,24 @@ no later than the cycles listed below.
    * - Entry into the TCB pipeline
      - F + 159 + d
 
-The worst case for all four is a segment that is set aside behind a removal
-of its session which the first descriptor after C starts. That removal is
-transferred by C + 47 after 37 cycles of removals, the segment is taken
+The count takes as the worst case for all four a segment that is set aside
+behind a removal of its session which the first descriptor after C starts.
+That removal is transferred by C + 47 after 37 cycles of removals, the
+segment is taken
 again behind up to seven descriptors, of which only those that meet
 another session's removal cost 8 cycles, and it writes its own bytes by
 C + 111. Its final R then follows after its own removal and the
 removals ahead of it, at most 29 cycles later, because the segments that it
 connects must have been stored by the set-aside descriptors ahead of it or
 have shortened the removal it waited for. The transfer follows 2 cycles
-later and the entry into the TCB pipeline 7 cycles after that. The totals
-hold while fewer than eight removals wait (see the rule above).
+later and the entry into the TCB pipeline 7 cycles after that. The count
+assumes that fewer than eight removals wait, as the rule does.
 
-These bounds and totals are derived from the design. ``make test``
+The rule and the totals are counted from the costs of the design given
+above, and the totals are the bound that the design must keep under any
+load. The count of the totals does not cover a segment whose q(j) is itself
+set aside, because the descriptors that pass q(j) and the removal of q(j)
+then come ahead of the segment as well. ``make test``
 measures the figures of the first table (tcp_rx_latency), checks the order
 frames offered in E_j + 1, D_j + 1 and T_j + 14 and the request in T_j + 15
 against the rule (rx_effect_load, rx_effect_load_drains), and measures the

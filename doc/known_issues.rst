@@ -165,26 +165,29 @@ weakness of the design is listed below, with its reason or effect.
        ``rxd`` while a descriptor taken again is in H4 or its event waits,
        up to 5 cycles behind a descriptor taken again while the count is 6
        or eight descriptors are set aside, and for every ready set-aside
-       descriptor while the count is 7, which needs seven descriptors taken
-       ahead of one of them. tcp_fast_retransmit_among_aside (``make
-       test``) sweeps the third duplicate ACK over 34 offsets around the
+       descriptor while the count is 7. The count is 7 when seven
+       descriptors (older set-aside descriptors, descriptors taken from
+       ``rxd`` and stops) are ahead of a ready one, as after a stop in the
+       cycle of a transfer that makes the youngest of seven set-aside
+       descriptors ready. tcp_fast_retransmit_among_aside (``make test``)
+       sweeps the third duplicate ACK over 34 offsets around the
        transfer of another session's removal behind two or three of its
        set-aside pure ACKs and measures 30 to 32 cycles over seeds 1 to 10,
        32 where the ACK meets the pure ACKs being taken again. The
        count and the stop are checked cycle by cycle only in the unit
        testbench (tb_tcp_rx), and no top-level test measures a duplicate
        ACK that waits at a count of 6 or 7.
-   * - Weakness
-     - Two take orders of tmb_tcp_rx that differ from interface section
-       12.5.3
-     - Found by reading the RTL of the header stage and not checked by a
-       test. A transfer of a held event in the cycle of a stop can raise the
-       count to 7, so the descriptor on ``rxd`` is not taken in the next
-       cycle, as the section states, but after a ready descriptor. In the
-       cycle of a transfer, a descriptor that was ready before it can be
-       taken ahead of older descriptors of the transferred session, so ready
-       descriptors are not always taken oldest first. The order of one
-       session's descriptors is kept in both cases.
+   * - Weakness of the tests
+     - Take order of tmb_tcp_rx in the cycle of a transfer not tested
+     - Two cases of interface section 12.5.3 were read from the RTL of the
+       header stage and are not checked by a test: a stop in the cycle of a
+       transfer that raises the count to 7, so that the descriptor on
+       ``rxd`` waits for the ready descriptors, and a ready descriptor of
+       another session taken in the cycle of a transfer ahead of older
+       descriptors of the transferred session. The cycle model of tb_tcp_rx
+       takes the oldest ready descriptor in that cycle, counting those of
+       the transferred session, so it does not follow the second case. The
+       order of one session's descriptors is kept in both cases.
    * - Weakness
      - An acknowledgment that arrives before its commit enters is ignored
      - Interface section 10.4.5 lets a commit wait for the segments of its
@@ -192,30 +195,32 @@ weakness of the design is listed below, with its reason or effect.
        section 12.6. Until it enters, an acknowledgment of its bytes is
        above snd_max and only requests an ACK, so a peer whose last ACK of
        those bytes meets the wait leaves them to the retransmission timer.
-       The bound is derived from the design and not measured, and no test
-       puts segments of the commit's own session or earlier commits ahead of
-       a waiting commit (its terms a and m).
-   * - Missed target
-     - Receive totals under any load above those of the design before
+       The bound rests on the totals of section 12.6 and is not measured,
+       and no test puts segments of the commit's own session or earlier
+       commits ahead of a waiting commit (its terms a and m).
+   * - Not proved
+     - Receive totals under any load for a segment set aside behind a
+       set-aside descriptor's removal
      - Interface section 12.6 gives F + 121 + d for the write of a segment's
        own bytes, F + 150 + d for its final R, F + 152 + d for its transfer
-       on ``seg`` and F + 159 + d for its entry into the TCB pipeline, by
-       counting the work that can be ahead of the segment at its check. The
-       design before set-aside descriptors had F + 130, 133, 135 and 142.
-       The worst case is a segment set aside behind its session's removal
-       and then behind up to seven descriptors (older set-aside descriptors,
-       descriptors from ``rxd`` and stops), whose own removal waits for
-       removals of later segments. Since descriptors on ``rxd`` pass
-       set-aside ones, the totals are no longer derived: a segment set aside
-       behind a removal started by an older set-aside descriptor of its
-       session waits for the descriptors that pass that one too (review
-       RT-1), and counted with the section's costs that chain reaches about
-       F + 186 + d for the own write. Random searches of a cycle model of
-       the header stage written from the interface (not of the RTL) reached
-       F + 103 + d, inside every total, and no test measures the totals. Two attempts at a joint count of
-       slots, locks and arrival spacing did not bring the last three under
-       the old figures, and searches of a cycle model of the header stage
-       (not of the RTL) reached F + 45 to F + 54 + d. Not measured.
+       on ``seg`` and F + 159 + d for its entry into the TCB pipeline,
+       counted from the costs of the design for a segment set aside behind
+       its session's removal and then behind up to seven descriptors (older
+       set-aside descriptors, descriptors from ``rxd`` and stops), whose own
+       removal waits for removals of later segments. The count does not
+       cover a segment set aside behind a removal started by an older
+       set-aside descriptor of its session, which also waits for the
+       descriptors that pass that one (review RT-1). Counted with the
+       section's costs, that chain reaches about F + 186 + d for the own
+       write, and the other three totals move by the same amount. Random
+       searches of a cycle model of the header stage written from the
+       interface (not of the RTL) reached F + 103 + d, inside every total.
+       The design before set-aside descriptors had F + 130, 133, 135
+       and 142, and two attempts at a joint count of slots, locks and
+       arrival spacing did not bring the last three under those figures.
+       Searches of a cycle model of the header stage before descriptors on
+       ``rxd`` passed set-aside ones (not of the RTL) reached F + 45 to
+       F + 54 + d. No test measures the totals.
    * - Weakness
      - The receive load rule is looser than the design
      - The per-segment rule of interface section 12.6 charges 7 cycles for a

@@ -216,15 +216,20 @@ cycle it is raised to at least the highest ready entry, and each take from
 taken ahead of it than the count. A re-issue takes place when the stages
 and the event register are empty, an entry is ready and no descriptor is
 taken from ``rxd``, either because ``rxd_valid`` is low or because the count
-is 7. In the cycle of the transfer itself a re-issue of an entry of the
+is 7. In the cycle of the transfer itself, when the registered ready flag is
+low or the first test finds no entry, a re-issue of the lowest entry of the
 second test takes place under the same conditions, because ``rxd_ready``
 can't see the transfer. The re-issued descriptor then writes its own bytes
-four cycles after the transfer.
+four cycles after the transfer. Otherwise the lowest entry of the first test
+is re-issued in that cycle, which can be younger than entries of the
+transferred session.
 
 A re-issued descriptor is in flight in H1 to H3. It is stopped there when a
 descriptor of another session is valid on ``rxd``, the count is below 6 and
 the buffer is not full. The stages are then empty from the next cycle, in
-which ``rxd_ready`` is high, and the entry keeps its place. The stop reads
+which ``rxd_ready`` is high unless the count has reached 7, and the entry
+keeps its place. The count reaches 7 there only when a transfer in the cycle
+of the stop makes the youngest of seven entries ready. The stop reads
 ``rxd_valid`` and ``rxd.session`` into the stage flops and the buffer only,
 so no input reaches an output. A re-issue that is not stopped is committed in
 H3, and the buffer removes the entry in the next cycle. The take, which can
